@@ -1,0 +1,1 @@
+ahn_pkg.sv
