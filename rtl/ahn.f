@@ -2,4 +2,5 @@
 -F front.f
 -F filter.f
 -F core.f
+-F data.f
 ahn_top.sv

@@ -500,6 +500,7 @@ package ahn_pkg;
     pa_t     addr;
     qos_t    qos;
     part_t   part_id;
+    logic    below_min;
     logic    exp_comp_ack;
     logic    excl;
     logic    snoop_me;
@@ -664,5 +665,34 @@ package ahn_pkg;
     line_mask_t snp_mask;
     line_mask_t mem_mask;
   } db_masks_t;
+
+  // Filter status and control, sf <-> regs
+  typedef struct packed {
+    logic    valid;
+    sf_set_t set;
+    sf_way_t way;
+  } sf_poison_t;
+
+  typedef struct packed {
+    logic                               init_done;
+    logic                               corrected;
+    logic                               uncorrectable;
+    sf_poison_t [SF_POISON_ENTRIES-1:0] poison;
+    logic                               poison_overflow;
+  } sf_stat_t;
+
+  typedef struct packed {
+    logic       poison_clear;
+    logic [1:0] poison_clear_index;
+    logic       reinit;
+  } sf_ctrl_t;
+
+  // Retry and grant events, ingress -> regs
+  typedef struct packed {
+    logic   retry;
+    class_t retry_class;
+    logic   grant;
+    class_t grant_class;
+  } ingress_stat_t;
 
 endpackage

@@ -1,1 +1,2 @@
 ahn_pkg.sv
+ahn_fifo.sv
