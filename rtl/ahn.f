@@ -1,5 +1,6 @@
 -F common.f
 -F front.f
+-F hazreg.f
 -F filter.f
 -F core.f
 -F data.f
