@@ -47,3 +47,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	@bash dv/mutants/run.sh

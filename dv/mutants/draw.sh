@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Draw mutant lines with shuf and append rows to the mutant table
+# Usage: dv/mutants/draw.sh COUNT FILE...   (half the rows come from control lines)
+set -eu
+count=$1
+shift
+table=dv/mutants/table.tsv
+
+# Fixed operator list, tried in order on each drawn line
+from_ops=('==' '!=' '&&' '||' ' + ' ' - ' "1'b1" "1'b0" ' < ' ' > ' '~' '!')
+to_ops=('!=' '==' '||' '&&' ' - ' ' + ' "1'b0" "1'b1" ' <= ' ' >= ' '' '')
+control_re='\bif\b|\?|valid|ready|state|pop|push|grant|retire|credit|hit|match|full|empty'
+
+# file:line:text of candidate lines: logic before the assertion section, not comments or declarations
+candidates() {
+  for f in "$@"; do
+    awk -v f="$f" '
+      /ifndef SYNTHESIS/ { stop = 1 }
+      stop { next }
+      /^[[:space:]]*\/\// { next }
+      /^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|function|endfunction)([[:space:]]|$)/ { next }
+      { print f ":" NR ":" $0 }
+    ' "$f"
+  done
+}
+
+mutate() {
+  local text=$1 i
+  for i in "${!from_ops[@]}"; do
+    case "$text" in
+      *"${from_ops[$i]}"*)
+        printf '%s' "${text/"${from_ops[$i]}"/"${to_ops[$i]}"}"
+        return 0
+        ;;
+    esac
+  done
+  return 1
+}
+
+[ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' >"$table"
+next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+all=$(mktemp)
+candidates "$@" | while IFS=: read -r file line text; do
+  mutate "$text" >/dev/null && printf '%s:%s:%s\n' "$file" "$line" "$text"
+done >"$all"
+half=$((count / 2))
+{
+  grep -E "$control_re" "$all" | shuf -n "$half"
+  grep -Ev "$control_re" "$all" | shuf -n $((count - half))
+} | while IFS=: read -r file line text; do
+  old=$(printf '%s' "$text" | sed 's/^[[:space:]]*//')
+  new=$(mutate "$old")
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$old" "$new" "TBD" >>"$table"
+  next_id=$((next_id + 1))
+done
+rm -f "$all"
