@@ -508,7 +508,7 @@ package ahn_pkg;
     node_t   stash_nid;
   } alloc_t;
 
-  // tracker -> hazard, admission, memport, snoop, databuf (no ready): an ID is freed
+  // tracker -> hazard, ingress, memport, binv (no ready): an ID is freed
   typedef struct packed {
     id_t   id;
     part_t part_id;

@@ -1,0 +1,683 @@
+============
+Architecture
+============
+
+Angler-HN is the home node for one sixteenth of physical memory. Every
+coherent request for one of its lines is serialized here, and the snoop
+filter decides whom to snoop. The design rests on three ideas, and most of
+what follows is a consequence of them.
+
+First, a request takes everything it will ever need when it is admitted. It
+gets one home ID, and that ID owns a tracker entry, a hazard CAM entry and a
+data buffer line at once. Responses and data carry the ID, so they always
+have a place to land, and RXRSP and RXDAT never wait.
+
+Second, a line's transactions run one at a time. The hazard CAM keeps a
+wait chain per line in arrival order, and only the head of a chain may look
+the line up in the filter.
+
+Third, the filter entry is written in the lookup pass with a state that is
+correct whatever the snoop responses turn out to be. Where a response makes
+the state more precise, the tracker narrows the entry with an update before
+the ID retires. The filter therefore never has to wait for the outcome of a
+transaction, and one lookup and at most one update per request keep the
+pipeline busy at the target rate.
+
+The interface, the flows and every rule that verification needs are in the
+Interface chapter. This chapter explains how the pieces fit.
+
+Block diagram
+=============
+
+::
+
+      RXREQ          RXRSP  RXDAT                      APB4     o_irq
+        |              |      |                          |        ^
+   +----v----+    +----v------v----+                +----v--------+---+
+   | link_rx |    |    link_rx     |                |    ahn_regs      |
+   +----+----+    +---+-------+----+                +------------------+
+        |             |       |  (head of RXRSP/RXDAT seen by tracker,
+   +----v---------+   |       |   snoop, memory port and data buffer)
+   | ahn_ingress  |   |       |
+   | ahn_admission|   |       |
+   +--+--------+--+   |       |
+      | alloc  |retry |       |
+      |        |grant |       |
+   +--v-----+  |    +-v-------v-------------+      +------------------+
+   |ahn_    |  |    |      ahn_tracker      +----->|    ahn_snoop     +--> TXSNP
+   |hazard  |  |    |  96 flows, monitors   |<-----+                  |
+   +--+-----+  |    +-+------+-------+------+      +--------+---------+
+      |lookup  |      |update|       |                      |
+   +--v--------v------v-+    |       |             +--------v---------+
+   |      ahn_sf        |    |       +------------>|   ahn_databuf    +--> TXDAT
+   | 4 stages, 64 RAMs  |    |       |             | 96 lines, masks  |
+   +--+-----------------+    |       |             +--------^---------+
+      |victim                |       |                      |
+   +--v-----------------+    |  +----v-------------+        |
+   |     ahn_binv       +---------> memory port    +--------+
+   |  8 slots, IDs 88+  |    |  | mesh or AXI,     +--> TXREQ (MESH)
+   +--------------------+    |  | ahn_bwreg        +--> AXI4  (AXI)
+                             |  +------------------+
+                             +--> TXRSP (Comp, DBIDResp, CompDBIDResp)
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 44 14
+
+   * - Unit
+     - Module
+     - Job
+     - Status
+   * - Link layer
+     - ``ahn_link_rx``, ``ahn_link_tx``
+     - Credited flit channels. An RX buffer returns link credits as it
+       drains. A TX port holds a credit counter and arbitrates round robin
+       among its sources, with a registered output.
+     - in design
+   * - Ingress and retry
+     - ``ahn_ingress``
+     - The 16-entry RXREQ queue. Checks the head request, accepts or
+       retries it in one cycle, answers malformed requests, keeps the retry
+       queues and runs the credit arbiter.
+     - in design
+   * - Partition admission
+     - ``ahn_admission``
+     - Charges IDs to partitions and kinds, answers the ingress head and
+       the arbiter in the same cycle, holds the free-ID bitmap. Sits inside
+       the ingress.
+     - in design
+   * - Hazard and serialization
+     - ``ahn_hazard``
+     - 96-entry line CAM with per-line wait chains. Sends chain heads to
+       the filter and wakes the next waiter when a head retires.
+     - in design
+   * - Snoop filter
+     - ``ahn_sf``
+     - Four-stage lookup and update pipeline, SECDED, victim choice,
+       poisoned ways, initialization.
+     - in design
+   * - Back-invalidation
+     - ``ahn_binv``
+     - Eight victim slots on IDs 88 to 95. Snoops the victim's holders and
+       writes dirty data to memory.
+     - in design
+   * - Transaction tracker
+     - ``ahn_tracker``
+     - 96 entries, the flow of every request class, the exclusive monitors
+       and the schedulers that pick one entry per output per cycle.
+     - in design
+   * - Snoop engine
+     - ``ahn_snoop``
+     - One snoop job per ID, multicast at one flit per cycle, response
+       collection, DCT forwarding and stash delivery.
+     - in design
+   * - Data buffer
+     - ``ahn_databuf``
+     - 96 lines with byte masks, rank merge, send port for TXDAT.
+     - in design
+   * - Far atomics
+     - ``ahn_atomic``
+     - Two-stage ALU on a line held unique at the home, with the operand
+       store.
+     - planned
+   * - Memory port
+     - ``ahn_memport_mesh``, ``ahn_memport_axi``
+     - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI),
+       memory slots.
+     - MESH port in design, AXI port planned
+   * - Bandwidth regulation
+     - ``ahn_bwreg``
+     - Token buckets per partition and the memory issue order, occupancy
+       and bandwidth monitors.
+     - planned
+   * - Registers and errors
+     - ``ahn_regs``
+     - APB4 register file, error log and interrupt.
+     - in design
+   * - Top
+     - ``ahn_top``
+     - Wiring only. ``MEM_PORT`` picks the memory port.
+     - ports defined
+
+The shared package ``ahn_pkg`` holds every parameter, encoding, flit layout
+and unit-to-unit struct, and ``ahn_fifo`` is the common flop FIFO. Both are
+written. RAMs sit behind the ``ahn_ram_1p`` and ``ahn_ram_1r1w`` wrappers.
+A unit "in design" has RTL being written and not yet verified, and a
+"planned" unit has no RTL yet.
+The read miss and writeback path is built first (link, ingress, admission,
+hazard, filter, back-invalidation, tracker, snoop engine, data buffer,
+MESH memory port and registers). Atomics, stash, the bandwidth regulator
+and the AXI memory port follow.
+
+ID space
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - IDs
+     - Use
+   * - 0 to 87
+     - Requests. Allocated by admission from the free-ID bitmap, or held by
+       a PCrdGrant until the credited request arrives.
+   * - 88 to 95
+     - Back-invalidation slots 0 to 7. Never admitted, so an eviction never
+       waits for a request ID.
+   * - 0xFFF
+     - Sink DBID of error responses. RXRSP and RXDAT drop anything that
+       carries it.
+
+The ID is the TxnID of every snoop and memory request the home sends and
+the DBID it hands to requesters. Tracker entry n, CAM entry n and buffer
+line n belong together, so a retire frees all three in one step.
+
+A read miss, step by step
+=========================
+
+Take a ReadShared from requester 5 to a line that no cache holds, in MESH.
+
+1. The flit lands in the RXREQ queue. The ingress checks it, admission
+   finds partition room and a free ID (say 17), and the request leaves the
+   queue as an ``alloc_t`` to the tracker, hazard and data buffer.
+2. The hazard CAM finds no chain for the line, so ID 17 becomes the head
+   and is sent to the filter. A CAM insert is visible to the search of the
+   next cycle through a bypass, so a second request to the line one cycle
+   later still links behind it.
+3. The filter misses. It allocates a way and writes U, owner 5, presence
+   {5}. If the set was full, the victim moves to a back-invalidation slot
+   in the same pass.
+4. The tracker sees the miss and asks the memory port for a DMT read. The
+   port sends ReadNoSnp on TXREQ with requester 5 as return node, TxnID 17.
+5. The subordinate sends CompData_UC straight to requester 5, with DBID 17.
+   Requester 5 answers CompAck with TxnID 17, and ID 17 retires. The CAM
+   entry clears, the next waiter on the line (if any) goes to the filter,
+   and the freed ID can turn into a PCrdGrant.
+
+Had requester 9 held the line UD, the filter would have hit in state U
+with owner 9, written O, owner 9, presence {5, 9}, and the tracker would
+have sent SnpSharedFwd to requester 9. Requester 9 forwards CompData_SC to
+requester 5 and keeps SD, so its SnpRespFwded SD confirms the entry as
+written and no update is needed.
+
+Snoop filter
+============
+
+Entry and RAMs
+--------------
+
+An entry holds a 30-bit tag (PA[51:22]), a 2-bit state, a 5-bit owner and
+a 32-bit presence vector, 69 bits. SECDED over 69 bits needs 8 check bits
+(7 Hamming bits and overall parity), so the codeword is 77 bits, stored in
+78 macro bits with one spare (``sf_word_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 14 56
+
+   * - Field
+     - Width
+     - Bits
+     - Contents
+   * - ``spare``
+     - 1
+     - 77
+     - written as 0
+   * - ``ecc``
+     - 8
+     - 76:69
+     - SECDED check bits over bits 68:0
+   * - ``tag``
+     - 30
+     - 68:39
+     - PA[51:22]
+   * - ``state``
+     - 2
+     - 38:37
+     - I 0, S 1, O 2, U 3
+   * - ``owner``
+     - 5
+     - 36:32
+     - owner requester in O and U
+   * - ``presence``
+     - 32
+     - 31:0
+     - one bit per requester
+
+Each way is two 39-bit columns of ``fakeram7_2048x39``. The 4,096 sets are
+two banks of 2,048 rows selected by PA[10], so the filter is 16 ways by 2
+columns by 2 banks, 64 single-port macros. A lookup reads all 16 ways of
+one bank, and an update writes one way, so no write mask is needed.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S1
+     - Pick one operation (new or woken head, replayed lookup, tracker
+       update, poison clear). Check its bank against the write drained this
+       cycle. Issue the read.
+   * - S2
+     - Macro data out. SECDED decode of 16 codewords, and in parallel a
+       presence count per way from the raw data.
+   * - S3
+     - Tag compare, bypass from S4, the write queue and the recently
+       drained writes, compare with the eight back-invalidation slots
+       (including a victim leaving S4 this cycle), victim choice by an
+       all-pairs comparison of the counts.
+   * - S4
+     - Compute the new entry, encode it, push the write into the write
+       queue, send the result to the tracker and the hazard unit.
+
+Writes wait in a 4-entry write queue and drain to a bank in a cycle when
+that bank has no read. With the queue full, S1 issues no read to the bank
+the queue waits for. A lookup that read its bank before a write reached the
+macro must still see the write, so a drained write stays visible to S3 for
+two more cycles. S3 takes the newest copy of the set from S4, the queue and
+the drained writes, so two operations in flight on one set never allocate
+the same way. The counts travel with the bypassed entries. A count taken
+from raw data can be off by one for a way whose error was corrected, which
+only affects the victim choice.
+
+On a miss that allocates, an invalid way is used if there is one.
+Otherwise the victim is the valid way with the fewest presence bits, ties
+broken by a rotating pointer, and the victim goes to a free
+back-invalidation slot in the same pass. With no slot free, the lookup
+writes nothing and its request parks until a slot frees. Poisoned ways are
+never allocated.
+
+Errors and initialization
+-------------------------
+
+A single-bit error is corrected, counted and written back with the next
+write of the way, or with a scrub write if none comes. A double-bit error
+cannot be freed, because the way may have held another line whose holders
+are now unknown. Its set and way enter a four-entry poisoned-way table, and
+every miss in that set is handled as a broadcast. Software clears an entry
+after flushing every cache, and the clear writes an encoded Invalid entry.
+On overflow, every lookup broadcasts until software reinitializes the
+filter.
+
+The macros power up with random contents, and about 85% of random
+codewords would decode as double errors. After reset the filter writes the
+encoded Invalid entry into every row, both banks in parallel, for 2,048
+cycles, and RXREQ returns no credit until it is done.
+
+Back-invalidation
+=================
+
+A slot is the filter's record of its victim from the moment the victim
+leaves S4 until every holder has answered and any dirty data is in memory.
+It snoops every holder in the victim's presence with SnpCleanInvalid,
+collects dirty or partial data in its own buffer line (IDs 88 to 95 have
+lines like any other) and writes it to memory. The slot retires when the
+write is confirmed, or when the last response arrives if no data was dirty.
+
+Two rules keep the victim line ordered against requests. A lookup that
+matches a slot in S3 writes nothing and parks until the slot retires, then
+replays. A slot must not snoop a requester that is between its response and
+its CompAck on that line, so it searches the CAM for a head on its line
+that has already looked up and waits for that head to retire. A head that
+has not looked up yet will park on the slot, so the slot never waits on it.
+
+Slots wait only on heads that have looked up, and their memory traffic
+skips the token buckets, so a throttled partition cannot hold them. A head
+that a slot waits on issues its memory request at once and charges its
+partition's tokens as debt. When a slot frees, parked lookups of partitions
+below their minimum quota replay first.
+
+Tracker and snoop engine
+========================
+
+The tracker holds one entry per ID with the request, the lookup result and
+a flow state that covers every request class, so the classes still to be
+built need no change to the entry. Each cycle its schedulers pick at most
+one entry for each output: snoop job, memory request, buffer send, TXRSP
+response and filter update. The 32 exclusive monitors live here and are
+read and changed when a lookup result returns.
+
+The snoop engine takes one job per ID (``snp_job_t``) with a target vector,
+sends one snoop flit per cycle, and collects the responses into one
+``snp_done_t`` per job: the holders that remain, a dirty owner, whether
+data came back and whether it was full and dirty, and the forward outcome.
+Jobs from the tracker and the back-invalidation unit share it.
+
+Data buffer
+===========
+
+The buffer is two banks by beat, each 96 entries of 256 bits on 1R1W
+storage (``fakeregfile_128x64``, four wide), with the byte masks in flops.
+Writers are RXDAT, AXI R and the merge and ALU path. Readers are TXDAT,
+AXI W and the merge and ALU path. Every stream moves a line as beat 0 then
+beat 1, so two streams that meet on a bank fall into step after one stall
+and then share both banks at full rate.
+
+Merging goes by source rank and never by arrival time. Requester write
+data usually arrives before the snoop data it must override, and in AXI
+memory data arrives long after snooped dirty bytes. Each line keeps a
+requester mask and a snoop mask, and a write that touches only part of a
+line already holding data goes through a read-modify-write merge. Atomic
+operands are kept in a separate operand store, one 32-byte entry per
+request ID, so they never mask the value they operate on.
+
+Memory port
+===========
+
+Memory requests wait in the memory port as a pending bit per ID with the
+partition and class alongside. In MESH the port sends ReadNoSnp and
+WriteNoSnp on TXREQ and takes DBIDResp, Comp and CompData from the
+subordinate. In AXI it issues two-beat bursts on AR and AW with ARID = ID
+mod 64 and AWID = ID mod 32, and a small FIFO per AXI ID keeps the home IDs
+in issue order to match responses. AXI gives no order between reads and
+writes, which is why a write is confirmed only by B and a line is released
+only after its writes are confirmed.
+
+The bandwidth regulator, planned, will pick the issue order from per
+partition token buckets. Until then requests issue oldest first within the
+memory slot limit.
+
+RAMs
+====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 12 40
+
+   * - Storage
+     - Macro
+     - Count
+     - Organization
+   * - Snoop filter
+     - ``fakeram7_2048x39`` (1 port)
+     - 64
+     - 2 banks by 16 ways by 2 columns, 2,048 rows
+   * - Data buffer
+     - ``fakeregfile_128x64`` (1R1W)
+     - 8
+     - 2 beat banks, each 4 macros wide, 96 of 128 rows used
+   * - Operand store (planned)
+     - ``fakeregfile_128x64`` (1R1W)
+     - 4
+     - 256 bits wide, 88 of 128 rows used
+
+Everything else is in flops: the RXREQ queue (16 by 136 bits), the byte
+masks, the tracker entries, the CAM, the retry queues (32 requesters by 4
+classes by 8 entries of partition and 16-bit stamp, 20,480 bits) and the
+back-invalidation slots.
+
+Budgets
+=======
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Path
+     - Budget
+     - Allocation
+   * - Filter-missing read, RXREQ flit to TXREQ flit (no wait, no retry,
+       credits available)
+     - 9 cycles
+     - RX queue 1, ingress 1, hazard 1, filter 4, tracker and memory port
+       1, TX register 1
+   * - CompAck on RXRSP to its ID free for reuse
+     - 2 cycles
+     - RX 1, retire 1
+   * - ID freed to PCrdGrant on TXRSP, with an admissible retry waiting
+     - 2 cycles
+     - arbiter search 2, including the TX register
+
+Throughput
+----------
+
+A filter-missing read in MESH holds its ID for about 166 + 5H cycles, where
+H is the mesh model's one-way latency. That is 9 cycles in the home to
+TXREQ, H to the subordinate, 150 in memory, H to the requester, 2 beats, H
+for the CompAck, 2 to free the ID, and 2H + 3 for a retried requester to get
+its credit and resend. The throughput test uses H = 4, so an ID lives about
+186 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Case
+     - IDs serving it
+     - Lines per cycle
+   * - Traffic in all four classes
+     - 88
+     - 88 / 186 = 0.47
+   * - Traffic in one class below the top
+     - 84
+     - 84 / 186 = 0.452
+   * - One class with one more pipeline stage
+     - 84
+     - 84 / 187 = 0.449
+
+The target is 0.45, so the one-class case has no margin and the internal
+latencies above must hold. One lookup and one update per request fit in
+the two filter banks at 0.45 reads and 0.45 writes per cycle. Under a flood
+every request can be retried once, so RXREQ and TXRSP each carry up to 0.9
+flits per cycle. DMT reads ask for no receipt, which keeps RXRSP to one
+CompAck per read.
+
+Isolation and starvation
+------------------------
+
+The isolation test caps memory at 0.3 lines per cycle and sets the memory
+slots near the bandwidth-latency product (0.3 times 150, about 45), so the
+queue forms in the home where the token buckets order it. The protected
+partition's requesters keep 16 requests outstanding, matching its 16
+reserved trackers, which at a lifetime of about 178 cycles carry 0.09 lines
+per cycle, 30% of memory.
+
+Within one partition and class retries are served oldest first, so a
+retried request waits at most for the retries of its class already waiting.
+In the saturation test (32 requesters with 4 requests outstanding each and
+84 usable IDs) that is at most 128 minus 84, which is 44 grants, against the
+limit of 64.
+
+Timing
+------
+
+These paths need care at 450 MHz (2,222 ps): the 96-entry CAM search with
+its insert bypass, the 16-way tag compare with bypass and victim choice (2.7
+to 3.5 ns if done serially in S3, which is why the counts move to S2 and
+the minimum is an all-pairs comparison), the one-cycle accept or retry
+decision, the 96-way schedulers in the tracker, the credit arbiter's oldest
+first search over 32 requesters (two cycles allowed), the 64-bit add and
+compare in the ALU, and the data buffer read path. Each is split across
+stages where synthesis shows it short.
+
+Unit interfaces
+===============
+
+Each interface carries a valid beside its struct. "Ready" means the
+receiver also drives a ready, otherwise the receiver takes the struct in
+every cycle it is valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 30 22
+
+   * - From
+     - To
+     - Type
+     - Flow control
+   * - link_rx RXREQ
+     - ingress
+     - ``req_flit_t`` (queue head)
+     - ingress pops one per cycle
+   * - link_rx RXRSP, RXDAT
+     - tracker, snoop, memory port, data buffer
+     - ``rsp_flit_t``, ``dat_flit_t`` (head)
+     - none, popped every cycle
+   * - ingress
+     - tracker, hazard, data buffer
+     - ``alloc_t``
+     - none
+   * - ingress
+     - link_tx TXRSP
+     - ``rsp_flit_t`` (RetryAck, PCrdGrant, error responses)
+     - ready
+   * - ingress
+     - data buffer send port
+     - ``dat_send_t`` (error CompData)
+     - ready
+   * - hazard
+     - filter
+     - ``sf_req_t`` lookup
+     - ready
+   * - tracker
+     - filter
+     - ``sf_req_t`` update
+     - ready
+   * - filter
+     - tracker, hazard
+     - ``sf_rsp_t``
+     - none
+   * - filter
+     - back-invalidation
+     - ``victim_t``
+     - none, the filter takes a slot from the free vector
+   * - back-invalidation
+     - filter
+     - ``binv_slot_t`` by 8, free vector, retire pulses
+     - levels and pulses
+   * - back-invalidation
+     - hazard
+     - ``hazard_search_t``, answered by ``hazard_found_t``
+     - none, answer the next cycle
+   * - back-invalidation
+     - data buffer
+     - slot line clear (``id_t``)
+     - none
+   * - tracker
+     - hazard, admission, memory port, data buffer, back-invalidation
+     - ``retire_t``
+     - none
+   * - tracker, back-invalidation
+     - snoop
+     - ``snp_job_t``
+     - ready each
+   * - snoop
+     - tracker, back-invalidation
+     - ``snp_done_t`` (IDs 88 and up are the back-invalidation's)
+     - none
+   * - snoop
+     - link_tx TXSNP
+     - ``snp_flit_t``
+     - ready
+   * - tracker, back-invalidation
+     - memory port
+     - ``mem_req_t``
+     - ready each
+   * - memory port
+     - tracker, back-invalidation
+     - ``mem_done_t``
+     - none
+   * - memory port
+     - link_tx TXREQ
+     - ``req_flit_t``
+     - ready
+   * - tracker, memory port, ingress
+     - data buffer send port
+     - ``dat_send_t``
+     - ready each
+   * - data buffer
+     - link_tx TXDAT
+     - ``dat_flit_t``
+     - ready
+   * - data buffer
+     - tracker, memory port
+     - ``dat_sent_t``
+     - none
+   * - data buffer
+     - tracker, snoop, memory port
+     - ``db_masks_t``
+     - levels
+   * - tracker, snoop, memory port
+     - data buffer
+     - expect vectors (``id_mask_t``) for requester, snoop and memory data
+     - levels
+   * - tracker
+     - link_tx TXRSP
+     - ``rsp_flit_t``
+     - ready
+   * - every unit
+     - registers
+     - ``err_event_t``
+     - valid inside the struct
+   * - ingress, filter
+     - registers
+     - ``ingress_stat_t``, ``sf_stat_t``
+     - levels and pulses
+   * - registers
+     - units
+     - ``cfg_t``, ``sf_ctrl_t``
+     - levels and pulses
+   * - filter
+     - ingress, link_rx RXREQ
+     - initialization done
+     - level
+
+The data buffer writes every RXDAT beat into line TxnID at the rank its
+opcode implies, but only if the line's owner has raised the expect bit for
+that rank. Data for an ID that expects nothing of that rank is dropped and
+logged as ERR_UNEXPECTED_DAT.
+
+Verification
+============
+
+The reference model is a transaction-level home in C, called over DPI, with
+golden memory and the global state of every line. It and the tests are
+written from the Interface chapter. Requester models keep seven-state caches
+(I, UC, UD, SC, SD, UDP, UCE), answer snoops, spend credits on their oldest
+retried request, and issue constrained-random traffic. A subordinate model
+and an AXI memory model vary their latency, and a mesh model adds latency
+and withholds link credits. Checkers enforce the three invariants: a single
+writer, reads that return the last write serialized at the home, and a
+filter that includes every valid requester copy.
+
+The message protocol, with retry and credit return, and the filter pipeline
+are model-checked with rumur at three requesters, two lines and two
+trackers (``make model``). What the models cover, what they leave out and
+what their writer had to decide is in the Protocol models chapter
+(``models.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Target
+     - Figure
+     - Measured by
+   * - Throughput in MESH
+     - 0.45 lines per cycle or more
+     - ``make test TEST=throughput_one_class`` and
+       ``TEST=throughput_four_class`` (planned)
+   * - Fairness
+     - highest to lowest per-requester completions 1.15 or less
+     - ``make test TEST=fairness_saturate`` (planned)
+   * - Isolation
+     - 90% of solo throughput or more
+     - ``make test TEST=partition_flood`` in both builds (planned)
+   * - Starvation
+     - 64 grants or fewer, worst case printed
+     - ``make test TEST=fairness_saturate`` (planned), and the case
+       ``ingress_starvation_partitions`` of the ingress unit test
+       (``make test TEST=ingress``, planned)
+
+No figure has been measured yet. Each figure, once measured, is reported
+with the make target that produced it.

@@ -1,0 +1,231 @@
+=============
+Design review
+=============
+
+Before design work started, the architecture was reviewed against the
+requirements by reviewers who had no part in writing it. They worked
+concrete cases through it and recomputed its budgets, and every fault below
+was shown with a failing case. A second review of the protocol decisions
+found six more (rows S1 to S6). The architecture and the Interface chapter
+carry every fix.
+
+A covering test marked "planned" does not exist yet, so the fault is not yet
+shown fixed by a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 29 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Lookup A allocates way 5 of a set and its write waits in the write
+       queue. Lookup C of the same set reads the bank in that cycle, and the
+       write drains in the next. When C reaches S3, neither its macro data
+       nor the queue holds the write, so C allocates way 5 again and A's
+       holder drops out of the filter.
+     - data corruption
+     - A drained write stays visible to S3 for two cycles.
+     - ``sf_same_set_bank_conflict`` in the filter unit test (planned), and
+       the filter pipeline model (planned)
+   * - 2
+     - WriteUniquePtl from R2 to bytes 0 to 3 while R1 holds the line UD.
+       R2's data lands first and R1's snooped full line overwrites bytes 0
+       to 3. In AXI, memory data arriving after snooped UDP bytes overwrites
+       them too.
+     - data corruption
+     - Merge by source rank, with a requester mask and a snoop mask per
+       buffer line.
+     - ``wu_ptl_merge`` (planned)
+   * - 3
+     - A WriteBackFull releases its line on the subordinate's DBIDResp. A
+       waiting ReadShared goes to memory by DMT and overtakes the write data,
+       which has not left TXDAT yet.
+     - data corruption
+     - A memory write is confirmed only by Comp in MESH and B in AXI, after
+       every beat has left.
+     - ``wb_then_read_reorder`` (planned)
+   * - 4
+     - A DCT read's CompAck arrives before the forwarder's SnpRespFwded. The
+       ID is reused and the late response lands on its new transaction. A
+       write's ID can likewise be reused before its data has left the
+       buffer.
+     - data corruption
+     - An ID retires only when its CompAck, every snoop response, every
+       memory write confirmation and its last outgoing beat are done.
+     - ``dct_late_fwd_resp`` and ``id_reuse_tx_backpressure`` (planned)
+   * - 5
+     - An atomic at offset 16 while R1 holds the line UDP with bytes 0 to 7
+       dirty. The snoop returns 8 bytes, memory is not read, and the ALU
+       works on bytes never filled. A forwarding snoop to a UDP holder
+       cannot forward either, and a DMT fallback skips the merge.
+     - data corruption
+     - Snooped data counts as complete only with a full mask. Otherwise
+       memory is read into the buffer (never by DMT) and merged.
+     - ``udp_snoop_merge`` (planned)
+   * - 6
+     - One class, and partition P1 with a maximum of 2 holds requesters R0
+       to R3. Whenever a P1 tracker frees, the round-robin pointer reaches
+       R0 first, so R2 and R3 almost never get a grant.
+     - starvation
+     - Serve the partitions that can be admitted, oldest retry first (made
+       global across partitions by S4).
+     - ``ingress_capped_partition`` in the ingress unit test (planned)
+   * - 7
+     - Requester 7 has retries in partitions 3 and 5 of one class. The
+       grant holds a partition 5 tracker and the older partition 3 request
+       spends it, so the counters promise an ID that the free bitmap does
+       not hold.
+     - hang or broken isolation
+     - A retry queue per requester and class keeps each retry's partition.
+       The grant is charged to the retry's partition and the credited
+       request takes that charge.
+     - ``ingress_mixed_partition_retry`` (planned)
+   * - 8
+     - Bypass, 32-bit popcount, a 16-way minimum and the entry mux in S3
+       take 2.7 to 3.5 ns against 2.22 ns, and an extra stage breaks the
+       one-class budget (84 / 187 is below 0.45).
+     - missed clock or throughput
+     - Presence counts are taken in S2 from raw data, and the minimum in S3
+       is an all-pairs comparison.
+     - ``make synth`` timing of the filter (planned), ``throughput_one_class``
+       and ``throughput_four_class`` (planned)
+   * - 9
+     - Counting a retry's wait up to its requester's next grant gives at
+       most 31 by construction, while a request behind two older retries
+       of the same requester waits up to 95 grants under plain round robin.
+     - missed target hidden by the metric
+     - Measure per request, with credits spent on the oldest retry, and
+       serve retries oldest first.
+     - ``fairness_saturate`` (planned)
+   * - 10
+     - With unlimited memory bandwidth the token buckets never act. 16
+       trackers at about 180 cycles carry 0.09 lines per cycle, which is
+       30% only of a 0.3 lines per cycle memory.
+     - meaningless target
+     - The isolation test caps memory at 0.3 lines per cycle, sets memory
+       slots near 45, and keeps 16 requests outstanding in the protected
+       partition.
+     - ``partition_flood`` in both builds, solo and flood figures printed
+       (planned)
+   * - 11
+     - A partition's maximum rate is set to zero. Its heads wait for tokens
+       forever, back-invalidation slots wait on those heads, and every other
+       partition's misses in full sets park behind the slots.
+     - hang
+     - Back-invalidation writes skip the token buckets, and the registers
+       refuse a zero rate.
+     - ``binv_throttle`` (planned)
+   * - 12
+     - Way 3 holds line Z, UD at requester 7, and takes a double-bit error
+       during a lookup for line W. Invalidating way 3 loses Z, and a later
+       ReadUnique of Z snoops nobody.
+     - data corruption
+     - Keep the way as poisoned, never allocate it, and broadcast every
+       miss in its set until software clears it.
+     - ``sf_ecc_poison_dirty`` (planned)
+   * - 13
+     - All 88 IDs are in use and software raises the minimum quota of
+       partition 0 to 16. Partition 0 is now below its minimum and is
+       admitted with no free ID.
+     - duplicate ID or hang
+     - Every admission needs a free ID, the pool arithmetic saturates, a
+       grant holds a real ID, and a maximum of zero or below the minimum is
+       refused.
+     - ``ingress_quota_rewrite`` (planned)
+   * - 14
+     - A malformed write still sends its data, and a malformed read its
+       CompAck, on whatever DBID the error response carried, and they land
+       on a live entry. A malformed credited request never releases its
+       tracker.
+     - data corruption or hang
+     - Error responses carry the sink DBID 0xFFF, which RXDAT and RXRSP
+       drop, and a malformed credited request releases its credit's ID.
+     - ``ingress_malformed`` and ``malformed_requests`` (planned)
+   * - 15
+     - An AXI read returns beat 1 with SLVERR, and an atomic writes the
+       whole line back with every strobe set.
+     - data corruption
+     - Write back only bytes known good and changed. A memory error marks
+       the memory bytes of the whole line as bad.
+     - ``mem_error_beat`` (planned)
+   * - 16
+     - After reset about 85% of the random filter entries decode as double
+       errors, and macro models starting at X fail the gate-level check.
+     - false errors, failed sign-off check
+     - Write every filter row after reset (2,048 cycles) and withhold RXREQ
+       credits meanwhile.
+     - ``reset_random_ram`` and ``sf_init_random`` (planned)
+   * - 17
+     - A request from a node outside the requester range is retried, but
+       there is no credit counter for it.
+     - hang
+     - Only the 32 requesters are served, and any other source gets an
+       error response.
+     - ``ingress_malformed`` (planned)
+   * - 18
+     - SECDED over 69 bits needs 8 check bits, so the codeword is 77 bits
+       and not 76.
+     - minor
+     - The codeword is 77 bits in the 78-bit macro width.
+     - ``SF_CODE_W`` in the package, and ``sf_ecc_poison_dirty`` (planned)
+   * - S1
+     - A tenant throttled to a low rate holds all eight back-invalidation
+       slots. Each slot waits on one of its heads, each head's memory
+       request waits behind the tenant's own backlog for tokens, and other
+       partitions' misses in full sets park behind the slots.
+     - hang of other partitions
+     - A head that a slot waits on issues its memory request at once and
+       charges its tokens as debt. Parked lookups of partitions below their
+       minimum quota replay first when a slot frees.
+     - ``binv_throttle`` (planned)
+   * - S2
+     - Software clears a poisoned way. If the clear frees the way while a
+       cache still holds the line it recorded, a later request snoops
+       nobody. If the clear only drops the table entry, the bad codeword
+       poisons the way again at the next lookup.
+     - data corruption, or no effect
+     - Software flushes every requester cache while the way is still in the
+       table, then clears it, and the clear writes an encoded Invalid entry.
+       After an overflow software stops traffic, flushes and reinitializes
+       the filter.
+     - ``sf_poison_clear`` (planned)
+   * - S3
+     - Requester 7's oldest retry in a class is in partition 3, which is at
+       its maximum, and its next one is in partition 5, which has room. The
+       arbiter looked only at each requester's oldest retry, so the
+       partition 5 retry waits for partition 3.
+     - starvation
+     - Each requester offers its oldest retry whose partition can be
+       admitted. RetryAck and PCrdGrant carry the PartID, and the requester
+       spends a grant on its oldest retry of that class and partition.
+     - ``ingress_mixed_partition_retry`` (planned)
+   * - S4
+     - Sixteen partitions have waiting retries in one class. Round robin
+       over partitions serves each partition once a round, so a request
+       behind 8 older retries of its own partition waits about 8 times 16,
+       128 grants.
+     - missed starvation target
+     - Grant the oldest waiting retry across every partition that can be
+       admitted, with ties taken round robin over requesters.
+     - ``ingress_starvation_partitions`` (planned)
+   * - S5
+     - R1 and R2 run exclusive loops on one line. Every exclusive store,
+       even a failing one, cleared the other's monitor, so after the first
+       round each fails the other for ever.
+     - livelock
+     - A failed exclusive clears no monitor, sends no snoop and changes no
+       filter state.
+     - ``excl_livelock`` (planned)
+   * - S6
+     - An AtomicLoad ADD writes its operand into the buffer line as
+       requester data. The snooped or memory value of those bytes ranks
+       below requester data and is never filled in, so the ALU adds the
+       operand to itself.
+     - data corruption
+     - A 32-byte operand store per request ID, apart from the buffer line.
+       The operand never sets the requester mask.
+     - ``atomic_operand`` (planned)

@@ -1,0 +1,11 @@
+=========
+Angler-HN
+=========
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interface
+   models
+   design_review

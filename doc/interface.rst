@@ -1,0 +1,1978 @@
+=========
+Interface
+=========
+
+Angler-HN is one home node slice. It is the point of coherence and
+serialization for every line whose slice bits (PA[9:6]) match its slice
+number, and it keeps an inclusive snoop filter over the private caches of 32
+requesters. Requests, responses, snoops and data reach it as flits on one
+fabric port of seven credited channels. Memory sits behind a subordinate node
+on the same fabric (MESH build) or behind an AXI4 manager port (AXI build).
+Software configures quotas, class weights, rates and monitors over APB4, and
+one level interrupt reports errors.
+
+Message names follow the public coherent interconnect protocol described in
+the reference documents, but every encoding, field width and error code
+below belongs to this block. No compliance with a published protocol version
+is claimed.
+
+The whole block runs on one clock (``i_clk``, 450 MHz in the reference flow)
+with one synchronous active-low reset (``i_rst_n``).
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Line
+     - 64 bytes, moved as two 256-bit beats (DataID 0 carries bytes 0 to 31,
+       DataID 1 carries bytes 32 to 63)
+   * - Physical address
+     - 52 bits. PA[5:0] byte offset, PA[9:6] slice, PA[21:10] filter set,
+       PA[51:22] filter tag
+   * - Requesters
+     - 32. Requester i (0 to 31) has node ID ``i_rn_base + i``
+   * - Home transaction IDs
+     - 96. IDs 0 to 87 serve requests, IDs 88 to 95 serve back-invalidations
+   * - Partitions
+     - 16, taken from the PartID field
+   * - QoS classes
+     - 4, taken from QoS[3:2]. Class 3 is the top class
+   * - Snoop filter
+     - 4,096 sets by 16 ways (65,536 entries), inclusive
+   * - Retry queue depth
+     - 8 retried requests per requester and class
+   * - Reserved sink DBID
+     - 0xFFF
+   * - Data order
+     - little-endian (byte k of the line is data[8k+7:8k] of its beat)
+
+Ports
+=====
+
+Both builds have every port. The parameter ``MEM_PORT`` selects the build
+(``MEM_PORT_MESH`` = 0, ``MEM_PORT_AXI`` = 1). In MESH the AXI outputs are
+driven to zero and the AXI inputs are ignored. In AXI the TXREQ channel is
+idle (``o_txreq_valid`` stays low, ``i_txreq_lcrdv`` is ignored), the
+subordinate never appears on RXRSP or RXDAT, and every memory read returns
+through the home.
+
+Clock, reset and straps
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock. Every port is sampled or driven on its rising edge.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset for the whole block. It must be held low
+       for at least 4 cycles.
+   * - ``i_home_nid``
+     - in
+     - 8
+     - Node ID of this home (SrcID of every flit it sends, HomeNID of its
+       data).
+   * - ``i_slice_id``
+     - in
+     - 4
+     - Slice number, compared with PA[9:6] of each request.
+   * - ``i_sn_nid``
+     - in
+     - 8
+     - Node ID of the subordinate (TgtID on TXREQ and of write data in MESH).
+       Unused in AXI.
+   * - ``i_rn_base``
+     - in
+     - 8
+     - Node ID of requester 0. Requesters occupy ``i_rn_base`` to
+       ``i_rn_base + 31``, so it must not exceed 224.
+
+The straps may change only while reset is asserted. The home and subordinate
+node IDs must lie outside the requester range.
+
+Flit channels
+-------------
+
+Each channel has a valid and a flit in the direction of transfer and a link
+credit return (``lcrdv``) in the opposite direction. The flit types are the
+packed structs given under Flit formats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_rxreq_valid``, ``i_rxreq_flit``
+     - in
+     - 1, 136
+     - Requests from requesters (``req_flit_t``).
+   * - ``o_rxreq_lcrdv``
+     - out
+     - 1
+     - One pulse returns one RXREQ credit.
+   * - ``i_rxrsp_valid``, ``i_rxrsp_flit``
+     - in
+     - 1, 64
+     - Snoop responses and CompAck from requesters, DBIDResp and Comp from
+       the subordinate (``rsp_flit_t``).
+   * - ``o_rxrsp_lcrdv``
+     - out
+     - 1
+     - RXRSP credit return.
+   * - ``i_rxdat_valid``, ``i_rxdat_flit``
+     - in
+     - 1, 354
+     - Write data and snoop data from requesters, CompData of home reads
+       from the subordinate (``dat_flit_t``).
+   * - ``o_rxdat_lcrdv``
+     - out
+     - 1
+     - RXDAT credit return.
+   * - ``o_txreq_valid``, ``o_txreq_flit``
+     - out
+     - 1, 136
+     - MESH only. ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl to the
+       subordinate (``req_flit_t``).
+   * - ``i_txreq_lcrdv``
+     - in
+     - 1
+     - TXREQ credit from the mesh.
+   * - ``o_txrsp_valid``, ``o_txrsp_flit``
+     - out
+     - 1, 64
+     - Comp, DBIDResp, CompDBIDResp, RetryAck and PCrdGrant to requesters
+       (``rsp_flit_t``).
+   * - ``i_txrsp_lcrdv``
+     - in
+     - 1
+     - TXRSP credit.
+   * - ``o_txsnp_valid``, ``o_txsnp_flit``
+     - out
+     - 1, 105
+     - Snoops to requesters (``snp_flit_t``).
+   * - ``i_txsnp_lcrdv``
+     - in
+     - 1
+     - TXSNP credit.
+   * - ``o_txdat_valid``, ``o_txdat_flit``
+     - out
+     - 1, 354
+     - CompData to requesters, write data to the subordinate
+       (``dat_flit_t``).
+   * - ``i_txdat_lcrdv``
+     - in
+     - 1
+     - TXDAT credit.
+
+AXI4 memory port
+----------------
+
+Used in the AXI build only. Every burst is one line, two beats of 32 bytes,
+at a line-aligned address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Value driven by the home, or meaning
+   * - ``o_axi_awvalid``, ``i_axi_awready``
+     - out, in
+     - 1, 1
+     - Write address handshake.
+   * - ``o_axi_awid``
+     - out
+     - 5
+     - Home ID modulo 32.
+   * - ``o_axi_awaddr``
+     - out
+     - 52
+     - Line address with PA[5:0] = 0.
+   * - ``o_axi_awlen``, ``o_axi_awsize``, ``o_axi_awburst``
+     - out
+     - 8, 3, 2
+     - 1 (two beats), 5 (32 bytes), INCR (01).
+   * - ``o_axi_awcache``, ``o_axi_awprot``
+     - out
+     - 4, 3
+     - 0011 (normal, bufferable), 000.
+   * - ``o_axi_awqos``
+     - out
+     - 4
+     - QoS of the request that caused the write (1100 for a
+       back-invalidation).
+   * - ``o_axi_wvalid``, ``i_axi_wready``
+     - out, in
+     - 1, 1
+     - Write data handshake.
+   * - ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``
+     - out
+     - 256, 32, 1
+     - Beat 0 then beat 1. WSTRB is the byte mask of the write. WLAST is set
+       on beat 1.
+   * - ``i_axi_bvalid``, ``o_axi_bready``, ``i_axi_bid``, ``i_axi_bresp``
+     - in, out, in, in
+     - 1, 1, 5, 2
+     - Write response. SLVERR (10) and DECERR (11) are memory errors.
+   * - ``o_axi_arvalid``, ``i_axi_arready``
+     - out, in
+     - 1, 1
+     - Read address handshake.
+   * - ``o_axi_arid``
+     - out
+     - 6
+     - Home ID modulo 64.
+   * - ``o_axi_araddr``, ``o_axi_arlen``, ``o_axi_arsize``,
+       ``o_axi_arburst``, ``o_axi_arcache``, ``o_axi_arprot``,
+       ``o_axi_arqos``
+     - out
+     - 52, 8, 3, 2, 4, 3, 4
+     - As for the write address channel.
+   * - ``i_axi_rvalid``, ``o_axi_rready``, ``i_axi_rid``, ``i_axi_rdata``,
+       ``i_axi_rresp``, ``i_axi_rlast``
+     - in, out, in, in, in, in
+     - 1, 1, 6, 256, 2, 1
+     - Read data, beat 0 then beat 1. SLVERR and DECERR are memory errors.
+
+Home IDs that share an AXI ID are kept in issue order by the home, so the
+memory must return responses in order per ID, as AXI requires. Responses of
+different IDs may come in any order. W beats follow AW order and never
+precede their AW. The home may hold ``o_axi_rready`` and ``o_axi_bready``
+low at any time.
+
+APB4 and interrupt
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - Byte address of a 32-bit register.
+   * - ``i_apb_pwdata``, ``i_apb_pstrb``
+     - in
+     - 32, 4
+     - Write data and byte strobes.
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - High in the first access-phase cycle of every access (no wait
+       states).
+   * - ``o_apb_prdata``, ``o_apb_pslverr``
+     - out
+     - 32, 1
+     - Read data. PSLVERR answers a refused write or an unmapped address,
+       as given under Registers.
+   * - ``o_irq``
+     - out
+     - 1
+     - Error interrupt, level, high while any enabled error status bit is
+       set.
+
+Reset and initialization
+========================
+
+The block is one clock domain with one reset, and a reset drops everything
+in flight: transactions, retried requests, held credits, link credits, the
+filter contents and the error log, and every register returns to its
+reset value. Because nothing survives, the requesters,
+the mesh, the subordinate and the AXI memory must be reset with the block.
+There is no partial reset.
+
+We count cycles from the first rising edge at which ``i_rst_n`` is sampled
+high, which is cycle 0, the first cycle after reset. The filter RAMs hold
+random data at power-up and after any reset, so the home writes the encoded
+Invalid entry into all 2,048 rows of both filter banks, which takes 2,048
+cycles starting in cycle 0. RXREQ returns no credit until this is done, so
+no request can arrive while the filter is being written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 27 27 26
+
+   * - Port
+     - While ``i_rst_n`` is low
+     - Filter initialization
+     - Afterwards
+   * - RXREQ
+     - no credit returned, input ignored
+     - no credit returned
+     - 16 credits returned one per cycle, the first no later than cycle
+       2,064
+   * - RXRSP, RXDAT
+     - no credit returned, input ignored
+     - 16 credits each returned one per cycle, the first no later than
+       cycle 3
+     - normal
+   * - TXREQ, TXRSP, TXSNP, TXDAT
+     - valid low, credits from the mesh ignored
+     - valid low, credits from the mesh counted
+     - normal
+   * - AXI
+     - every valid and ready low
+     - every valid low
+     - normal
+   * - APB
+     - PREADY low, access ignored
+     - accesses served
+     - normal
+   * - ``o_irq``
+     - low
+     - low unless an error is logged
+     - normal
+
+No port accepts a transfer while reset is asserted. APB accepts an access
+whose setup phase is in cycle 0, and answers it in cycle 1. The home's TX
+credit counters start at zero after reset, so nothing is sent on a TX
+channel until the mesh returns credits for it.
+
+Software can start the same initialization later through the filter control
+register, for example after the poisoned-way table has overflowed. From that
+write until the 2,048 rows have been written, RXREQ returns no credit and
+the ingress takes no request from its queue (flits sent on credits already
+held wait in the queue). Software must have stopped traffic and flushed
+every requester cache first, because the filter forgets every line.
+
+Link layer
+==========
+
+A sender may assert valid only while it holds a credit for that channel,
+and a flit consumes one credit. A receiver takes every valid flit. One
+``lcrdv`` pulse returns one credit, and at most one pulse is sent per
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Channel
+     - Credits
+   * - RXREQ
+     - 16 advertised by the home, returned as the 16-entry request queue
+       drains. Sent only after filter initialization.
+   * - RXRSP
+     - 16 advertised by the home. Responses are consumed in the cycle after
+       they arrive, so credits return at once.
+   * - RXDAT
+     - 16 advertised by the home. Data is consumed in the cycle after it
+       arrives.
+   * - TXREQ, TXRSP, TXSNP, TXDAT
+     - Counted by the home from zero after reset. The mesh may give at most
+       31 credits per channel and may withhold credits for any time.
+
+Flit formats
+============
+
+Every flit is a packed struct. The first field listed is the most
+significant, so the tables give bit positions from the top down.
+
+Request flit
+------------
+
+``req_flit_t``, 136 bits. Used on RXREQ and TXREQ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Field
+     - Width
+     - Bits
+     - Meaning
+   * - ``qos``
+     - 4
+     - 135:132
+     - QoS. QoS[3:2] is the request class.
+   * - ``tgt_id``
+     - 8
+     - 131:124
+     - Target node. Ignored on RXREQ. ``i_sn_nid`` on TXREQ.
+   * - ``src_id``
+     - 8
+     - 123:116
+     - Source node.
+   * - ``txn_id``
+     - 12
+     - 115:104
+     - Transaction ID of the sender.
+   * - ``return_nid``
+     - 8
+     - 103:96
+     - TXREQ reads only. Node that receives the CompData.
+   * - ``return_txn_id``
+     - 12
+     - 95:84
+     - TXREQ reads only. TxnID that the CompData carries.
+   * - ``return_resp``
+     - 3
+     - 83:81
+     - TXREQ reads only. Resp that the CompData carries.
+   * - ``opcode``
+     - 7
+     - 80:74
+     - Request opcode.
+   * - ``size``
+     - 3
+     - 73:71
+     - Access size, 2\ :sup:`Size` bytes.
+   * - ``addr``
+     - 52
+     - 70:19
+     - Physical address.
+   * - ``part_id``
+     - 4
+     - 18:15
+     - Partition.
+   * - ``allow_retry``
+     - 1
+     - 14
+     - 1 for a first attempt, 0 for a request sent on a protocol credit.
+   * - ``pcrd_type``
+     - 2
+     - 13:12
+     - Credit class. Used by PCrdReturn, ignored on other requests.
+   * - ``exp_comp_ack``
+     - 1
+     - 11
+     - Ignored by the home, which knows from the opcode whether a CompAck
+       follows. 0 on TXREQ.
+   * - ``excl``
+     - 1
+     - 10
+     - Exclusive access.
+   * - ``snoop_me``
+     - 1
+     - 9
+     - Atomics only. The requester is snooped too.
+   * - ``stash_nid_valid``
+     - 1
+     - 8
+     - Stash requests only. ``stash_nid`` is valid.
+   * - ``stash_nid``
+     - 8
+     - 7:0
+     - Stash target node.
+
+Response flit
+-------------
+
+``rsp_flit_t``, 64 bits. Used on RXRSP and TXRSP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Field
+     - Width
+     - Bits
+     - Meaning
+   * - ``qos``
+     - 4
+     - 63:60
+     - QoS.
+   * - ``tgt_id``
+     - 8
+     - 59:52
+     - Target node.
+   * - ``src_id``
+     - 8
+     - 51:44
+     - Source node.
+   * - ``txn_id``
+     - 12
+     - 43:32
+     - Transaction ID the response belongs to.
+   * - ``opcode``
+     - 5
+     - 31:27
+     - Response opcode.
+   * - ``resp_err``
+     - 2
+     - 26:25
+     - RespErr.
+   * - ``resp``
+     - 3
+     - 24:22
+     - Resp (cache state).
+   * - ``fwd_state``
+     - 3
+     - 21:19
+     - SnpRespFwded only. State given to the requester by DCT.
+   * - ``data_pull``
+     - 1
+     - 18
+     - Stash snoop responses only. 1 accepts the stash.
+   * - ``dbid``
+     - 12
+     - 17:6
+     - Data buffer ID.
+   * - ``pcrd_type``
+     - 2
+     - 5:4
+     - RetryAck and PCrdGrant. Credit class.
+   * - ``part_id``
+     - 4
+     - 3:0
+     - RetryAck and PCrdGrant. Partition.
+
+Snoop flit
+----------
+
+``snp_flit_t``, 105 bits. Used on TXSNP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Field
+     - Width
+     - Bits
+     - Meaning
+   * - ``qos``
+     - 4
+     - 104:101
+     - QoS of the transaction (1100 for a back-invalidation).
+   * - ``tgt_id``
+     - 8
+     - 100:93
+     - Snooped requester.
+   * - ``src_id``
+     - 8
+     - 92:85
+     - ``i_home_nid``.
+   * - ``txn_id``
+     - 12
+     - 84:73
+     - Home ID of the transaction (0 to 95).
+   * - ``fwd_nid``
+     - 8
+     - 72:65
+     - Forwarding snoops. Node that receives the forwarded data.
+   * - ``fwd_txn_id``
+     - 12
+     - 64:53
+     - Forwarding snoops. TxnID that the forwarded CompData carries.
+   * - ``opcode``
+     - 5
+     - 52:48
+     - Snoop opcode.
+   * - ``addr``
+     - 46
+     - 47:2
+     - Line address, PA[51:6].
+   * - ``do_not_go_to_sd``
+     - 1
+     - 1
+     - Always 0 from this home.
+   * - ``ret_to_src``
+     - 1
+     - 0
+     - Set on broadcast read snoops other than SnpUnique. A clean holder
+       may then return a copy of its line to the home.
+
+Data flit
+---------
+
+``dat_flit_t``, 354 bits. Used on RXDAT and TXDAT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Field
+     - Width
+     - Bits
+     - Meaning
+   * - ``qos``
+     - 4
+     - 353:350
+     - QoS.
+   * - ``tgt_id``
+     - 8
+     - 349:342
+     - Target node.
+   * - ``src_id``
+     - 8
+     - 341:334
+     - Source node.
+   * - ``txn_id``
+     - 12
+     - 333:322
+     - Transaction ID.
+   * - ``home_nid``
+     - 8
+     - 321:314
+     - CompData only. Home that receives the CompAck.
+   * - ``opcode``
+     - 4
+     - 313:310
+     - Data opcode.
+   * - ``resp_err``
+     - 2
+     - 309:308
+     - RespErr of this beat.
+   * - ``resp``
+     - 3
+     - 307:305
+     - Resp.
+   * - ``fwd_state``
+     - 3
+     - 304:302
+     - Unused by this home.
+   * - ``dbid``
+     - 12
+     - 301:290
+     - CompData only. TxnID for the CompAck.
+   * - ``data_id``
+     - 2
+     - 289:288
+     - Beat number, 0 or 1.
+   * - ``be``
+     - 32
+     - 287:256
+     - Byte enables of this beat.
+   * - ``data``
+     - 256
+     - 255:0
+     - Data, byte 0 of the beat in bits 7:0.
+
+Every data transfer is two flits, DataID 0 and DataID 1, and both are always
+sent. A beat of a partial write may carry BE = 0. Read data (CompData)
+always carries the whole line with BE all ones, except the CompData of an
+atomic (see Atomics). The two beats of one transfer may be separated by
+other flits.
+
+Fields that a message does not use are not specified and must be ignored by
+the receiver. The home copies the request's QoS into every flit of its
+transaction.
+
+Encodings
+=========
+
+Request opcodes
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Code
+     - Opcode
+     - Class
+   * - 0x00
+     - PCrdReturn
+     - credit
+   * - 0x01
+     - ReadShared
+     - read
+   * - 0x02
+     - ReadClean
+     - read
+   * - 0x03
+     - ReadOnce
+     - read
+   * - 0x04
+     - ReadNoSnp (also sent on TXREQ)
+     - read
+   * - 0x05
+     - ReadUnique
+     - read
+   * - 0x06
+     - ReadNotSharedDirty
+     - read
+   * - 0x08
+     - CleanShared
+     - dataless
+   * - 0x09
+     - CleanInvalid
+     - dataless
+   * - 0x0A
+     - MakeInvalid
+     - dataless
+   * - 0x0B
+     - CleanUnique
+     - dataless
+   * - 0x0C
+     - MakeUnique
+     - dataless
+   * - 0x0D
+     - Evict
+     - dataless
+   * - 0x11
+     - WriteCleanFull
+     - copyback
+   * - 0x12
+     - WriteUniquePtl
+     - write
+   * - 0x13
+     - WriteUniqueFull
+     - write
+   * - 0x14
+     - WriteBackPtl
+     - copyback
+   * - 0x15
+     - WriteBackFull
+     - copyback
+   * - 0x16
+     - WriteNoSnpPtl (also sent on TXREQ)
+     - write
+   * - 0x17
+     - WriteNoSnpFull (also sent on TXREQ)
+     - write
+   * - 0x18
+     - WriteUniqueFullStash
+     - stash
+   * - 0x19
+     - StashOnceUnique
+     - stash
+   * - 0x1A
+     - StashOnceShared
+     - stash
+   * - 0x20 to 0x27
+     - AtomicStore, operation in opcode[2:0]
+     - atomic
+   * - 0x28 to 0x2F
+     - AtomicLoad, operation in opcode[2:0]
+     - atomic
+   * - 0x30
+     - AtomicSwap
+     - atomic
+   * - 0x31
+     - AtomicCompare
+     - atomic
+
+Every other code is illegal. Which flows the RTL builds today is listed
+under Flows built in this release. The atomic operation codes are ADD 0, CLR 1,
+EOR 2, SET 3, SMAX 4, SMIN 5, UMAX 6 and UMIN 7.
+
+Response, snoop and data opcodes
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Code
+     - RSP opcode
+     - Use
+   * - 0x01
+     - SnpResp
+     - requester to home, snoop response without data
+   * - 0x02
+     - CompAck
+     - requester to home
+   * - 0x03
+     - RetryAck
+     - home to requester
+   * - 0x04
+     - Comp
+     - home to requester, subordinate to home (write done)
+   * - 0x05
+     - CompDBIDResp
+     - home to requester
+   * - 0x06
+     - DBIDResp
+     - home to requester, subordinate to home
+   * - 0x07
+     - PCrdGrant
+     - home to requester
+   * - 0x08
+     - ReadReceipt
+     - not used
+   * - 0x09
+     - SnpRespFwded
+     - requester to home, snoop response after a DCT forward
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Code
+     - SNP opcode
+     - Sent for
+   * - 0x01
+     - SnpShared
+     - broadcast ReadShared
+   * - 0x02
+     - SnpClean
+     - broadcast ReadClean
+   * - 0x03
+     - SnpOnce
+     - broadcast ReadOnce
+   * - 0x04
+     - SnpNotSharedDirty
+     - broadcast ReadNotSharedDirty
+   * - 0x05
+     - SnpUniqueStash
+     - not used
+   * - 0x06
+     - SnpMakeInvalidStash
+     - WriteUniqueFullStash, to the stash target
+   * - 0x07
+     - SnpUnique
+     - ReadUnique, WriteUniquePtl, atomics
+   * - 0x08
+     - SnpCleanShared
+     - CleanShared
+   * - 0x09
+     - SnpCleanInvalid
+     - CleanUnique, CleanInvalid, back-invalidation
+   * - 0x0A
+     - SnpMakeInvalid
+     - MakeUnique, MakeInvalid, WriteUniqueFull, WriteUniqueFullStash
+   * - 0x0B
+     - SnpStashUnique
+     - StashOnceUnique, to the stash target
+   * - 0x0C
+     - SnpStashShared
+     - StashOnceShared, to the stash target
+   * - 0x11
+     - SnpSharedFwd
+     - ReadShared with an owner
+   * - 0x12
+     - SnpCleanFwd
+     - ReadClean with an owner
+   * - 0x13
+     - SnpOnceFwd
+     - ReadOnce with an owner
+   * - 0x14
+     - SnpNotSharedDirtyFwd
+     - ReadNotSharedDirty with an owner
+   * - 0x17
+     - SnpUniqueFwd
+     - not used
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Code
+     - DAT opcode
+     - Use
+   * - 0x1
+     - SnpRespData
+     - requester to home, snoop response with a full line
+   * - 0x2
+     - CopyBackWrData
+     - requester to home, copyback data
+   * - 0x3
+     - NonCopyBackWrData
+     - requester to home (writes, atomics), home to subordinate
+   * - 0x4
+     - CompData
+     - home or forwarder or subordinate to requester, subordinate to home
+   * - 0x5
+     - SnpRespDataPtl
+     - requester to home, snoop response with partial dirty data
+   * - 0x6
+     - SnpRespDataFwded
+     - requester to home, snoop response after a DCT forward that also
+       passes dirty data
+   * - 0x7
+     - WriteDataCancel
+     - not used
+
+An opcode marked "not used" is never sent by the home and must not be sent
+to it. If one arrives it is dropped and logged as unexpected.
+
+Resp and RespErr
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Resp
+     - Name
+     - Meaning
+   * - 000
+     - I
+     - invalid
+   * - 001
+     - SC
+     - shared clean
+   * - 010
+     - UC
+     - unique clean (a UCE holder also reports UC)
+   * - 011
+     - SD
+     - shared dirty (snoop responses only)
+   * - 100
+     - I_PD
+     - invalid, dirty data passed to the home
+   * - 101
+     - SC_PD
+     - shared clean, dirty data passed
+   * - 110
+     - UC_PD or UD_PD
+     - in Comp and CompData, UD_PD (unique dirty, the receiver owns the
+       writeback). In snoop responses and copyback data, dirty data passed
+       (UC_PD in a snoop response, UD_PD in CopyBackWrData)
+   * - 111
+     - SD_PD
+     - in CopyBackWrData, the copy was SD. Never sent by the home
+
+In Comp and CompData the Resp is the state the receiver takes. In snoop
+responses it is the snoopee's new state, with bit 2 set when dirty data is
+passed to the home. In CopyBackWrData it is the state of the copy when the
+data was sent, so I means the requester lost the line to a crossing snoop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - RespErr
+     - Name
+     - Meaning
+   * - 00
+     - OK
+     - normal, and the failure response of an exclusive
+   * - 01
+     - EXOK
+     - exclusive access succeeded
+   * - 10
+     - DERR
+     - data error, the data of this beat must not be used
+   * - 11
+     - NDERR
+     - non-data error, the request was not carried out
+
+Error log codes
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Code
+     - Name
+     - Logged when
+   * - 0x0
+     - ERR_NONE
+     - log empty
+   * - 0x1
+     - ERR_BAD_OPCODE
+     - illegal opcode, or a flow not built in this release
+   * - 0x2
+     - ERR_BAD_SIZE
+     - illegal size or alignment
+   * - 0x3
+     - ERR_BAD_SLICE
+     - PA[9:6] differs from ``i_slice_id``
+   * - 0x4
+     - ERR_BAD_SOURCE
+     - SrcID outside the requester range
+   * - 0x5
+     - ERR_MEM_READ
+     - a home read returned an error
+   * - 0x6
+     - ERR_MEM_WRITE
+     - a memory write returned an error
+   * - 0x7
+     - ERR_SNOOP
+     - a snoop response or snoop data carried an error
+   * - 0x8
+     - ERR_UNEXPECTED_RSP
+     - a response for an ID or opcode that was not expected
+   * - 0x9
+     - ERR_UNEXPECTED_DAT
+     - data for an ID that did not expect data of that kind
+   * - 0xA
+     - ERR_NO_CREDIT
+     - a credited request or PCrdReturn without a matching credit
+   * - 0xB
+     - ERR_RETRY_OVERFLOW
+     - a ninth waiting retry for one requester and class
+   * - 0xC
+     - ERR_SF_UNCORRECTABLE
+     - double-bit error in a looked-up filter set
+   * - 0xD
+     - ERR_SF_POISON_FULL
+     - a fifth poisoned filter way
+
+Request rules
+=============
+
+Field checks
+------------
+
+The ingress checks the request at the head of its queue in this order and
+answers the first failure with an error response (see Errors). PCrdReturn is
+checked for its source only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 20 20
+
+   * - Order
+     - Check
+     - Failure code
+     - Applies to
+   * - 1
+     - SrcID is in ``i_rn_base`` to ``i_rn_base + 31``
+     - ERR_BAD_SOURCE
+     - every opcode
+   * - 2
+     - The opcode is legal and its flow is built (see Flows built in this
+       release)
+     - ERR_BAD_OPCODE
+     - every request
+   * - 3
+     - Size and alignment are legal (table below)
+     - ERR_BAD_SIZE
+     - every request
+   * - 4
+     - PA[9:6] equals ``i_slice_id``
+     - ERR_BAD_SLICE
+     - every request
+   * - 5
+     - With AllowRetry 0, a credit of this requester, class and partition
+       is held
+     - ERR_NO_CREDIT
+     - every request
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Opcodes
+     - Legal Size (address aligned to 2\ :sup:`Size` bytes)
+   * - ReadNoSnp, ReadOnce, WriteNoSnpPtl, WriteUniquePtl
+     - 0 to 6
+   * - AtomicStore, AtomicLoad, AtomicSwap
+     - 0 to 3
+   * - AtomicCompare
+     - 1 to 5
+   * - every other request
+     - 6
+
+Size 7 is always illegal. Reads return the whole line whatever their size.
+A partial write writes exactly the bytes whose BE is set, and the requester
+must keep them inside the Size window.
+
+Fields the home ignores: ``tgt_id``, the return fields, ``exp_comp_ack``,
+``pcrd_type`` (except on PCrdReturn), ``excl`` on opcodes that have no
+exclusive form, ``snoop_me`` except on atomics, and the stash fields except
+on stash requests.
+
+Requester and subordinate obligations
+-------------------------------------
+
+The testbench models must behave as follows, and the home relies on it.
+
+* A requester reuses a TxnID only after its transaction has completed,
+  including its CompAck. The home does not check this.
+* A requester answers every snoop, even while it has requests outstanding.
+* A requester with a copyback outstanding keeps the line until its
+  CompDBIDResp arrives. A snoop in that time is answered from that copy,
+  the copy becomes I, and dirty data goes to the home (SnpRespData I_PD,
+  SnpRespDataPtl I_PD for a partial line, or SnpRespDataFwded I_PD after a
+  forward). The CopyBackWrData that follows carries Resp I.
+* Otherwise a forwarder keeps a dirty copy as SD and passes no data to the
+  home. A UDP holder cannot forward and answers a forwarding snoop with
+  SnpRespDataPtl I_PD. A UCE holder cannot forward either, and answers
+  SnpResp.
+* A requester sends CompAck for every CompData, for the Comp of CleanUnique
+  and MakeUnique, and for the CompData of a delivered stash. It sends no
+  CompAck for any other response.
+* A requester spends a PCrdGrant on its oldest retried request of the
+  grant's class and partition, resent with AllowRetry 0, or returns it with
+  PCrdReturn.
+* A requester holds no valid copy of a line when it sends a read,
+  CleanInvalid, MakeInvalid, a WriteUnique or an atomic without SnoopMe.
+  CleanUnique is sent from SC or SD, CleanShared without a dirty copy, and
+  Evict only for a clean copy.
+* The subordinate never retries, answers a read with both beats of
+  CompData, and answers a write with DBIDResp first and Comp after the
+  data is written, never combined.
+
+Transaction flows
+=================
+
+A transaction starts when the ingress accepts its request on a home ID, and
+ends (retires) when nothing more is owed on that ID. In between it waits in
+the hazard chain of its line, looks the line up in the filter, and runs the
+flow of its class. Every response of a flow is sent after its filter lookup
+has returned, because the lookup is the serialization point.
+
+Notation
+--------
+
+R is the requester, H the home, SN the subordinate. Q is the recorded owner
+when the filter state is O or U and the owner is not R. P is the presence
+vector without R. T is a stash target. R is never snooped by its own request
+(except an atomic with SnoopMe).
+
+Filter states are I (no entry), S (clean sharers, memory up to date), O (the
+owner holds SD, memory is stale, others may hold SC) and U (the owner holds
+UC, UD, UDP or UCE, memory may be stale). Presence may include requesters
+that dropped a clean line silently, but never omits a holder.
+
+"Lookup write" is the entry the filter writes in the lookup pass. It is
+always safe whatever the snoop responses turn out to be. "Update" is a
+later operation from the tracker that replaces the entry if its tag still
+hits and is dropped otherwise. An update is sent only where a table gives
+one, and its done response is owed before the ID retires. An entry whose
+presence becomes empty becomes I.
+
+Common steps
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Step
+     - MESH
+     - AXI
+   * - DMT read X
+     - H to SN ReadNoSnp (TxnID home ID, ReturnNID R, ReturnTxnID R's
+       TxnID, ReturnResp X). SN to R CompData_X (TxnID R's, DBID home ID,
+       HomeNID H). Nothing returns to H.
+     - home read, then buffer send X
+   * - home read
+     - H to SN ReadNoSnp (ReturnNID H, ReturnTxnID home ID). SN to H two
+       CompData beats (TxnID home ID) into the buffer at memory rank.
+     - AR with ARID home ID mod 64, two R beats into the buffer at memory
+       rank
+   * - memory write M
+     - H to SN WriteNoSnpFull (M full) or WriteNoSnpPtl. SN to H DBIDResp.
+       H to SN two NonCopyBackWrData beats (TxnID the SN's DBID, BE from
+       M). SN to H Comp, which confirms the write.
+     - AW with AWID home ID mod 32, two W beats with WSTRB from M, B
+       confirms the write
+   * - buffer send X
+     - H to R two CompData beats from the buffer line (TxnID R's, DBID home
+       ID, Resp X)
+     - same
+
+TXREQ flits carry Size 6, the line address, AllowRetry 0, ExpCompAck 0, and
+the request's PartID and QoS. Whoever sends a CompData to R, R sends its
+CompAck to the home with TxnID = the DBID of that CompData, which is always
+the home ID (or 0xFFF after an error response). DCT uses a forwarding snoop
+with FwdNID = R's node and FwdTxnID = R's TxnID. The forwarder sends
+CompData to R (TxnID FwdTxnID, DBID = the snoop's TxnID, HomeNID H) and
+SnpRespFwded to H (Resp = its new state, FwdState = the state given to
+R).
+
+DMT is used in MESH for every memory read that needs no merge. In AXI every
+memory read is a home read. DCT is used in both builds.
+
+Reads
+-----
+
+Every read returns the whole line and expects a CompAck. The ID retires
+when the CompAck, every snoop response, every memory write Comp, the last
+beat of any buffer send and any update are done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Request
+     - Old entry
+     - Messages
+     - Lookup write
+     - Update
+   * - ReadNoSnp
+     - any
+     - DMT read I
+     - none
+     - none
+   * - ReadOnce
+     - I, S, or P empty, or owner R
+     - DMT read I
+     - none
+     - none
+   * - ReadOnce
+     - O or U with Q
+     - H to Q SnpOnceFwd. Q to R CompData_I and Q to H SnpRespFwded
+       (Q keeps its state). Fallbacks below
+     - none
+     - if Q is now I, presence minus Q
+   * - ReadClean, ReadNotSharedDirty, ReadShared
+     - I or P empty
+     - DMT read UC
+     - U, owner R, {R}
+     - none
+   * - same
+     - S, or O or U with owner R
+     - DMT read SC
+     - S, P + R
+     - none
+   * - same
+     - O or U with Q
+     - H to Q SnpCleanFwd, SnpNotSharedDirtyFwd or SnpSharedFwd. Q to R
+       CompData_SC, Q to H SnpRespFwded (SD if Q was dirty, else SC).
+       Fallbacks below
+     - O, owner Q, P + R
+     - none if Q kept SD. S, P + R if Q is SC. S, P + R minus Q if Q is I
+   * - ReadUnique
+     - I or P empty
+     - DMT read UC
+     - U, owner R, {R}
+     - none
+   * - ReadUnique
+     - P not empty
+     - H to every member of P SnpUnique. After all responses, a full line
+       gives buffer send (UD_PD if it was dirty, UC if clean), partial
+       dirty data gives home read, merge, buffer send UD_PD, and no data
+       gives DMT read UC
+     - U, owner R, P + R
+     - U, owner R, {R}
+
+When Q does not forward, the read falls back on what Q returned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Q answered
+     - Home action (X is I for ReadOnce, SC for the others)
+   * - SnpRespDataFwded I_PD (Q forwarded with a copyback outstanding)
+     - nothing more for R, and a memory write of the full line
+   * - SnpResp without data (Q had dropped the line, or holds UCE)
+     - DMT read X
+   * - SnpRespData, full line, without a forward
+     - buffer send X, and a memory write of the full line if the data was
+       dirty
+   * - SnpRespDataPtl I_PD (Q held UDP)
+     - home read, merge, buffer send X, memory write of the full merged
+       line
+
+The update after a fallback uses Q's reported state as in the table.
+ReadUnique uses no DCT. It never writes memory, because R takes the dirty
+line.
+
+Dataless requests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Request
+     - Old entry
+     - Messages
+     - Lookup write
+     - Update
+   * - CleanUnique (no Excl, or Excl with monitor held)
+     - any
+     - H to P SnpCleanInvalid. Dirty data returned gives a memory write
+       (full, or the snoop mask), waiting for its Comp. Then H to R Comp_UC
+       (RespErr EXOK when Excl), R to H CompAck
+     - none
+     - U, owner R, {R}
+   * - CleanUnique, Excl, monitor lost
+     - any
+     - H to R Comp_SC with RespErr OK, R to H CompAck. R keeps its copy as
+       it was
+     - none
+     - none
+   * - MakeUnique
+     - any
+     - H to P SnpMakeInvalid (dirty data is discarded). H to R Comp_UC, R
+       to H CompAck
+     - U, owner R, P + R
+     - U, owner R, {R}
+   * - Evict
+     - any
+     - H to R Comp_I
+     - presence minus R. If R was the owner, S while presence remains
+     - none
+   * - CleanShared
+     - O or U with Q
+     - H to Q SnpCleanShared. Dirty data gives a memory write, waiting for
+       its Comp. Then H to R Comp_I
+     - none
+     - O becomes S, U stays
+   * - CleanShared
+     - I, S, or owner R
+     - H to R Comp_I
+     - none
+     - none
+   * - CleanInvalid
+     - any
+     - H to P SnpCleanInvalid. Dirty data gives a memory write, waiting for
+       its Comp. Then H to R Comp_I
+     - none
+     - I
+   * - MakeInvalid
+     - any
+     - H to P SnpMakeInvalid. H to R Comp_I
+     - none
+     - I
+
+The Comp of a cache maintenance request carries no state, and R keeps
+whatever copy it has. A CleanUnique or MakeUnique retires after its CompAck,
+its snoop responses, any memory write Comp and its update. The others
+retire once their Comp is sent and their snoops, memory writes and updates
+are done.
+
+Copybacks
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Request
+     - Old entry
+     - Messages
+     - Lookup write
+     - Update
+   * - WriteBackFull, WriteBackPtl
+     - any
+     - H to R CompDBIDResp (DBID home ID). R to H two CopyBackWrData beats.
+       Resp with _PD gives a memory write with the data's BE, waiting for
+       its Comp. A clean or I copy is dropped
+     - presence minus R. If R was the owner, S while presence remains
+     - none
+   * - WriteCleanFull
+     - any
+     - as WriteBack. R keeps a clean copy
+     - presence unchanged. If R is the owner, O becomes S, U stays
+     - none
+
+A copyback retires once both data beats have arrived and any memory write
+is confirmed.
+
+Non-copyback writes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Request
+     - Old entry
+     - Messages
+     - Lookup write
+     - Update
+   * - WriteNoSnpFull, WriteNoSnpPtl
+     - filter not used
+     - H to R DBIDResp. R to H two NonCopyBackWrData beats. Memory write
+       with the data's BE. H to R Comp after the write's Comp (RespErr
+       EXOK for a successful exclusive). An exclusive whose monitor was
+       lost drops the data, writes nothing and gets Comp with RespErr OK
+     - none
+     - none
+   * - WriteUniqueFull
+     - any
+     - H to P SnpMakeInvalid. H to R DBIDResp. R sends the data. After the
+       data and every snoop response, a full memory write. H to R Comp
+       after its Comp
+     - none
+     - I
+   * - WriteUniquePtl
+     - any
+     - H to P SnpUnique. H to R DBIDResp. R's data and any snooped data
+       merge by rank. After the data and every snoop response, a memory
+       write with the union mask (WriteNoSnpFull when complete). H to R
+       Comp after its Comp
+     - none
+     - I
+
+These writes expect no CompAck. The ID retires after the Comp to R is sent
+and its snoops, memory write and update are done.
+
+Atomics
+-------
+
+The operand is placed at its own byte lanes (Addr[5:0] upward) in the
+NonCopyBackWrData beats, with BE marking exactly those bytes.
+AtomicStore, AtomicLoad and AtomicSwap operate on 2\ :sup:`Size` bytes
+(1 to 8). AtomicCompare carries 2\ :sup:`Size` bytes (2 to 32) at an
+address aligned to that size. The lower half is the compare value and the
+upper half the swap value, and the target is the lower half's bytes. ADD
+wraps, CLR computes memory AND NOT operand, EOR exclusive or, SET or, and
+SMAX, SMIN, UMAX and UMIN compare as signed or unsigned numbers of the
+operand width. AtomicSwap writes the operand. AtomicCompare writes the swap
+value only if the target equals the compare value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Request
+     - Old entry
+     - Messages
+     - Lookup write
+     - Update
+   * - every atomic
+     - any
+     - H to R DBIDResp. R to H the operand, held in the operand store of
+       the ID. H to P SnpUnique, and to R too when SnoopMe is set. A full
+       snooped line is used as it is, otherwise a home read and merge. The
+       ALU writes its result into the buffer line and the whole line is
+       written to memory. AtomicLoad, AtomicSwap and AtomicCompare get
+       CompData_I with the old target value once the ALU is done.
+       AtomicStore gets Comp after the memory write's Comp
+     - none
+     - I
+
+The CompData of an atomic has BE set on the target bytes only, and the
+other bytes are zero. Atomics expect no CompAck. The ID retires after the
+response, the memory write Comp, every snoop response and the update. The
+operand never enters the buffer line and never sets the requester byte mask,
+so it cannot overwrite the value it operates on. A requester that holds the
+line must set SnoopMe. With SnoopMe clear the update removes R anyway.
+
+Stash
+-----
+
+A stash target T is valid when StashNIDValid is set, StashNID is one of the
+32 requesters and T is not R. A StashOnce request with no valid target gets
+Comp_I and changes nothing. A WriteUniqueFullStash with no valid target runs
+as WriteUniqueFull.
+
+For a pulled stash, the CompData to T carries TxnID = the stash snoop's
+TxnID (the home ID) and DBID = the home ID, and T answers with CompAck. The
+DBID field of T's snoop response is ignored. A target may decline any stash,
+and the requester models decline when they hold a request to that line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 40 14 14
+
+   * - Request
+     - Old entry
+     - Messages
+     - Lookup write
+     - Update
+   * - StashOnceShared, StashOnceUnique
+     - T already in presence
+     - H to R Comp_I. Nothing moves
+     - none
+     - none
+   * - StashOnceShared
+     - T not in presence
+     - H to T SnpStashShared. T answers SnpResp I with DataPull 1 to
+       accept or 0 to decline. H to R
+       Comp_I. Declined, nothing more. Pulled, the line goes to T as a
+       ReadShared from T would go to R (DMT, DCT from Q, or buffer, with
+       the same fallbacks), and T sends CompAck
+     - as ReadShared by T
+     - declined, the old entry. Pulled, as ReadShared by T
+   * - StashOnceUnique
+     - T not in presence
+     - H to T SnpStashUnique, answered as above, then H to R Comp_I.
+       Pulled, the line goes to T as a ReadUnique from T would go to R
+       (SnpUnique to P minus T first)
+     - as ReadUnique by T
+     - declined, the old entry. Pulled, U, owner T, {T}
+   * - WriteUniqueFullStash
+     - any
+     - H to T SnpMakeInvalidStash and H to the rest of P SnpMakeInvalid. H
+       to R DBIDResp, R sends the line. Pulled, buffer send UD_PD to T, T
+       sends CompAck, no memory write. Declined, memory write as
+       WriteUniqueFull. H to R Comp after the CompAck or the write's Comp
+     - as ReadUnique by T
+     - pulled, U, owner T, {T}. Declined, I
+
+A stash writes its lookup entry as a read by the target would, because a
+target that pulls the line must be recorded before it can hold it. A
+decline narrows the entry back by an update.
+
+Credit return
+-------------
+
+PCrdReturn carries PCrdType (class) and PartID. It releases the ID held by
+one credit of that requester, class and partition. It gets no response,
+never takes an ID of its own and never reaches the filter. Without a
+matching credit it is dropped and logged as ERR_NO_CREDIT.
+
+Broadcast lookups
+-----------------
+
+A lookup that misses in a set with a poisoned way, and every lookup after
+the poisoned-way table has overflowed, returns broadcast. The tracker then
+treats the line as possibly held dirty by every requester except R.
+
+* Reads send non-forwarding snoops to all 31 other requesters: SnpShared,
+  SnpClean, SnpNotSharedDirty or SnpOnce with RetToSrc set, and SnpUnique
+  for ReadUnique. Holders of the first four keep at most an SC copy and
+  pass dirty data to the home, and a clean holder may also return a copy.
+  R gets SC (I for ReadOnce), or for ReadUnique UD_PD with dirty data and
+  UC without. R is served from the buffer if a full line came back, after
+  a home read and merge if only partial data came back, and by a DMT read
+  otherwise. Dirty data passed to the home is written to memory unless R
+  takes it as UD_PD.
+* Other classes send their usual snoop to all 31 other requesters, and a
+  class that sends no snoop still sends none.
+* A class whose lookup write allocates writes U, owner R, with every
+  presence bit set. The update records the real holders from the responses
+  (owner and state as the responses show, R included where it keeps a
+  copy).
+
+Data buffer merge rule
+----------------------
+
+Each home ID owns one 64-byte buffer line with two byte masks, bytes written
+by the requester and bytes filled from a snoop. The masks are cleared when
+the ID is allocated. Data is ranked by source and never by arrival time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Source
+     - Bytes written
+   * - Requester write data
+     - every byte with BE set
+   * - Snoop data
+     - bytes with BE set that the requester has not written
+   * - Memory data
+     - bytes that neither the requester nor a snoop has written
+
+Snooped data is complete only when its mask is full. A buffer send always
+sends all 64 bytes. Atomic operands go to the operand store instead.
+
+Retire rule
+-----------
+
+An ID retires only when nothing is owed on it: the expected CompAck, every
+snoop response (a forwarder's response often arrives after R's CompAck),
+the confirmation of every memory write (Comp in MESH, B in AXI, and never
+DBIDResp), the last beat of every send from its buffer line, and the done
+response of its update. Retiring frees the ID, releases the line to the
+next request in its chain, and can produce a PCrdGrant.
+
+Flows built in this release
+---------------------------
+
+The RTL builds the six reads, Evict, WriteBackFull, WriteBackPtl,
+WriteCleanFull and PCrdReturn. Every other legal opcode (the other dataless
+requests, the non-copyback writes, the atomics and the stash requests) is
+answered by the ingress with ERR_BAD_OPCODE, using the error response of
+its shape and the sink DBID, until its flow is built.
+
+Retry and protocol credits
+==========================
+
+Accept or retry
+---------------
+
+The ingress decides for the request at the head of its queue in one cycle,
+and one request leaves the queue per cycle. A request that fails a field
+check gets an error response and is never retried. A request with
+AllowRetry 0 and a matching credit is accepted on the ID its credit holds. A
+request with AllowRetry 1 in class c and partition p is retried when
+
+* partition p and class c already have waiting retries from any requester,
+  even if an ID is free, so that late arrivals cannot overtake them, or
+* admission refuses it (see Partitions).
+
+Otherwise it is accepted on a free ID. A retried request leaves the queue,
+gets a RetryAck (TxnID = its own, PCrdType = its class, PartID = its
+partition) and is added to the retry queue of its requester and class. The
+head waits while the response it needs cannot be sent on TXRSP.
+
+Retry queues
+------------
+
+The home keeps one retry queue per requester and class, 8 entries deep, in
+age order. An entry holds the partition of the retried request and the
+class grant count at the time of the retry (its stamp). The class grant
+count counts the PCrdGrants of that class, modulo 2\ :sup:`16`, and the age
+of an entry is the count now minus its stamp. A retry is waiting from its
+RetryAck until a grant is charged to it. A ninth retry for one requester and
+class is still answered with RetryAck, but it is not queued and is logged as
+ERR_RETRY_OVERFLOW. That requester will never get a credit for it.
+
+Credit arbiter
+--------------
+
+The arbiter issues at most one PCrdGrant per cycle.
+
+1. A class is picked by weighted round robin. The current class keeps
+   the grant until it has had ``class_weight`` grants in a row (a weight of
+   0 counts as 1) or has no admissible waiting retry. Then the next class
+   up (wrapping from 3 to 0) that has an admissible waiting retry takes
+   over. Each class also has an age counter of the
+   grants given to other classes while it had an admissible waiting retry.
+   A class whose counter has reached ``class_age_limit`` is granted next,
+   the higher class first if several have, and its counter clears when it
+   is granted. A limit of 0 disables aging.
+2. Within the class, each requester offers its oldest waiting retry whose
+   partition can be admitted now. The oldest of these offers wins, so the
+   age order holds across partitions.
+3. Offers of equal age are taken round robin over requesters.
+
+The grant takes a free ID for its partition and class, charged as admission
+would charge a request. The ID stays held until the credited request arrives
+or the credit is returned. The PCrdGrant carries TxnID 0, PCrdType = the
+class, PartID = the retry's partition and QoS = the class in QoS[3:2]. The
+requester spends it on its oldest retried request of that class and
+partition, which is the retry the home charged. Because of that a capped
+partition's retry never blocks a later retry of another partition from the
+same requester.
+
+When a freed ID and a new arrival could both take the last free ID in one
+cycle, the grant takes it and the arrival is judged on what remains.
+
+Starvation
+----------
+
+The wait of a retried request is the number of PCrdGrants of its class, to
+any requester, sent on TXRSP after its RetryAck and before the grant that
+its requester spends on it. The requirement is a wait of at most 64 grants,
+and the tests print the worst case. A request whose partition is held at
+its maximum quota waits for its own partition's trackers, and that wait is
+counted and printed like any other.
+
+Partitions
+==========
+
+Admission
+---------
+
+Admission charges every ID in use (IDs 0 to 87, for a transaction or a held
+credit) to a partition and to one of three kinds. It keeps, per partition
+p, the count m[p] of IDs charged to its minimum, the count u[p] of every ID
+charged to it, and globally the count s of shared IDs and the count t of
+top-class IDs. The shared pool is 84 minus the sum of the minimum quotas.
+A request or grant of partition p and class c is admitted only if a free ID
+exists, and then charged by the first rule that holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Rule
+     - Condition
+     - Charged to
+   * - 1
+     - m[p] < min[p]
+     - minimum of p
+   * - 2
+     - u[p] < max[p] and s < shared pool
+     - shared pool
+   * - 3
+     - c = 3 and t < 4
+     - held top-class entries
+
+If no rule holds, the request is retried. An ID returns to the kind it was
+charged to when it retires or its credit is returned. The arithmetic
+saturates, and since every admission needs a free ID, quotas rewritten
+under traffic never promise an ID that does not exist. Usage above a lowered
+quota drains as transactions retire. A partition at its maximum is still
+admitted in class 3 while a held top-class entry is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quota register write
+     - Result
+   * - sum of minimum quotas above 84
+     - refused
+   * - a maximum of 0
+     - refused
+   * - a maximum below the minimum
+     - refused
+
+A refused write leaves the register unchanged and answers PSLVERR. A
+written quota applies from the cycle after its access phase.
+
+Memory slots
+------------
+
+At most ``mem_slots`` memory requests are outstanding. A read holds its
+slot until its data has reached the buffer, or for a DMT read until its ID
+retires, and a write holds its slot until it is confirmed. Back-invalidation
+writes use slots too, which cannot deadlock because memory always answers.
+
+Bandwidth regulation
+--------------------
+
+The bandwidth regulator is not built yet. Until it is, memory requests
+issue oldest first within the memory slot limit, with no token check. The
+intended rules follow.
+
+Each partition has a minimum and a maximum token bucket counted in lines,
+with 16 fractional bits. Every cycle each bucket gains its rate (in units of
+2\ :sup:`-16` lines per cycle) up to its depth (in whole lines). Every memory
+request costs one line from both buckets of its partition, and a bucket
+charged below zero stays negative until refilled. Each cycle, if a memory
+slot is free, the scheduler issues the oldest request of the first group
+that has one:
+
+1. back-invalidation writes, and requests of a head that a
+   back-invalidation slot waits on (these skip the token check, and a head's
+   request still charges its partition as debt),
+2. requests whose partition holds at least one minimum token,
+3. requests whose partition holds at least one maximum token.
+
+Within groups 2 and 3, class 3 goes ahead of the others. A partition with
+fewer than one token in both buckets waits. A maximum rate of 0 and a
+maximum depth of 0 are refused by the registers. A partition cannot be shut
+out of memory, because a maximum quota of 0 is refused as well.
+
+Monitors
+--------
+
+Each partition has four monitors, readable over APB: trackers in use (u[p],
+credits held included), integrated occupancy (u[p] summed every cycle),
+memory lines read and memory lines written. A memory request counts one
+line, partial or not. Back-invalidation writes are charged to no partition.
+
+Exclusive monitors
+==================
+
+Each requester has one monitor holding a line address and a valid bit. It
+is read and changed when the lookup result of a request returns, which is
+the serialization point, so monitor changes on one line follow the line's
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event on line L
+     - Monitor change
+   * - ReadShared, ReadClean, ReadNotSharedDirty or ReadNoSnp with Excl,
+       from R
+     - R's monitor set to L (replacing any other line)
+   * - CleanUnique or WriteNoSnp with Excl from R, monitor of R holds L
+     - success (EXOK). Every other monitor on L and R's own are cleared
+   * - CleanUnique or WriteNoSnp with Excl from R, monitor lost
+     - failure (OK). No monitor changes, no snoop is sent, no filter state
+       changes and no data is written
+   * - ReadUnique, MakeUnique, CleanUnique without Excl, WriteUniqueFull,
+       WriteUniquePtl, WriteUniqueFullStash, WriteNoSnp without Excl, any
+       atomic, from R
+     - every monitor on L other than R's is cleared
+   * - anything else (other reads, copybacks, Evict, cache maintenance,
+       stash, back-invalidation)
+     - no change
+
+Because a failed exclusive clears nothing, two requesters that contend for
+one line cannot keep failing each other, so one of them always succeeds.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Two requests to one line
+     - They run one at a time in the order the ingress accepted them, which
+       for accepted requests is RXREQ arrival order. A retried request is
+       ordered by its resent arrival. Each sees the effect of every earlier
+       one.
+   * - Two requests to different lines of one filter set
+     - Order is free. They never allocate the same way, and one may choose
+       the other's new entry as its victim.
+   * - A request and a back-invalidation of its line, before the request's
+       lookup
+     - The lookup matches the slot and parks until the slot retires, after
+       the victim's dirty data is written to memory. The replayed lookup
+       misses. Requests behind it in the chain keep their places.
+   * - A back-invalidation and a head on its line that has already looked
+       up
+     - The back-invalidation waits until that head retires, so it never
+       snoops a requester that is between its response and its CompAck.
+   * - A tracker update and the eviction of its line
+     - The update is dropped. The back-invalidation works from the entry
+       as written at lookup, which covers every holder.
+   * - Parked lookups when a back-invalidation slot frees
+     - Lookups of partitions below their minimum quota replay first, then
+       the rest oldest first.
+   * - A snoop and the snooped requester's copyback of the same line
+     - If the snoop's transaction is ordered first, the requester answers
+       from its copy with the dirty data, and its CopyBackWrData carries
+       Resp I and is dropped. If the copyback is first, its lookup removes
+       the requester, so the later request does not snoop it.
+   * - A back-invalidation and a holder's copyback of the victim line
+     - The holder answers the back-invalidation snoop from its copy. The
+       copyback's lookup parks on the slot, replays after the slot retires
+       and misses, and its data arrives with Resp I and is dropped.
+   * - An atomic to a line that R1 holds UD, and R1's own request to that
+       line arriving together
+     - RXREQ is one queue, so the two are ordered there. If the atomic is
+       first, R1 is snooped with SnpUnique and passes its dirty line, and
+       R1's request runs afterwards (a copyback then carries Resp I). If
+       R1's request is first, it completes, and the atomic then snoops
+       whatever the filter records.
+   * - A DCT forwarder's SnpRespFwded and R's CompAck
+     - Order is free. The ID retires after both.
+   * - Requester write data, snoop data and memory data for one buffer line
+     - Order is free. The merge rank decides each byte.
+   * - One home ID, old and new use
+     - An ID is reused only after it retires, and nothing is owed then. A
+       late message for a retired ID is unexpected and logged.
+   * - One requester TxnID on two requests
+     - Not allowed. The home does not check it.
+   * - Two home IDs on one AXI ID
+     - Responses return in issue order per AXI ID, and the home matches
+       them in that order. A read and a write of one line are never
+       outstanding together.
+   * - A freed ID, a waiting retry and a new arrival
+     - The grant takes the ID first.
+   * - A new arrival and waiting retries of its partition and class
+     - The arrival is retried.
+   * - A retry beyond 8 for one requester and class
+     - RetryAck, not queued, ERR_RETRY_OVERFLOW.
+   * - A declined stash while retries in all four classes are pending
+     - The stash narrows its entry back and retires. Its freed ID goes to
+       the class that the weighted round robin and aging pick, like any
+       other freed ID.
+   * - Two exclusives on one line
+     - The first in line order succeeds and clears the other's monitor,
+       and the second fails.
+   * - An exclusive and a write by another requester on one line
+     - The write clears the monitor only if it is ordered before the
+       exclusive.
+   * - A quota write and an admission in the same cycle
+     - The admission uses the old value.
+   * - A poisoned-way clear and a lookup of that set
+     - Order is free, because software has flushed the caches first.
+   * - Two errors in one cycle
+     - The one from the lower-numbered source (ingress, tracker, snoop,
+       memory port, filter, data buffer) is logged and the other sets the
+       overflow flag. An error in the cycle software clears the log is
+       logged.
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 46 22
+
+   * - Event
+     - Response
+     - Log code
+   * - Malformed request (bad source, opcode, size or slice) or a flow not
+       built
+     - Error response of the request's shape with RespErr NDERR and DBID
+       0xFFF (table below). The request never reaches the hazard chain or
+       the filter and the home keeps no state for it. If it carried a
+       matching credit, the credit's ID is released
+     - the check's code
+   * - AllowRetry 0 without a matching credit
+     - Error response of the request's shape
+     - ERR_NO_CREDIT
+   * - PCrdReturn without a matching credit
+     - dropped
+     - ERR_NO_CREDIT
+   * - Retry beyond the queue depth
+     - RetryAck, not queued
+     - ERR_RETRY_OVERFLOW
+   * - Home read returns an error (subordinate RespErr, AXI SLVERR or
+       DECERR) on either beat
+     - Data from memory is treated as bad for the whole line. R's CompData
+       carries DERR on both beats. A write-back of the line carries only
+       requester and snoop bytes, and an atomic does not apply its
+       operation
+     - ERR_MEM_READ
+   * - DMT read with an error
+     - The subordinate marks the beat to R. The home does not see it
+     - not logged
+   * - Memory write returns an error
+     - R's Comp carries NDERR where a Comp is still owed (a copyback or a
+       back-invalidation has none)
+     - ERR_MEM_WRITE
+   * - Snoop response or snoop data with an error
+     - All snooped data of the transaction is treated as bad and never
+       written to memory, and R is not served from it without a home read.
+       R's response carries DERR if it has data, NDERR if not
+     - ERR_SNOOP
+   * - Requester write data with an error on either beat
+     - The write data is not written to memory
+     - not logged
+   * - Response, CompAck or data for an ID or opcode that does not expect
+       it
+     - dropped
+     - ERR_UNEXPECTED_RSP or ERR_UNEXPECTED_DAT
+   * - Anything on TxnID 0xFFF
+     - dropped
+     - not logged
+   * - Filter single-bit error
+     - corrected, counted, written back with the next write of the way or
+       a scrub write
+     - not logged
+   * - Filter double-bit error in a looked-up set
+     - the way is poisoned (never allocated, misses in its set broadcast),
+       the lookup is handled as broadcast
+     - ERR_SF_UNCORRECTABLE
+   * - Poisoned-way table full
+     - every lookup broadcasts until the filter is reinitialized
+     - ERR_SF_POISON_FULL
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request
+     - Error response
+   * - reads
+     - CompData_I, both beats zero with BE all ones, NDERR, DBID 0xFFF. R
+       sends CompAck on 0xFFF
+   * - copybacks, WriteNoSnp, WriteUnique, WriteUniqueFullStash
+     - CompDBIDResp, NDERR, DBID 0xFFF. R sends its data on 0xFFF
+   * - AtomicStore
+     - CompDBIDResp, NDERR, DBID 0xFFF
+   * - AtomicLoad, AtomicSwap, AtomicCompare
+     - DBIDResp with DBID 0xFFF, then CompData_I of zeros with NDERR
+   * - dataless requests, StashOnce
+     - Comp_I, NDERR, DBID 0xFFF. R sends CompAck on 0xFFF where it would
+       for a Comp
+   * - PCrdReturn
+     - none
+
+Software clears a poisoned way in two steps. It first flushes every
+requester cache (every requester writes back and invalidates all its lines)
+while the way is still in the table, and then clears the table entry, which
+writes an encoded Invalid entry into the way. Clearing without the flush can
+lose a line that the way recorded, and leaving the bad codeword in place
+would poison the way again at the next lookup. After an overflow, software
+stops traffic, flushes, and reinitializes the filter.
+
+The error log keeps the first error's code, source node, address and TxnID,
+and an overflow flag that is set by any later error while the log is full.
+Each code has a status bit that its events set and software clears, and
+``o_irq`` is high while a status bit and its enable are both set. The
+corrected-error count and the poisoned-way table are readable as well.
+
+Registers
+=========
+
+.. include:: registers.rst
