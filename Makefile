@@ -22,9 +22,9 @@ all: lint elab test
 lint:
 	@for v in 0 1; do \
 	  echo "lint: verilator MEM_PORT=$$v"; \
-	  verilator --lint-only -Wall -f rtl/ahn.f --top-module ahn_top -GMEM_PORT=$$v || exit 1; \
+	  verilator --lint-only -Wall -F rtl/ahn.f --top-module ahn_top -GMEM_PORT=$$v || exit 1; \
 	  echo "lint: slang MEM_PORT=$$v"; \
-	  slang -q -f rtl/ahn.f --top ahn_top -G MEM_PORT=$$v || exit 1; \
+	  slang -q -F rtl/ahn.f --top ahn_top -G MEM_PORT=$$v || exit 1; \
 	done
 
 elab:

@@ -1,5 +1,5 @@
 # Whole-design elaboration check: no latch, loop, undriven or multiply driven net
-read_slang -D SYNTHESIS -f rtl/ahn.f --top ahn_top
+read_slang -D SYNTHESIS -F rtl/ahn.f --top ahn_top
 hierarchy -check -top ahn_top
 proc
 flatten
