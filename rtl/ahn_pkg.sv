@@ -1,6 +1,9 @@
 // Angler-HN shared parameters, encodings, flit layouts and unit-to-unit types
 package ahn_pkg;
 
+  // Some constants are published for the testbench and the documents only
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build selector
   typedef enum logic {
     MEM_PORT_MESH = 1'b0,
@@ -463,6 +466,8 @@ package ahn_pkg;
     endcase
   endfunction
 
+  // Field extractors take a whole field and use one slice of it
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic class_t qos_class(input qos_t qos);
     qos_class = qos[QOS_W-1-:CLASS_W];
   endfunction
@@ -482,6 +487,7 @@ package ahn_pkg;
   function automatic sf_tag_t line_tag(input line_t line);
     line_tag = line[SF_TAG_LSB-LINE_OFFSET_W+:SF_TAG_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------
   // Unit-to-unit interfaces. Each carries a valid beside it. Those marked
@@ -694,5 +700,7 @@ package ahn_pkg;
     logic   grant;
     class_t grant_class;
   } ingress_stat_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
