@@ -20,11 +20,12 @@ export TMPDIR ?= /tmp
 all: lint elab test
 
 lint:
-	@for v in 0 1; do \
-	  echo "lint: verilator MEM_PORT=$$v"; \
-	  verilator --lint-only -Wall -F rtl/ahn.f --top-module ahn_top -GMEM_PORT=$$v || exit 1; \
-	  echo "lint: slang MEM_PORT=$$v"; \
-	  slang -q -F rtl/ahn.f --top ahn_top -G MEM_PORT=$$v || exit 1; \
+	@for v in MESH AXI; do \
+	  echo "lint: verilator MEM_PORT=MEM_PORT_$$v"; \
+	  verilator --lint-only -Wall -F rtl/ahn.f --top-module ahn_top \
+	    -GMEM_PORT=$$( [ $$v = AXI ] && echo 1 || echo 0 ) -Mdir $(BUILD)/lint || exit 1; \
+	  echo "lint: slang MEM_PORT=MEM_PORT_$$v"; \
+	  slang -q -F rtl/ahn.f --top ahn_top -G MEM_PORT=ahn_pkg::MEM_PORT_$$v || exit 1; \
 	done
 
 elab:
