@@ -1715,6 +1715,8 @@ At most ``mem_slots`` memory requests are outstanding. A read holds its
 slot until its data has reached the buffer, or for a DMT read until its ID
 retires, and a write holds its slot until it is confirmed. Back-invalidation
 writes use slots too, which cannot deadlock because memory always answers.
+The reset value of 96 covers every ID, so the limit holds nothing back
+until software lowers it.
 
 Bandwidth regulation
 --------------------

@@ -1,0 +1,2 @@
+ahn_hazard.sv
+ahn_regs.sv

@@ -1,0 +1,124 @@
+// Register header constants for the register testbench
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+
+#include "../../../sw/ahn_regs.h"
+
+namespace {
+
+struct Constant {
+  const char *name;
+  unsigned value;
+};
+
+#define CONSTANT(name) {#name, (name)}
+
+const Constant kConstants[] = {
+    CONSTANT(AHN_QUOTA_MASK),
+    CONSTANT(AHN_QUOTA_MIN_RESET),
+    CONSTANT(AHN_QUOTA_MAX_RESET),
+    CONSTANT(AHN_QUOTA_MIN_SUM_MAX),
+    CONSTANT(AHN_CLASS_WEIGHT),
+    CONSTANT(AHN_CLASS_WEIGHT_MASK),
+    CONSTANT(AHN_CLASS_WEIGHT_RESET),
+    CONSTANT(AHN_CLASS_AGE_LIMIT),
+    CONSTANT(AHN_CLASS_AGE_LIMIT_MASK),
+    CONSTANT(AHN_CLASS_AGE_LIMIT_RESET),
+    CONSTANT(AHN_MEM_SLOTS),
+    CONSTANT(AHN_MEM_SLOTS_MASK),
+    CONSTANT(AHN_MEM_SLOTS_RESET),
+    CONSTANT(AHN_BUCKET_RATE_MASK),
+    CONSTANT(AHN_BUCKET_RATE_RESET),
+    CONSTANT(AHN_BUCKET_DEPTH_MIN_SHIFT),
+    CONSTANT(AHN_BUCKET_DEPTH_MAX_SHIFT),
+    CONSTANT(AHN_BUCKET_DEPTH_MASK),
+    CONSTANT(AHN_BUCKET_DEPTH_RESET),
+    CONSTANT(AHN_SF_CORRECTED_COUNT),
+    CONSTANT(AHN_SF_UNCORRECTABLE_COUNT),
+    CONSTANT(AHN_COUNT_CLEAR),
+    CONSTANT(AHN_COUNT_CLEAR_INGRESS),
+    CONSTANT(AHN_COUNT_CLEAR_SF),
+    CONSTANT(AHN_SF_STATUS),
+    CONSTANT(AHN_SF_STATUS_INIT_DONE),
+    CONSTANT(AHN_SF_STATUS_POISON_OVERFLOW),
+    CONSTANT(AHN_SF_REINIT),
+    CONSTANT(AHN_SF_REINIT_START),
+    CONSTANT(AHN_SF_POISON_CLEAR),
+    CONSTANT(AHN_SF_POISON_CLEAR_INDEX_MASK),
+    CONSTANT(AHN_SF_POISON_ENTRIES),
+    CONSTANT(AHN_SF_POISON_SET_SHIFT),
+    CONSTANT(AHN_SF_POISON_SET_MASK),
+    CONSTANT(AHN_SF_POISON_WAY_SHIFT),
+    CONSTANT(AHN_SF_POISON_WAY_MASK),
+    CONSTANT(AHN_SF_POISON_VALID),
+    CONSTANT(AHN_ERR_STATUS),
+    CONSTANT(AHN_ERR_ENABLE),
+    CONSTANT(AHN_ERR_ENABLE_RESET),
+    CONSTANT(AHN_ERR_CLEAR),
+    CONSTANT(AHN_ERR_CLEAR_LOG),
+    CONSTANT(AHN_ERR_CODE_MASK),
+    CONSTANT(AHN_ERR_LOG_INFO),
+    CONSTANT(AHN_ERR_LOG_CODE_SHIFT),
+    CONSTANT(AHN_ERR_LOG_CODE_MASK),
+    CONSTANT(AHN_ERR_LOG_UNIT_SHIFT),
+    CONSTANT(AHN_ERR_LOG_UNIT_MASK),
+    CONSTANT(AHN_ERR_LOG_SRC_ID_SHIFT),
+    CONSTANT(AHN_ERR_LOG_SRC_ID_MASK),
+    CONSTANT(AHN_ERR_LOG_OVERFLOW),
+    CONSTANT(AHN_ERR_LOG_VALID),
+    CONSTANT(AHN_ERR_LOG_ADDR_LO),
+    CONSTANT(AHN_ERR_LOG_ADDR_HI),
+    CONSTANT(AHN_ERR_LOG_ADDR_HI_MASK),
+    CONSTANT(AHN_ERR_LOG_TXN),
+    CONSTANT(AHN_ERR_LOG_TXN_MASK),
+    CONSTANT(AHN_ERR_BAD_OPCODE),
+    CONSTANT(AHN_ERR_BAD_SIZE),
+    CONSTANT(AHN_ERR_BAD_SLICE),
+    CONSTANT(AHN_ERR_BAD_SOURCE),
+    CONSTANT(AHN_ERR_MEM_READ),
+    CONSTANT(AHN_ERR_MEM_WRITE),
+    CONSTANT(AHN_ERR_SNOOP),
+    CONSTANT(AHN_ERR_UNEXPECTED_RSP),
+    CONSTANT(AHN_ERR_UNEXPECTED_DAT),
+    CONSTANT(AHN_ERR_NO_CREDIT),
+    CONSTANT(AHN_ERR_RETRY_OVERFLOW),
+    CONSTANT(AHN_ERR_SF_UNCORRECTABLE),
+    CONSTANT(AHN_ERR_SF_POISON_FULL),
+    CONSTANT(AHN_ERR_UNIT_INGRESS),
+    CONSTANT(AHN_ERR_UNIT_TRACKER),
+    CONSTANT(AHN_ERR_UNIT_SNOOP),
+    CONSTANT(AHN_ERR_UNIT_MEMPORT),
+    CONSTANT(AHN_ERR_UNIT_SF),
+    CONSTANT(AHN_ERR_UNIT_DATABUF),
+    CONSTANT(AHN_MONITOR_BASE),
+    CONSTANT(AHN_MONITOR_LAST),
+};
+
+}  // namespace
+
+extern "C" unsigned ahn_reg_constant(const char *name) {
+  for (const Constant &constant : kConstants) {
+    if (std::strcmp(constant.name, name) == 0) {
+      return constant.value;
+    }
+  }
+  std::fprintf(stderr, "tb_regs: %s is not in the register header table\n", name);
+  std::abort();
+}
+
+extern "C" unsigned ahn_reg_offset(const char *name, int index) {
+  const unsigned i = static_cast<unsigned>(index);
+  if (std::strcmp(name, "AHN_QUOTA_MIN") == 0) return AHN_QUOTA_MIN(i);
+  if (std::strcmp(name, "AHN_QUOTA_MAX") == 0) return AHN_QUOTA_MAX(i);
+  if (std::strcmp(name, "AHN_CLASS_WEIGHT_SHIFT") == 0) return AHN_CLASS_WEIGHT_SHIFT(i);
+  if (std::strcmp(name, "AHN_BUCKET_MIN_RATE") == 0) return AHN_BUCKET_MIN_RATE(i);
+  if (std::strcmp(name, "AHN_BUCKET_MAX_RATE") == 0) return AHN_BUCKET_MAX_RATE(i);
+  if (std::strcmp(name, "AHN_BUCKET_DEPTH") == 0) return AHN_BUCKET_DEPTH(i);
+  if (std::strcmp(name, "AHN_RETRY_COUNT") == 0) return AHN_RETRY_COUNT(i);
+  if (std::strcmp(name, "AHN_GRANT_COUNT") == 0) return AHN_GRANT_COUNT(i);
+  if (std::strcmp(name, "AHN_SF_POISON") == 0) return AHN_SF_POISON(i);
+  if (std::strcmp(name, "AHN_ERR_BIT") == 0) return AHN_ERR_BIT(i);
+  std::fprintf(stderr, "tb_regs: %s is not an indexed name of the register header\n", name);
+  std::abort();
+}

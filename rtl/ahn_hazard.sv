@@ -1,0 +1,404 @@
+// Line hazard CAM with per-line wait chains
+//
+// Every admitted request is written into the CAM on its own ID. Only the tail of
+// a line's chain takes part in the insert compare, so a hit links the request
+// behind exactly one entry and a miss makes it the head of a new chain. Heads
+// send one lookup each to the filter, and a retiring head hands the line to its
+// successor, which then sends its own lookup. Back-invalidation slots search the
+// CAM for a head on their line that has already passed its lookup.
+module ahn_hazard
+  import ahn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic   i_alloc_valid,
+    input alloc_t i_alloc,
+
+    output logic    o_lookup_valid,
+    output sf_req_t o_lookup,
+    input  logic    i_lookup_ready,
+
+    input logic    i_sf_rsp_valid,
+    input sf_rsp_t i_sf_rsp,
+
+    input logic    i_retire_valid,
+    input retire_t i_retire,
+
+    input  logic           i_search_valid,
+    input  hazard_search_t i_search,
+    output logic           o_found_valid,
+    output hazard_found_t  o_found
+);
+
+  // Back-invalidation IDs never insert, so the CAM holds the request IDs only.
+  localparam int unsigned ENTRIES = NUM_REQ_ID;
+
+  typedef struct packed {
+    line_t   line;
+    req_op_e opcode;
+    rn_t     rn;
+    part_t   part_id;
+    logic    below_min;
+  } request_t;
+
+  localparam int unsigned REQUEST_W = $bits(request_t);
+
+  function automatic logic [ENTRIES-1:0] first_one(input logic [ENTRIES-1:0] bits);
+    logic [ENTRIES-1:0] lower;
+    lower = bits << 1;
+    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      lower = lower | (lower << shift);
+    end
+    return bits & ~lower;
+  endfunction
+
+  // Entry state
+  logic [ENTRIES-1:0] valid_r;
+  logic [ENTRIES-1:0] head_r;
+  logic [ENTRIES-1:0] tail_r;
+  logic [ENTRIES-1:0] lookup_pending_r;
+  logic [ENTRIES-1:0] looked_up_r;
+  id_t [ENTRIES-1:0] next_r;
+  request_t [ENTRIES-1:0] request_r;
+
+  // Insert stage
+  logic insert_valid_r;
+  id_t insert_id_r;
+  request_t insert_r;
+
+  // Lookup output
+  logic lookup_valid_r;
+  id_t lookup_id_r;
+  request_t lookup_request_r;
+  id_t pick_pointer_r;
+
+  // Search answer
+  logic found_valid_r;
+  hazard_found_t found_r;
+
+  logic [ENTRIES-1:0] insert_select;
+  logic [ENTRIES-1:0] retire_select;
+  logic [ENTRIES-1:0] response_select;
+  logic [ENTRIES-1:0] tail_match;
+  logic [ENTRIES-1:0] link_select;
+  logic [ENTRIES-1:0] search_match;
+  logic insert_linked;
+  logic insert_new_head;
+
+  logic wake_valid;
+  id_t wake_id;
+  logic [ENTRIES-1:0] wake_select;
+
+  logic [ENTRIES-1:0] pick_above;
+  logic [ENTRIES-1:0] pick_select;
+  id_t pick_id;
+  logic [REQUEST_W-1:0] pick_request;
+  logic lookup_free;
+  logic pending_any;
+  logic lookup_from_pending;
+  logic lookup_from_insert;
+
+  id_t search_id;
+
+  // Register the alloc
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      insert_valid_r <= 1'b0;
+    end else begin
+      insert_valid_r <= i_alloc_valid && (i_alloc.id < ID_W'(ENTRIES));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      insert_id_r <= i_alloc.id;
+      insert_r.line <= pa_line(i_alloc.addr);
+      insert_r.opcode <= i_alloc.opcode;
+      insert_r.rn <= i_alloc.rn;
+      insert_r.part_id <= i_alloc.part_id;
+      insert_r.below_min <= i_alloc.below_min;
+    end
+  end
+
+  // Per-entry compare and decode
+  // Compare and link share one cycle, because each match bit drives the link
+  // write of its own entry with no encode. The next insert then sees this one
+  // in the CAM without a bypass. A tail that retires in the insert cycle is left
+  // out of the link, because it can no longer wake a successor, and the new
+  // request becomes the head instead.
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      insert_select[j] = insert_valid_r && (insert_id_r == ID_W'(j));
+      retire_select[j] = i_retire_valid && (i_retire.id == ID_W'(j));
+      response_select[j] = i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_LOOKUP)
+          && (i_sf_rsp.id == ID_W'(j));
+      tail_match[j] = valid_r[j] && tail_r[j] && (request_r[j].line == insert_r.line);
+      link_select[j] = insert_valid_r && tail_match[j] && !retire_select[j];
+    end
+  end
+
+  assign insert_linked   = |link_select;
+  assign insert_new_head = insert_valid_r && !insert_linked;
+
+  // Wake the successor of a retiring head
+  always_comb begin
+    wake_valid = 1'b0;
+    wake_id = '0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (retire_select[j] && valid_r[j] && !tail_r[j]) begin
+        wake_valid = 1'b1;
+        wake_id = wake_id | next_r[j];
+      end
+    end
+    for (int j = 0; j < ENTRIES; j++) begin
+      wake_select[j] = wake_valid && (wake_id == ID_W'(j));
+    end
+  end
+
+  // Round-robin pick of a pending lookup
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      pick_above[j] = ID_W'(j) > pick_pointer_r;
+    end
+    if ((lookup_pending_r & pick_above) != '0) begin
+      pick_select = first_one(lookup_pending_r & pick_above);
+    end else begin
+      pick_select = first_one(lookup_pending_r);
+    end
+    pick_id = '0;
+    pick_request = '0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (pick_select[j]) begin
+        pick_id = pick_id | ID_W'(j);
+        pick_request = pick_request | REQUEST_W'(request_r[j]);
+      end
+    end
+  end
+
+  // A new head goes straight to the output only when nothing else is pending,
+  // so the fast path never overtakes a waiting lookup.
+  assign lookup_free = !lookup_valid_r || i_lookup_ready;
+  assign pending_any = |lookup_pending_r;
+  assign lookup_from_pending = lookup_free && pending_any;
+  assign lookup_from_insert = lookup_free && !pending_any && insert_new_head;
+
+  // Entry control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      head_r <= '0;
+      tail_r <= '0;
+      lookup_pending_r <= '0;
+      looked_up_r <= '0;
+    end else begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (response_select[j]) begin
+          looked_up_r[j] <= 1'b1;
+        end
+
+        if (link_select[j]) begin
+          tail_r[j] <= 1'b0;
+        end
+
+        if (wake_select[j]) begin
+          head_r[j] <= 1'b1;
+          lookup_pending_r[j] <= 1'b1;
+        end
+
+        if (lookup_from_pending && pick_select[j]) begin
+          lookup_pending_r[j] <= 1'b0;
+        end
+
+        if (retire_select[j]) begin
+          valid_r[j] <= 1'b0;
+          head_r[j] <= 1'b0;
+          tail_r[j] <= 1'b0;
+          lookup_pending_r[j] <= 1'b0;
+          looked_up_r[j] <= 1'b0;
+        end
+
+        if (insert_select[j]) begin
+          valid_r[j] <= 1'b1;
+          head_r[j] <= !insert_linked;
+          tail_r[j] <= 1'b1;
+          lookup_pending_r[j] <= !insert_linked && !lookup_from_insert;
+          looked_up_r[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Entry payload and links
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (insert_select[j]) begin
+        request_r[j] <= insert_r;
+      end
+      if (link_select[j]) begin
+        next_r[j] <= insert_id_r;
+      end
+    end
+  end
+
+  // Lookup output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+      pick_pointer_r <= ID_W'(ENTRIES - 1);
+    end else begin
+      if (lookup_free) begin
+        lookup_valid_r <= lookup_from_pending || lookup_from_insert;
+      end
+      if (lookup_from_pending) begin
+        pick_pointer_r <= pick_id;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_from_pending) begin
+      lookup_id_r <= pick_id;
+      lookup_request_r <= request_t'(pick_request);
+    end else if (lookup_from_insert) begin
+      lookup_id_r <= insert_id_r;
+      lookup_request_r <= insert_r;
+    end
+  end
+
+  always_comb begin
+    o_lookup = '0;
+    o_lookup.op = SF_OP_LOOKUP;
+    o_lookup.id = lookup_id_r;
+    o_lookup.line = lookup_request_r.line;
+    o_lookup.opcode = lookup_request_r.opcode;
+    o_lookup.rn = lookup_request_r.rn;
+    o_lookup.part_id = lookup_request_r.part_id;
+    o_lookup.below_min = lookup_request_r.below_min;
+  end
+
+  assign o_lookup_valid = lookup_valid_r;
+
+  // Search for a looked-up head
+  // A lookup response in the search cycle counts, and a head retiring in that
+  // cycle does not, so a slot never waits for a retire it has already missed.
+  always_comb begin
+    search_id = '0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      search_match[j] = valid_r[j] && head_r[j] && (looked_up_r[j] || response_select[j])
+          && !retire_select[j] && (request_r[j].line == i_search.line);
+      if (search_match[j]) begin
+        search_id = search_id | ID_W'(j);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      found_valid_r <= 1'b0;
+    end else begin
+      found_valid_r <= i_search_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_search_valid) begin
+      found_r.slot <= i_search.slot;
+      found_r.hit  <= search_match != '0;
+      found_r.id   <= search_id;
+    end
+  end
+
+  assign o_found_valid = found_valid_r;
+  assign o_found = found_r;
+
+  // Unused alloc and response fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the line, the lookup fields and the ID of an alloc are kept here.
+  logic unused_alloc;
+  assign unused_alloc = ^{i_alloc.src_id, i_alloc.txn_id, i_alloc.size, i_alloc.addr[LINE_OFFSET_W-1:0],
+                          i_alloc.qos, i_alloc.exp_comp_ack, i_alloc.excl, i_alloc.snoop_me,
+                          i_alloc.stash_nid_valid, i_alloc.stash_nid};
+  // The hazard only needs to know that a head's lookup has completed.
+  logic unused_response;
+  assign unused_response = ^{i_sf_rsp.hit, i_sf_rsp.state, i_sf_rsp.owner, i_sf_rsp.presence,
+                             i_sf_rsp.broadcast, i_sf_rsp.dropped};
+  // Retire bookkeeping by partition and class belongs to admission.
+  logic unused_retire;
+  assign unused_retire = ^{i_retire.part_id, i_retire.req_class};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  logic [ENTRIES-1:0] line_match;
+  logic search_single;
+  logic lookup_stalled;
+  logic retire_request;
+  logic response_lookup;
+  logic [ENTRIES-1:0] live_head;
+
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      line_match[j] = valid_r[j] && (request_r[j].line == insert_r.line);
+    end
+  end
+
+  assign search_single = $onehot0(search_match);
+  assign lookup_stalled = o_lookup_valid && !i_lookup_ready;
+  assign retire_request = i_retire_valid && (i_retire.id < ID_W'(ENTRIES));
+  assign response_lookup = i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_LOOKUP);
+  assign live_head = valid_r & head_r;
+
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // Insert
+  a_alloc_id_range :
+  assert property (i_alloc_valid |-> i_alloc.id < ID_W'(ENTRIES));
+
+  a_insert_free_id :
+  assert property (insert_valid_r |-> (valid_r & insert_select) == '0);
+
+  a_one_tail_per_line :
+  assert property (insert_valid_r |-> $onehot0(tail_match));
+
+  a_new_head_alone :
+  assert property (insert_new_head |-> (line_match & ~retire_select) == '0);
+
+  // Lookup, response and retire order
+  a_lookup_stable :
+  assert property (lookup_stalled |=> o_lookup_valid && $stable(o_lookup));
+
+  a_response_for_sent_lookup :
+  assert property (response_lookup |-> (response_select & live_head & ~looked_up_r
+                                        & ~lookup_pending_r) != '0);
+
+  a_response_after_handshake :
+  assert property (response_lookup |-> !(lookup_valid_r && (lookup_id_r == i_sf_rsp.id)));
+
+  a_retire_looked_up_head :
+  assert property (retire_request |-> (retire_select & live_head & looked_up_r) != '0);
+
+  // Entry state
+  a_pending_is_head :
+  assert property ((lookup_pending_r & ~(live_head & ~looked_up_r)) == '0);
+
+  a_looked_up_is_head :
+  assert property ((looked_up_r & ~live_head) == '0);
+
+  a_wake_not_pending :
+  assert property ((wake_select & (lookup_pending_r | head_r)) == '0);
+
+  a_one_found :
+  assert property (i_search_valid |-> search_single);
+
+  // Chain order
+  for (genvar j = 0; j < ENTRIES; j++) begin : g_chain_check
+    a_chain_order :
+    assert property (valid_r[j] && !tail_r[j] |-> (next_r[j] < ID_W'(ENTRIES))
+                     && valid_r[next_r[j]] && !head_r[next_r[j]]
+                     && (request_r[next_r[j]].line == request_r[j].line));
+  end
+`endif
+
+endmodule
