@@ -2,111 +2,601 @@
 module ahn_top
   import ahn_pkg::*;
 #(
-  parameter mem_port_e MEM_PORT = MEM_PORT_MESH
+    parameter mem_port_e MEM_PORT = MEM_PORT_MESH
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Straps
-  input  node_t                i_home_nid,
-  input  logic [SLICE_W-1:0]   i_slice_id,
-  input  node_t                i_sn_nid,
-  input  node_t                i_rn_base,
+    // Straps
+    input node_t               i_home_nid,
+    input logic  [SLICE_W-1:0] i_slice_id,
+    input node_t               i_sn_nid,
+    input node_t               i_rn_base,
 
-  // RXREQ
-  input  logic                 i_rxreq_valid,
-  input  req_flit_t            i_rxreq_flit,
-  output logic                 o_rxreq_lcrdv,
+    // RXREQ
+    input  logic      i_rxreq_valid,
+    input  req_flit_t i_rxreq_flit,
+    output logic      o_rxreq_lcrdv,
 
-  // RXRSP
-  input  logic                 i_rxrsp_valid,
-  input  rsp_flit_t            i_rxrsp_flit,
-  output logic                 o_rxrsp_lcrdv,
+    // RXRSP
+    input  logic      i_rxrsp_valid,
+    input  rsp_flit_t i_rxrsp_flit,
+    output logic      o_rxrsp_lcrdv,
 
-  // RXDAT
-  input  logic                 i_rxdat_valid,
-  input  dat_flit_t            i_rxdat_flit,
-  output logic                 o_rxdat_lcrdv,
+    // RXDAT
+    input  logic      i_rxdat_valid,
+    input  dat_flit_t i_rxdat_flit,
+    output logic      o_rxdat_lcrdv,
 
-  // TXREQ
-  output logic                 o_txreq_valid,
-  output req_flit_t            o_txreq_flit,
-  input  logic                 i_txreq_lcrdv,
+    // TXREQ
+    output logic      o_txreq_valid,
+    output req_flit_t o_txreq_flit,
+    input  logic      i_txreq_lcrdv,
 
-  // TXRSP
-  output logic                 o_txrsp_valid,
-  output rsp_flit_t            o_txrsp_flit,
-  input  logic                 i_txrsp_lcrdv,
+    // TXRSP
+    output logic      o_txrsp_valid,
+    output rsp_flit_t o_txrsp_flit,
+    input  logic      i_txrsp_lcrdv,
 
-  // TXSNP
-  output logic                 o_txsnp_valid,
-  output snp_flit_t            o_txsnp_flit,
-  input  logic                 i_txsnp_lcrdv,
+    // TXSNP
+    output logic      o_txsnp_valid,
+    output snp_flit_t o_txsnp_flit,
+    input  logic      i_txsnp_lcrdv,
 
-  // TXDAT
-  output logic                 o_txdat_valid,
-  output dat_flit_t            o_txdat_flit,
-  input  logic                 i_txdat_lcrdv,
+    // TXDAT
+    output logic      o_txdat_valid,
+    output dat_flit_t o_txdat_flit,
+    input  logic      i_txdat_lcrdv,
 
-  // AXI4 write address
-  output logic                 o_axi_awvalid,
-  input  logic                 i_axi_awready,
-  output logic [AXI_WID_W-1:0] o_axi_awid,
-  output pa_t                  o_axi_awaddr,
-  output logic [7:0]           o_axi_awlen,
-  output logic [2:0]           o_axi_awsize,
-  output logic [1:0]           o_axi_awburst,
-  output logic [3:0]           o_axi_awcache,
-  output logic [2:0]           o_axi_awprot,
-  output qos_t                 o_axi_awqos,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the MESH memory port is built, so the AXI inputs are not read.
+    // AXI4 write address
+    output logic                 o_axi_awvalid,
+    input  logic                 i_axi_awready,
+    output logic [AXI_WID_W-1:0] o_axi_awid,
+    output pa_t                  o_axi_awaddr,
+    output logic [          7:0] o_axi_awlen,
+    output logic [          2:0] o_axi_awsize,
+    output logic [          1:0] o_axi_awburst,
+    output logic [          3:0] o_axi_awcache,
+    output logic [          2:0] o_axi_awprot,
+    output qos_t                 o_axi_awqos,
 
-  // AXI4 write data
-  output logic                 o_axi_wvalid,
-  input  logic                 i_axi_wready,
-  output data_t                o_axi_wdata,
-  output be_t                  o_axi_wstrb,
-  output logic                 o_axi_wlast,
+    // AXI4 write data
+    output logic  o_axi_wvalid,
+    input  logic  i_axi_wready,
+    output data_t o_axi_wdata,
+    output be_t   o_axi_wstrb,
+    output logic  o_axi_wlast,
 
-  // AXI4 write response
-  input  logic                 i_axi_bvalid,
-  output logic                 o_axi_bready,
-  input  logic [AXI_WID_W-1:0] i_axi_bid,
-  input  logic [1:0]           i_axi_bresp,
+    // AXI4 write response
+    input  logic                 i_axi_bvalid,
+    output logic                 o_axi_bready,
+    input  logic [AXI_WID_W-1:0] i_axi_bid,
+    input  logic [          1:0] i_axi_bresp,
 
-  // AXI4 read address
-  output logic                 o_axi_arvalid,
-  input  logic                 i_axi_arready,
-  output logic [AXI_RID_W-1:0] o_axi_arid,
-  output pa_t                  o_axi_araddr,
-  output logic [7:0]           o_axi_arlen,
-  output logic [2:0]           o_axi_arsize,
-  output logic [1:0]           o_axi_arburst,
-  output logic [3:0]           o_axi_arcache,
-  output logic [2:0]           o_axi_arprot,
-  output qos_t                 o_axi_arqos,
+    // AXI4 read address
+    output logic                 o_axi_arvalid,
+    input  logic                 i_axi_arready,
+    output logic [AXI_RID_W-1:0] o_axi_arid,
+    output pa_t                  o_axi_araddr,
+    output logic [          7:0] o_axi_arlen,
+    output logic [          2:0] o_axi_arsize,
+    output logic [          1:0] o_axi_arburst,
+    output logic [          3:0] o_axi_arcache,
+    output logic [          2:0] o_axi_arprot,
+    output qos_t                 o_axi_arqos,
 
-  // AXI4 read data
-  input  logic                 i_axi_rvalid,
-  output logic                 o_axi_rready,
-  input  logic [AXI_RID_W-1:0] i_axi_rid,
-  input  data_t                i_axi_rdata,
-  input  logic [1:0]           i_axi_rresp,
-  input  logic                 i_axi_rlast,
+    // AXI4 read data
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic  [AXI_RID_W-1:0] i_axi_rid,
+    input  data_t                 i_axi_rdata,
+    input  logic  [          1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // APB4
-  input  logic                 i_apb_psel,
-  input  logic                 i_apb_penable,
-  input  logic                 i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
-  input  logic [31:0]          i_apb_pwdata,
-  input  logic [3:0]           i_apb_pstrb,
-  input  logic [2:0]           i_apb_pprot,
-  output logic                 o_apb_pready,
-  output logic [31:0]          o_apb_prdata,
-  output logic                 o_apb_pslverr,
+    // APB4
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [          31:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic                  o_apb_pready,
+    output logic [          31:0] o_apb_prdata,
+    output logic                  o_apb_pslverr,
 
-  // Error interrupt
-  output logic                 o_irq
+    // Error interrupt
+    output logic o_irq
 );
+
+  // Link channels
+  logic                          rxreq_head_valid;
+  req_flit_t                     rxreq_head;
+  logic                          rxreq_pop;
+  logic                          rxrsp_valid;
+  rsp_flit_t                     rxrsp;
+  logic                          rxdat_valid;
+  dat_flit_t                     rxdat;
+
+  logic                          txreq_src_valid    [          1];
+  req_flit_t                     txreq_src_flit     [          1];
+  logic                          txreq_src_ready    [          1];
+  logic                          txrsp_src_valid    [          2];
+  rsp_flit_t                     txrsp_src_flit     [          2];
+  logic                          txrsp_src_ready    [          2];
+  logic                          txsnp_src_valid    [          1];
+  snp_flit_t                     txsnp_src_flit     [          1];
+  logic                          txsnp_src_ready    [          1];
+  logic                          txdat_src_valid    [          1];
+  dat_flit_t                     txdat_src_flit     [          1];
+  logic                          txdat_src_ready    [          1];
+
+  // Ingress
+  logic                          alloc_valid;
+  alloc_t                        alloc;
+  logic                          ingress_rsp_valid;
+  rsp_flit_t                     ingress_rsp;
+  logic                          ingress_rsp_ready;
+  ingress_stat_t                 ingress_stat;
+
+  // Hazard and filter
+  logic                          lookup_valid;
+  sf_req_t                       lookup;
+  logic                          lookup_ready;
+  logic                          update_valid;
+  sf_req_t                       update;
+  logic                          update_ready;
+  logic                          sf_rsp_valid;
+  sf_rsp_t                       sf_rsp;
+  logic                          victim_valid;
+  victim_t                       victim;
+  logic                          sf_init_done;
+  sf_stat_t                      sf_stat;
+  sf_ctrl_t                      sf_ctrl;
+  binv_slot_t     [NUM_BINV-1:0] binv_slots;
+  logic           [NUM_BINV-1:0] binv_free;
+  logic           [NUM_BINV-1:0] binv_retire;
+  logic                          search_valid;
+  hazard_search_t                search;
+  logic                          found_valid;
+  hazard_found_t                 found;
+
+  // Tracker
+  logic                          retire_valid;
+  retire_t                       retire;
+  logic                          tracker_rsp_valid;
+  rsp_flit_t                     tracker_rsp;
+  logic                          tracker_rsp_ready;
+
+  // Snoop jobs
+  logic                          trk_snp_job_valid;
+  snp_job_t                      trk_snp_job;
+  logic                          trk_snp_job_ready;
+  logic                          binv_snp_job_valid;
+  snp_job_t                      binv_snp_job;
+  logic                          binv_snp_job_ready;
+  logic                          snp_done_valid;
+  snp_done_t                     snp_done;
+
+  // Memory requests
+  logic                          trk_mem_req_valid;
+  mem_req_t                      trk_mem_req;
+  logic                          trk_mem_req_ready;
+  logic                          binv_mem_req_valid;
+  mem_req_t                      binv_mem_req;
+  logic                          binv_mem_req_ready;
+  logic                          mem_done_valid;
+  mem_done_t                     mem_done;
+
+  // Data buffer
+  logic                          db_send_valid      [ DB_CLIENTS];
+  dat_send_t                     db_send            [ DB_CLIENTS];
+  logic                          db_send_ready      [ DB_CLIENTS];
+  logic                          db_sent_valid;
+  dat_sent_t                     db_sent;
+  logic                          db_clear_valid;
+  id_t                           db_clear_id;
+  id_mask_t                      expect_req_data;
+  id_mask_t                      expect_snp_data;
+  id_mask_t                      expect_mem_data;
+
+  // Registers and errors
+  cfg_t                          cfg;
+  err_event_t                    err                [NUM_ERR_SRC];
+
+  // RXREQ takes no request until the filter has initialized.
+  ahn_link_rx #(
+      .FLIT_T (req_flit_t),
+      .DEPTH  (REQ_QUEUE_DEPTH),
+      .CREDITS(RXREQ_CREDITS)
+  ) u_rxreq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_credit_enable(sf_init_done),
+      .i_valid        (i_rxreq_valid),
+      .i_flit         (i_rxreq_flit),
+      .o_lcrdv        (o_rxreq_lcrdv),
+      .o_head_valid   (rxreq_head_valid),
+      .o_head         (rxreq_head),
+      .i_pop          (rxreq_pop)
+  );
+
+  // RXRSP and RXDAT heads are seen by every consumer and popped every cycle.
+  ahn_link_rx #(
+      .FLIT_T (rsp_flit_t),
+      .DEPTH  (RXRSP_CREDITS),
+      .CREDITS(RXRSP_CREDITS)
+  ) u_rxrsp (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_credit_enable(1'b1),
+      .i_valid        (i_rxrsp_valid),
+      .i_flit         (i_rxrsp_flit),
+      .o_lcrdv        (o_rxrsp_lcrdv),
+      .o_head_valid   (rxrsp_valid),
+      .o_head         (rxrsp),
+      .i_pop          (rxrsp_valid)
+  );
+
+  ahn_link_rx #(
+      .FLIT_T (dat_flit_t),
+      .DEPTH  (RXDAT_CREDITS),
+      .CREDITS(RXDAT_CREDITS)
+  ) u_rxdat (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_credit_enable(1'b1),
+      .i_valid        (i_rxdat_valid),
+      .i_flit         (i_rxdat_flit),
+      .o_lcrdv        (o_rxdat_lcrdv),
+      .o_head_valid   (rxdat_valid),
+      .o_head         (rxdat),
+      .i_pop          (rxdat_valid)
+  );
+
+  // Transmit channels
+  ahn_link_tx #(
+      .FLIT_T (req_flit_t),
+      .NUM_SRC(1)
+  ) u_txreq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_src_valid(txreq_src_valid),
+      .i_src_flit (txreq_src_flit),
+      .o_src_ready(txreq_src_ready),
+      .o_valid    (o_txreq_valid),
+      .o_flit     (o_txreq_flit),
+      .i_lcrdv    (i_txreq_lcrdv)
+  );
+
+  assign txrsp_src_valid[0] = ingress_rsp_valid;
+  assign txrsp_src_flit[0]  = ingress_rsp;
+  assign ingress_rsp_ready  = txrsp_src_ready[0];
+  assign txrsp_src_valid[1] = tracker_rsp_valid;
+  assign txrsp_src_flit[1]  = tracker_rsp;
+  assign tracker_rsp_ready  = txrsp_src_ready[1];
+
+  ahn_link_tx #(
+      .FLIT_T (rsp_flit_t),
+      .NUM_SRC(2)
+  ) u_txrsp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_src_valid(txrsp_src_valid),
+      .i_src_flit (txrsp_src_flit),
+      .o_src_ready(txrsp_src_ready),
+      .o_valid    (o_txrsp_valid),
+      .o_flit     (o_txrsp_flit),
+      .i_lcrdv    (i_txrsp_lcrdv)
+  );
+
+  ahn_link_tx #(
+      .FLIT_T (snp_flit_t),
+      .NUM_SRC(1)
+  ) u_txsnp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_src_valid(txsnp_src_valid),
+      .i_src_flit (txsnp_src_flit),
+      .o_src_ready(txsnp_src_ready),
+      .o_valid    (o_txsnp_valid),
+      .o_flit     (o_txsnp_flit),
+      .i_lcrdv    (i_txsnp_lcrdv)
+  );
+
+  ahn_link_tx #(
+      .FLIT_T (dat_flit_t),
+      .NUM_SRC(1)
+  ) u_txdat (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_src_valid(txdat_src_valid),
+      .i_src_flit (txdat_src_flit),
+      .o_src_ready(txdat_src_ready),
+      .o_valid    (o_txdat_valid),
+      .o_flit     (o_txdat_flit),
+      .i_lcrdv    (i_txdat_lcrdv)
+  );
+
+  // Ingress and admission
+  ahn_ingress u_ingress (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_home_nid      (i_home_nid),
+      .i_slice_id      (i_slice_id),
+      .i_rn_base       (i_rn_base),
+      .i_req_valid     (rxreq_head_valid),
+      .i_req           (rxreq_head),
+      .o_req_pop       (rxreq_pop),
+      .o_alloc_valid   (alloc_valid),
+      .o_alloc         (alloc),
+      .i_retire_valid  (retire_valid),
+      .i_retire        (retire),
+      .o_rsp_valid     (ingress_rsp_valid),
+      .o_rsp           (ingress_rsp),
+      .i_rsp_ready     (ingress_rsp_ready),
+      .o_dat_send_valid(db_send_valid[DB_CLIENT_INGRESS]),
+      .o_dat_send      (db_send[DB_CLIENT_INGRESS]),
+      .i_dat_send_ready(db_send_ready[DB_CLIENT_INGRESS]),
+      .i_cfg           (cfg),
+      .o_stat          (ingress_stat),
+      .o_err           (err[ERR_SRC_INGRESS])
+  );
+
+  // Hazard chains
+  ahn_hazard u_hazard (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc_valid (alloc_valid),
+      .i_alloc       (alloc),
+      .o_lookup_valid(lookup_valid),
+      .o_lookup      (lookup),
+      .i_lookup_ready(lookup_ready),
+      .i_sf_rsp_valid(sf_rsp_valid),
+      .i_sf_rsp      (sf_rsp),
+      .i_retire_valid(retire_valid),
+      .i_retire      (retire),
+      .i_search_valid(search_valid),
+      .i_search      (search),
+      .o_found_valid (found_valid),
+      .o_found       (found)
+  );
+
+  // Snoop filter
+  ahn_sf u_sf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_lookup_valid(lookup_valid),
+      .i_lookup      (lookup),
+      .o_lookup_ready(lookup_ready),
+      .i_update_valid(update_valid),
+      .i_update      (update),
+      .o_update_ready(update_ready),
+      .o_rsp_valid   (sf_rsp_valid),
+      .o_rsp         (sf_rsp),
+      .o_victim_valid(victim_valid),
+      .o_victim      (victim),
+      .i_binv_slots  (binv_slots),
+      .i_binv_free   (binv_free),
+      .i_binv_retire (binv_retire),
+      .o_init_done   (sf_init_done),
+      .o_stat        (sf_stat),
+      .i_ctrl        (sf_ctrl),
+      .o_err         (err[ERR_SRC_SF])
+  );
+
+  // Back-invalidation
+  ahn_binv u_binv (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_victim_valid  (victim_valid),
+      .i_victim        (victim),
+      .o_slots         (binv_slots),
+      .o_free          (binv_free),
+      .o_slot_retire   (binv_retire),
+      .o_search_valid  (search_valid),
+      .o_search        (search),
+      .i_found_valid   (found_valid),
+      .i_found         (found),
+      .i_retire_valid  (retire_valid),
+      .i_retire        (retire),
+      .o_snp_job_valid (binv_snp_job_valid),
+      .o_snp_job       (binv_snp_job),
+      .i_snp_job_ready (binv_snp_job_ready),
+      .i_snp_done_valid(snp_done_valid),
+      .i_snp_done      (snp_done),
+      .o_mem_req_valid (binv_mem_req_valid),
+      .o_mem_req       (binv_mem_req),
+      .i_mem_req_ready (binv_mem_req_ready),
+      .i_mem_done_valid(mem_done_valid),
+      .i_mem_done      (mem_done),
+      .o_db_clear_valid(db_clear_valid),
+      .o_db_clear_id   (db_clear_id)
+  );
+
+  // Transaction tracker
+  ahn_tracker u_tracker (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_home_nid       (i_home_nid),
+      .i_rn_base        (i_rn_base),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc          (alloc),
+      .i_sf_rsp_valid   (sf_rsp_valid),
+      .i_sf_rsp         (sf_rsp),
+      .o_update_valid   (update_valid),
+      .o_update         (update),
+      .i_update_ready   (update_ready),
+      .o_retire_valid   (retire_valid),
+      .o_retire         (retire),
+      .o_snp_job_valid  (trk_snp_job_valid),
+      .o_snp_job        (trk_snp_job),
+      .i_snp_job_ready  (trk_snp_job_ready),
+      .i_snp_done_valid (snp_done_valid),
+      .i_snp_done       (snp_done),
+      .o_mem_req_valid  (trk_mem_req_valid),
+      .o_mem_req        (trk_mem_req),
+      .i_mem_req_ready  (trk_mem_req_ready),
+      .i_mem_done_valid (mem_done_valid),
+      .i_mem_done       (mem_done),
+      .o_dat_send_valid (db_send_valid[DB_CLIENT_TRACKER]),
+      .o_dat_send       (db_send[DB_CLIENT_TRACKER]),
+      .i_dat_send_ready (db_send_ready[DB_CLIENT_TRACKER]),
+      .i_dat_sent_valid (db_sent_valid),
+      .i_dat_sent       (db_sent),
+      .o_rsp_valid      (tracker_rsp_valid),
+      .o_rsp            (tracker_rsp),
+      .i_rsp_ready      (tracker_rsp_ready),
+      .i_rxrsp_valid    (rxrsp_valid),
+      .i_rxrsp          (rxrsp),
+      .i_rxdat_valid    (rxdat_valid),
+      .i_rxdat          (rxdat),
+      .o_expect_req_data(expect_req_data),
+      .o_err            (err[ERR_SRC_TRACKER])
+  );
+
+  // Snoop engine
+  ahn_snoop u_snoop (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_home_nid       (i_home_nid),
+      .i_rn_base        (i_rn_base),
+      .i_trk_job_valid  (trk_snp_job_valid),
+      .i_trk_job        (trk_snp_job),
+      .o_trk_job_ready  (trk_snp_job_ready),
+      .i_binv_job_valid (binv_snp_job_valid),
+      .i_binv_job       (binv_snp_job),
+      .o_binv_job_ready (binv_snp_job_ready),
+      .o_done_valid     (snp_done_valid),
+      .o_done           (snp_done),
+      .o_snp_valid      (txsnp_src_valid[0]),
+      .o_snp            (txsnp_src_flit[0]),
+      .i_snp_ready      (txsnp_src_ready[0]),
+      .i_rxrsp_valid    (rxrsp_valid),
+      .i_rxrsp          (rxrsp),
+      .i_rxdat_valid    (rxdat_valid),
+      .i_rxdat          (rxdat),
+      .o_expect_snp_data(expect_snp_data),
+      .o_err            (err[ERR_SRC_SNOOP])
+  );
+
+  // Data buffer
+  ahn_databuf u_databuf (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_home_nid        (i_home_nid),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc           (alloc),
+      .i_binv_clear_valid(db_clear_valid),
+      .i_binv_clear_id   (db_clear_id),
+      .i_rxdat_valid     (rxdat_valid),
+      .i_rxdat           (rxdat),
+      .i_expect_req_data (expect_req_data),
+      .i_expect_snp_data (expect_snp_data),
+      .i_expect_mem_data (expect_mem_data),
+      .i_send_valid      (db_send_valid),
+      .i_send            (db_send),
+      .o_send_ready      (db_send_ready),
+      .o_sent_valid      (db_sent_valid),
+      .o_sent            (db_sent),
+      .o_dat_valid       (txdat_src_valid[0]),
+      .o_dat             (txdat_src_flit[0]),
+      .i_dat_ready       (txdat_src_ready[0]),
+      .o_err             (err[ERR_SRC_DATABUF])
+  );
+
+  // Memory port, MESH build
+  ahn_memport_mesh u_memport (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_home_nid       (i_home_nid),
+      .i_sn_nid         (i_sn_nid),
+      .i_trk_req_valid  (trk_mem_req_valid),
+      .i_trk_req        (trk_mem_req),
+      .o_trk_req_ready  (trk_mem_req_ready),
+      .i_binv_req_valid (binv_mem_req_valid),
+      .i_binv_req       (binv_mem_req),
+      .o_binv_req_ready (binv_mem_req_ready),
+      .o_done_valid     (mem_done_valid),
+      .o_done           (mem_done),
+      .o_txreq_valid    (txreq_src_valid[0]),
+      .o_txreq          (txreq_src_flit[0]),
+      .i_txreq_ready    (txreq_src_ready[0]),
+      .i_rxrsp_valid    (rxrsp_valid),
+      .i_rxrsp          (rxrsp),
+      .i_rxdat_valid    (rxdat_valid),
+      .i_rxdat          (rxdat),
+      .o_send_valid     (db_send_valid[DB_CLIENT_MEMPORT]),
+      .o_send           (db_send[DB_CLIENT_MEMPORT]),
+      .i_send_ready     (db_send_ready[DB_CLIENT_MEMPORT]),
+      .i_sent_valid     (db_sent_valid),
+      .i_sent           (db_sent),
+      .i_retire_valid   (retire_valid),
+      .i_retire         (retire),
+      .o_expect_mem_data(expect_mem_data),
+      .i_cfg            (cfg),
+      .o_err            (err[ERR_SRC_MEMPORT])
+  );
+
+  // Registers and error log
+  ahn_regs u_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_apb_psel    (i_apb_psel),
+      .i_apb_penable (i_apb_penable),
+      .i_apb_pwrite  (i_apb_pwrite),
+      .i_apb_paddr   (i_apb_paddr),
+      .i_apb_pwdata  (i_apb_pwdata),
+      .i_apb_pstrb   (i_apb_pstrb),
+      .i_apb_pprot   (i_apb_pprot),
+      .o_apb_pready  (o_apb_pready),
+      .o_apb_prdata  (o_apb_prdata),
+      .o_apb_pslverr (o_apb_pslverr),
+      .o_cfg         (cfg),
+      .i_err         (err),
+      .i_ingress_stat(ingress_stat),
+      .i_sf_stat     (sf_stat),
+      .o_sf_ctrl     (sf_ctrl),
+      .o_irq         (o_irq)
+  );
+
+  // AXI4 manager, not built in this release. Its outputs are held at zero.
+  assign o_axi_awvalid = 1'b0;
+  assign o_axi_awid = '0;
+  assign o_axi_awaddr = '0;
+  assign o_axi_awlen = '0;
+  assign o_axi_awsize = '0;
+  assign o_axi_awburst = '0;
+  assign o_axi_awcache = '0;
+  assign o_axi_awprot = '0;
+  assign o_axi_awqos = '0;
+  assign o_axi_wvalid = 1'b0;
+  assign o_axi_wdata = '0;
+  assign o_axi_wstrb = '0;
+  assign o_axi_wlast = 1'b0;
+  assign o_axi_bready = 1'b0;
+  assign o_axi_arvalid = 1'b0;
+  assign o_axi_arid = '0;
+  assign o_axi_araddr = '0;
+  assign o_axi_arlen = '0;
+  assign o_axi_arsize = '0;
+  assign o_axi_arburst = '0;
+  assign o_axi_arcache = '0;
+  assign o_axi_arprot = '0;
+  assign o_axi_arqos = '0;
+  assign o_axi_rready = 1'b0;
+
+`ifndef SYNTHESIS
+  // Only the MESH memory port exists so far, so an AXI build must not
+  // simulate as if it were one.
+  initial begin
+    if (MEM_PORT != MEM_PORT_MESH) begin
+      $fatal(1, "ahn_top: the AXI memory port is not built");
+    end
+  end
+`endif
 
 endmodule

@@ -1,0 +1,2 @@
+-F rtl/ahn.f
+dv/unit/top_smoke/tb_top_smoke.sv

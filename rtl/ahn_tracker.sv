@@ -1,0 +1,686 @@
+// Transaction tracker. Each request ID owns an entry that is created at
+// admission, starts its flow when its lookup result arrives, and retires once
+// nothing more is owed on the ID. The rules that turn results into work are
+// computed once here for the lookup and the snoop summary, and per entry for
+// later steps. Schedulers then pick one entry per output per cycle.
+module ahn_tracker
+  import ahn_pkg::*;
+  import ahn_trk_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input node_t i_home_nid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Requester node IDs arrive with every request, so the strap is not needed.
+    input node_t i_rn_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Size, stash and SnoopMe serve flows that are not built yet.
+    input logic   i_alloc_valid,
+    input alloc_t i_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A dropped update needs no action, so the flag is not read.
+    input logic    i_sf_rsp_valid,
+    input sf_rsp_t i_sf_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic    o_update_valid,
+    output sf_req_t o_update,
+    input  logic    i_update_ready,
+
+    output logic    o_retire_valid,
+    output retire_t o_retire,
+
+    output logic      o_snp_job_valid,
+    output snp_job_t  o_snp_job,
+    input  logic      i_snp_job_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Forwarded state and DataPull matter to the stash flows only.
+    input  logic      i_snp_done_valid,
+    input  snp_done_t i_snp_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic      o_mem_req_valid,
+    output mem_req_t  o_mem_req,
+    input  logic      i_mem_req_ready,
+    input  logic      i_mem_done_valid,
+    input  mem_done_t i_mem_done,
+
+    output logic      o_dat_send_valid,
+    output dat_send_t o_dat_send,
+    input  logic      i_dat_send_ready,
+    input  logic      i_dat_sent_valid,
+    input  dat_sent_t i_dat_sent,
+
+    output logic      o_rsp_valid,
+    output rsp_flit_t o_rsp,
+    input  logic      i_rsp_ready,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the header fields that identify a CompAck or a write data beat are
+    // read here. The data itself goes to the buffer.
+    input logic      i_rxrsp_valid,
+    input rsp_flit_t i_rxrsp,
+    input logic      i_rxdat_valid,
+    input dat_flit_t i_rxdat,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output id_mask_t   o_expect_req_data,
+    output err_event_t o_err
+);
+
+  localparam int unsigned ENTRIES = TRK_ENTRIES;
+  localparam int unsigned CLIENT_W = $clog2(DB_CLIENTS);
+
+  // Per-entry state
+  logic [ENTRIES-1:0] entry_active;
+  logic [ENTRIES-1:0] entry_idle;
+  logic [ENTRIES-1:0] entry_ack_last;
+  trk_req_t entry_req[ENTRIES];
+  trk_view_t entry_view[ENTRIES];
+  trk_action_t entry_action[ENTRIES];
+  trk_todo_t entry_todo[ENTRIES];
+  trk_owed_t entry_owed[ENTRIES];
+  logic [BEATS-1:0] entry_beats[ENTRIES];
+
+  // Events per entry
+  logic [ENTRIES-1:0] alloc_hit;
+  logic [ENTRIES-1:0] start_hit;
+  logic [ENTRIES-1:0] update_done_hit;
+  logic [ENTRIES-1:0] snooped_hit;
+  logic [ENTRIES-1:0] mem_done_hit;
+  logic [ENTRIES-1:0] ack_hit;
+  logic [ENTRIES-1:0] beat_hit;
+  logic [ENTRIES-1:0] sent_hit;
+  trk_todo_t taken[ENTRIES];
+
+  // Central rules
+  trk_req_t alloc_req;
+  trk_req_t lookup_req;
+  trk_view_t start_view;
+  trk_step_t start_step;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The monitor result decides the exclusive stores, whose flows are not built yet.
+  logic monitor_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  trk_req_t snooped_req;
+  trk_view_t snooped_view;
+  trk_action_t snooped_action;
+  trk_snooped_t snooped_info;
+
+  // Incoming responses and data
+  logic rsp_is_ack;
+  logic rsp_not_ours;
+  logic [ENTRIES-1:0] rsp_onehot;
+  logic [ENTRIES-1:0] ack_ready;
+  logic rsp_unexpected;
+  logic dat_is_write;
+  logic dat_not_ours;
+  logic [ENTRIES-1:0] dat_onehot;
+  logic [ENTRIES-1:0] beat_ready;
+  logic dat_unexpected;
+  logic beat_index;
+  logic beat_dirty;
+  logic beat_err;
+
+  // Schedulers
+  logic [ENTRIES-1:0] rsp_request;
+  logic [ENTRIES-1:0] dat_request;
+  logic [ENTRIES-1:0] snp_request;
+  logic [ENTRIES-1:0] mem_request;
+  logic [ENTRIES-1:0] upd_request;
+  logic [ENTRIES-1:0] rsp_grant;
+  logic [ENTRIES-1:0] dat_grant;
+  logic [ENTRIES-1:0] snp_grant;
+  logic [ENTRIES-1:0] mem_grant;
+  logic [ENTRIES-1:0] upd_grant;
+  logic [ENTRIES-1:0] retire_grant;
+  logic [ENTRIES-1:0] sched_retire_grant;
+  logic [ENTRIES-1:0] ack_retire_hit;
+  logic ack_retire;
+  logic sched_retire_valid;
+  id_t sched_retire_index;
+  id_t rsp_index;
+  id_t dat_index;
+  id_t snp_index;
+  id_t mem_index;
+  id_t upd_index;
+  id_t retire_index;
+  logic rsp_accept;
+  logic dat_accept;
+  logic snp_accept;
+  logic mem_accept;
+  logic upd_accept;
+
+  // Picked entries
+  trk_req_t rsp_req;
+  trk_action_t rsp_action;
+  trk_req_t dat_req;
+  trk_action_t dat_action;
+  trk_req_t snp_req;
+  trk_view_t snp_view;
+  trk_action_t snp_action;
+  trk_req_t mem_req;
+  trk_action_t mem_action;
+  trk_req_t upd_req;
+  trk_view_t upd_view;
+  trk_req_t retire_req;
+
+  // Errors
+  err_event_t rsp_err_event;
+  err_event_t dat_err_event;
+  err_event_t held_err_r;
+  err_event_t err_r;
+
+  function automatic logic [ENTRIES-1:0] id_onehot(input logic valid, input txn_t id);
+    for (int n = 0; n < ENTRIES; n++) begin
+      id_onehot[n] = valid && (id == txn_t'(n));
+    end
+  endfunction
+
+  // Allocation
+  assign alloc_hit = id_onehot(i_alloc_valid, txn_t'(i_alloc.id));
+
+  always_comb begin
+    alloc_req.rn = i_alloc.rn;
+    alloc_req.src_id = i_alloc.src_id;
+    alloc_req.txn_id = i_alloc.txn_id;
+    alloc_req.opcode = i_alloc.opcode;
+    alloc_req.line = pa_line(i_alloc.addr);
+    alloc_req.qos = i_alloc.qos;
+    alloc_req.part_id = i_alloc.part_id;
+    alloc_req.below_min = i_alloc.below_min;
+    alloc_req.excl = i_alloc.excl;
+  end
+
+  // Lookup results
+  assign start_hit = id_onehot(
+      i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_LOOKUP), txn_t'(i_sf_rsp.id)
+  );
+  assign update_done_hit = id_onehot(
+      i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_UPDATE), txn_t'(i_sf_rsp.id)
+  );
+
+  always_comb begin
+    lookup_req = '0;
+    for (int n = 0; n < ENTRIES; n++) begin
+      if (start_hit[n]) begin
+        lookup_req = lookup_req | entry_req[n];
+      end
+    end
+  end
+
+  assign start_view = lookup_view(i_sf_rsp);
+  assign start_step = flow_start(lookup_req, start_view);
+
+  ahn_trk_monitor u_monitor (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (start_hit != '0),
+      .i_rn    (lookup_req.rn),
+      .i_line  (lookup_req.line),
+      .i_opcode(lookup_req.opcode),
+      .i_excl  (lookup_req.excl),
+      .o_pass  (monitor_pass)
+  );
+
+  // Snoop summaries
+  assign snooped_hit = id_onehot(i_snp_done_valid, txn_t'(i_snp_done.id));
+
+  always_comb begin
+    snooped_req = '0;
+    snooped_view = '0;
+    snooped_action = '0;
+    for (int n = 0; n < ENTRIES; n++) begin
+      if (snooped_hit[n]) begin
+        snooped_req = snooped_req | entry_req[n];
+        snooped_view = snooped_view | entry_view[n];
+        snooped_action = snooped_action | entry_action[n];
+      end
+    end
+  end
+
+  assign snooped_info = flow_snooped(snooped_req, snooped_view, snooped_action, i_snp_done);
+
+  // Memory and buffer completions
+  assign mem_done_hit = id_onehot(i_mem_done_valid, txn_t'(i_mem_done.id));
+  assign sent_hit = id_onehot(
+      i_dat_sent_valid && (i_dat_sent.client == CLIENT_W'(DB_CLIENT_TRACKER)), txn_t'(i_dat_sent.id)
+  );
+
+  // CompAck. IDs of the back-invalidation slots belong to another unit, and
+  // the sink DBID of error responses is dropped without a log entry.
+  assign rsp_is_ack = i_rxrsp_valid && (i_rxrsp.opcode == RSP_COMP_ACK);
+  assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID) ||
+      ((i_rxrsp.txn_id >= txn_t'(BINV_ID_BASE)) && (i_rxrsp.txn_id < txn_t'(NUM_ID)));
+  assign rsp_onehot = id_onehot(rsp_is_ack, i_rxrsp.txn_id);
+
+  always_comb begin
+    for (int n = 0; n < ENTRIES; n++) begin
+      ack_ready[n] = entry_active[n] && entry_owed[n].ack && !entry_owed[n].lookup &&
+          (entry_req[n].src_id == i_rxrsp.src_id);
+    end
+  end
+
+  assign ack_hit = rsp_onehot & ack_ready;
+  assign rsp_unexpected = rsp_is_ack && !rsp_not_ours && (ack_hit == '0);
+
+  // Write data beats
+  assign dat_is_write = i_rxdat_valid && ((i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) ||
+                                          (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA));
+  assign dat_not_ours = (i_rxdat.txn_id == SINK_DBID) ||
+      ((i_rxdat.txn_id >= txn_t'(BINV_ID_BASE)) && (i_rxdat.txn_id < txn_t'(NUM_ID)));
+  assign dat_onehot = id_onehot(
+      dat_is_write && (i_rxdat.data_id < dataid_t'(BEATS)), i_rxdat.txn_id
+  );
+  assign beat_index = i_rxdat.data_id[0];
+  assign beat_dirty = i_rxdat.resp[2];
+  assign beat_err = (i_rxdat.resp_err == RESPERR_DERR) || (i_rxdat.resp_err == RESPERR_NDERR);
+
+  always_comb begin
+    for (int n = 0; n < ENTRIES; n++) begin
+      beat_ready[n] = entry_owed[n].wdata && !entry_beats[n][beat_index] &&
+          (wdata_opcode(entry_req[n].opcode) == i_rxdat.opcode) &&
+          (entry_req[n].src_id == i_rxdat.src_id);
+    end
+  end
+
+  assign beat_hit = dat_onehot & beat_ready;
+  assign dat_unexpected = dat_is_write && !dat_not_ours && (beat_hit == '0);
+
+  // Entries
+  for (genvar n = 0; n < ENTRIES; n++) begin : g_entry
+    assign taken[n] = '{
+            snp: snp_grant[n] && snp_accept,
+            mem: mem_grant[n] && mem_accept,
+            rsp: rsp_grant[n] && rsp_accept,
+            dat: dat_grant[n] && dat_accept,
+            upd: upd_grant[n] && upd_accept
+        };
+
+    ahn_trk_entry u_entry (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_alloc       (alloc_hit[n]),
+        .i_alloc_req   (alloc_req),
+        .i_start       (start_hit[n]),
+        .i_start_view  (start_view),
+        .i_start_step  (start_step),
+        .i_snooped     (snooped_hit[n]),
+        .i_snooped_info(snooped_info),
+        .i_mem_done    (mem_done_hit[n]),
+        .i_mem_done_op (i_mem_done.op),
+        .i_mem_done_err(i_mem_done.err),
+        .i_beat        (beat_hit[n]),
+        .i_beat_index  (beat_index),
+        .i_beat_dirty  (beat_dirty),
+        .i_beat_err    (beat_err),
+        .i_ack         (ack_hit[n]),
+        .i_sent        (sent_hit[n]),
+        .i_update_done (update_done_hit[n]),
+        .i_taken       (taken[n]),
+        .i_retire      (retire_grant[n]),
+        .o_active      (entry_active[n]),
+        .o_req         (entry_req[n]),
+        .o_view        (entry_view[n]),
+        .o_action      (entry_action[n]),
+        .o_todo        (entry_todo[n]),
+        .o_owed        (entry_owed[n]),
+        .o_beats       (entry_beats[n]),
+        .o_idle        (entry_idle[n]),
+        .o_ack_last    (entry_ack_last[n])
+    );
+
+    assign rsp_request[n] = entry_todo[n].rsp;
+    assign dat_request[n] = entry_todo[n].dat;
+    assign snp_request[n] = entry_todo[n].snp;
+    assign mem_request[n] = entry_todo[n].mem;
+    assign upd_request[n] = entry_todo[n].upd;
+  end
+
+  // Schedulers
+  assign rsp_accept = o_rsp_valid && i_rsp_ready;
+  assign dat_accept = o_dat_send_valid && i_dat_send_ready;
+  assign snp_accept = o_snp_job_valid && i_snp_job_ready;
+  assign mem_accept = o_mem_req_valid && i_mem_req_ready;
+  assign upd_accept = o_update_valid && i_update_ready;
+
+  ahn_trk_sched #(
+      .WIDTH(ENTRIES),
+      .GROUP(TRK_GROUP)
+  ) u_rsp_sched (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(rsp_request),
+      .i_accept (rsp_accept),
+      .o_valid  (o_rsp_valid),
+      .o_grant  (rsp_grant),
+      .o_index  (rsp_index)
+  );
+
+  ahn_trk_sched #(
+      .WIDTH(ENTRIES),
+      .GROUP(TRK_GROUP)
+  ) u_dat_sched (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(dat_request),
+      .i_accept (dat_accept),
+      .o_valid  (o_dat_send_valid),
+      .o_grant  (dat_grant),
+      .o_index  (dat_index)
+  );
+
+  ahn_trk_sched #(
+      .WIDTH(ENTRIES),
+      .GROUP(TRK_GROUP)
+  ) u_snp_sched (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(snp_request),
+      .i_accept (snp_accept),
+      .o_valid  (o_snp_job_valid),
+      .o_grant  (snp_grant),
+      .o_index  (snp_index)
+  );
+
+  ahn_trk_sched #(
+      .WIDTH(ENTRIES),
+      .GROUP(TRK_GROUP)
+  ) u_mem_sched (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(mem_request),
+      .i_accept (mem_accept),
+      .o_valid  (o_mem_req_valid),
+      .o_grant  (mem_grant),
+      .o_index  (mem_index)
+  );
+
+  ahn_trk_sched #(
+      .WIDTH(ENTRIES),
+      .GROUP(TRK_GROUP)
+  ) u_upd_sched (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(upd_request),
+      .i_accept (upd_accept),
+      .o_valid  (o_update_valid),
+      .o_grant  (upd_grant),
+      .o_index  (upd_index)
+  );
+
+  // Retire. A CompAck that is the last thing owed retires its entry in the
+  // cycle it arrives, which keeps the ID turnaround inside its budget. The
+  // scheduled pick yields to it and is taken in a later cycle.
+  assign ack_retire_hit = ack_hit & entry_ack_last;
+  assign ack_retire = (ack_retire_hit != '0);
+
+  ahn_trk_sched #(
+      .WIDTH(ENTRIES),
+      .GROUP(TRK_GROUP)
+  ) u_retire_sched (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(entry_idle),
+      .i_accept (sched_retire_valid && !ack_retire),
+      .o_valid  (sched_retire_valid),
+      .o_grant  (sched_retire_grant),
+      .o_index  (sched_retire_index)
+  );
+
+  assign o_retire_valid = ack_retire || sched_retire_valid;
+  assign retire_grant   = ack_retire ? ack_retire_hit : sched_retire_grant;
+  assign retire_index   = ack_retire ? i_rxrsp.txn_id[ID_W-1:0] : sched_retire_index;
+
+  // Picked entry contents
+  always_comb begin
+    rsp_req = '0;
+    rsp_action = '0;
+    dat_req = '0;
+    dat_action = '0;
+    snp_req = '0;
+    snp_view = '0;
+    snp_action = '0;
+    mem_req = '0;
+    mem_action = '0;
+    upd_req = '0;
+    upd_view = '0;
+    retire_req = '0;
+    for (int n = 0; n < ENTRIES; n++) begin
+      if (rsp_grant[n]) begin
+        rsp_req = rsp_req | entry_req[n];
+        rsp_action = rsp_action | entry_action[n];
+      end
+      if (dat_grant[n]) begin
+        dat_req = dat_req | entry_req[n];
+        dat_action = dat_action | entry_action[n];
+      end
+      if (snp_grant[n]) begin
+        snp_req = snp_req | entry_req[n];
+        snp_view = snp_view | entry_view[n];
+        snp_action = snp_action | entry_action[n];
+      end
+      if (mem_grant[n]) begin
+        mem_req = mem_req | entry_req[n];
+        mem_action = mem_action | entry_action[n];
+      end
+      if (upd_grant[n]) begin
+        upd_req  = upd_req | entry_req[n];
+        upd_view = upd_view | entry_view[n];
+      end
+      if (retire_grant[n]) begin
+        retire_req = retire_req | entry_req[n];
+      end
+    end
+  end
+
+  // TXRSP
+  always_comb begin
+    o_rsp = '0;
+    o_rsp.qos = rsp_req.qos;
+    o_rsp.tgt_id = rsp_req.src_id;
+    o_rsp.src_id = i_home_nid;
+    o_rsp.txn_id = rsp_req.txn_id;
+    o_rsp.opcode = rsp_action.rsp_opcode;
+    o_rsp.resp_err = rsp_action.rsp_err;
+    o_rsp.resp = rsp_action.rsp_resp;
+    o_rsp.dbid = txn_t'(rsp_index);
+  end
+
+  // CompData from the buffer line
+  always_comb begin
+    o_dat_send = '0;
+    o_dat_send.id = dat_index;
+    o_dat_send.tgt_id = dat_req.src_id;
+    o_dat_send.txn_id = dat_req.txn_id;
+    o_dat_send.opcode = DAT_COMP_DATA;
+    o_dat_send.resp = dat_action.dat_resp;
+    o_dat_send.resp_err = dat_action.dat_err;
+    o_dat_send.dbid = txn_t'(dat_index);
+    o_dat_send.qos = dat_req.qos;
+  end
+
+  // Snoop job. A forwarding snoop goes to the recorded owner alone, and the
+  // other snoops go to every possible holder except the requester.
+  always_comb begin
+    o_snp_job = '0;
+    o_snp_job.id = snp_index;
+    o_snp_job.line = snp_req.line;
+    o_snp_job.opcode = snp_action.snp_opcode;
+    o_snp_job.qos = snp_req.qos;
+    o_snp_job.fwd_nid = snp_req.src_id;
+    o_snp_job.fwd_txn_id = snp_req.txn_id;
+    if (snp_action.snp_fwd) begin
+      o_snp_job.targets = rn_bit(snp_view.owner);
+      o_snp_job.fwd_valid = 1'b1;
+      o_snp_job.fwd_rn = snp_view.owner;
+      o_snp_job.fwd_opcode = snp_action.snp_opcode;
+    end else if (snp_view.broadcast) begin
+      o_snp_job.targets = ~rn_bit(snp_req.rn);
+      o_snp_job.ret_to_src = (snp_action.snp_opcode != SNP_UNIQUE);
+    end else begin
+      o_snp_job.targets = snp_view.presence & ~rn_bit(snp_req.rn);
+    end
+  end
+
+  // Memory request. DMT reads return to the requester, home reads to this ID.
+  always_comb begin
+    o_mem_req = '0;
+    o_mem_req.id = mem_index;
+    o_mem_req.op = mem_action.mem_op;
+    o_mem_req.line = mem_req.line;
+    o_mem_req.part_id = mem_req.part_id;
+    o_mem_req.qos = mem_req.qos;
+    o_mem_req.return_resp = mem_action.mem_resp;
+    if (mem_action.mem_op == MEM_READ_DMT) begin
+      o_mem_req.return_nid = mem_req.src_id;
+      o_mem_req.return_txn_id = mem_req.txn_id;
+    end else begin
+      o_mem_req.return_nid = i_home_nid;
+      o_mem_req.return_txn_id = txn_t'(mem_index);
+    end
+  end
+
+  // Filter update
+  always_comb begin
+    o_update.op = SF_OP_UPDATE;
+    o_update.id = upd_index;
+    o_update.line = upd_req.line;
+    o_update.opcode = upd_req.opcode;
+    o_update.rn = upd_req.rn;
+    o_update.part_id = upd_req.part_id;
+    o_update.below_min = upd_req.below_min;
+    o_update.upd_state = upd_view.state;
+    o_update.upd_owner = upd_view.owner;
+    o_update.upd_presence = upd_view.presence;
+  end
+
+  // Retire
+  assign o_retire.id = retire_index;
+  assign o_retire.part_id = retire_req.part_id;
+  assign o_retire.req_class = qos_class(retire_req.qos);
+
+  // Write data expected per ID
+  always_comb begin
+    o_expect_req_data = '0;
+    for (int n = 0; n < ENTRIES; n++) begin
+      o_expect_req_data[n] = entry_owed[n].wdata;
+    end
+  end
+
+  // Protocol errors. A data error in the same cycle as a response error is
+  // held for one cycle so that both reach the log.
+  always_comb begin
+    rsp_err_event = '0;
+    rsp_err_event.valid = rsp_unexpected;
+    rsp_err_event.code = ERR_UNEXPECTED_RSP;
+    rsp_err_event.src_id = i_rxrsp.src_id;
+    rsp_err_event.txn_id = i_rxrsp.txn_id;
+    dat_err_event = '0;
+    dat_err_event.valid = dat_unexpected;
+    dat_err_event.code = ERR_UNEXPECTED_DAT;
+    dat_err_event.src_id = i_rxdat.src_id;
+    dat_err_event.txn_id = i_rxdat.txn_id;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+      held_err_r <= '0;
+    end else if (held_err_r.valid) begin
+      err_r <= held_err_r;
+      held_err_r <= rsp_err_event.valid ? rsp_err_event : dat_err_event;
+    end else if (rsp_err_event.valid) begin
+      err_r <= rsp_err_event;
+      held_err_r <= dat_err_event;
+    end else begin
+      err_r <= dat_err_event;
+    end
+  end
+
+  assign o_err = err_r;
+
+`ifndef SYNTHESIS
+  // Shadow record of retired IDs
+  logic [ENTRIES-1:0] retired_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retired_r <= '0;
+    end else begin
+      retired_r <= (retired_r & ~alloc_hit) | (o_retire_valid ? retire_grant : '0);
+    end
+  end
+
+  a_alloc_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> (i_alloc.id < id_t'(ENTRIES)));
+  a_alloc_supported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> (req_supported(
+      i_alloc.opcode
+  ) && (req_kind(
+      i_alloc.opcode
+  ) != KIND_CREDIT)));
+  a_lookup_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_hit != '0) |-> ((start_hit & entry_active) != '0));
+  a_no_double_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retire_valid |-> ((retire_grant & retired_r) == '0));
+  a_retire_nothing_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retire_valid |-> ((retire_grant & ~entry_idle & ~ack_retire_hit) == '0));
+  a_retire_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retire_valid |-> (retire_grant == (ENTRIES'(1) << retire_index)));
+  a_one_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_grant));
+  a_grants_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rsp_grant
+  ) && $onehot0(
+      dat_grant
+  ) && $onehot0(
+      snp_grant
+  ) && $onehot0(
+      mem_grant
+  ) && $onehot0(
+      upd_grant
+  ));
+  a_snp_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_snp_job_valid |-> (o_snp_job.targets != '0));
+
+  // Handshakes hold until taken
+  a_rsp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid && !i_rsp_ready) |=> (o_rsp_valid && $stable(
+      o_rsp
+  )));
+  a_dat_send_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dat_send_valid && !i_dat_send_ready) |=> (o_dat_send_valid && $stable(
+      o_dat_send
+  )));
+  a_snp_job_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_snp_job_valid && !i_snp_job_ready) |=> (o_snp_job_valid && $stable(
+      o_snp_job
+  )));
+  a_mem_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mem_req_valid && !i_mem_req_ready) |=> (o_mem_req_valid && $stable(
+      o_mem_req
+  )));
+  a_update_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_update_valid && !i_update_ready) |=> (o_update_valid && $stable(
+      o_update
+  )));
+`endif
+
+endmodule

@@ -1,0 +1,369 @@
+// Tracker entry state and flow rules
+package ahn_trk_pkg;
+  import ahn_pkg::*;
+
+  localparam int unsigned TRK_ENTRIES = NUM_REQ_ID;
+  localparam int unsigned TRK_GROUP = 11;
+
+  // Work an entry still has to issue, one bit per output
+  typedef struct packed {
+    logic snp;
+    logic mem;
+    logic rsp;
+    logic dat;
+    logic upd;
+  } trk_todo_t;
+
+  // Messages an entry still waits for
+  typedef struct packed {
+    logic lookup;
+    logic snp;
+    logic mem;
+    logic wdata;
+    logic ack;
+    logic sent;
+    logic upd;
+  } trk_owed_t;
+
+  // Request fields kept from allocation
+  typedef struct packed {
+    rn_t     rn;
+    node_t   src_id;
+    txn_t    txn_id;
+    req_op_e opcode;
+    line_t   line;
+    qos_t    qos;
+    part_t   part_id;
+    logic    below_min;
+    logic    excl;
+  } trk_req_t;
+
+  // Filter view of the line, first the lookup result and later the update
+  typedef struct packed {
+    logic      broadcast;
+    sf_state_e state;
+    rn_t       owner;
+    rn_mask_t  presence;
+  } trk_view_t;
+
+  // Results gathered from snoops, memory and write data
+  typedef struct packed {
+    logic snp_fwded;
+    logic snp_data;
+    logic snp_full;
+    logic snp_dirty;
+    logic snp_kept_dirty;
+    logic snp_err;
+    logic mem_read_done;
+    logic mem_write_done;
+    logic mem_err;
+    logic wdata_dirty;
+    logic wdata_err;
+  } trk_result_t;
+
+  // Message contents, loaded with the to-do bit they belong to
+  typedef struct packed {
+    resp_e    grant_resp;
+    snp_op_e  snp_opcode;
+    logic     snp_fwd;
+    mem_op_e  mem_op;
+    resp_e    mem_resp;
+    rsp_op_e  rsp_opcode;
+    resp_e    rsp_resp;
+    resperr_e rsp_err;
+    resp_e    dat_resp;
+    resperr_e dat_err;
+  } trk_action_t;
+
+  typedef struct packed {
+    trk_todo_t   todo;
+    trk_owed_t   owed;
+    trk_action_t action;
+  } trk_step_t;
+
+  // What a snoop done message leaves in the entry
+  typedef struct packed {
+    logic      update;
+    trk_view_t view;
+    logic      fwded;
+    logic      data;
+    logic      full;
+    logic      dirty;
+    logic      kept_dirty;
+    logic      err;
+  } trk_snooped_t;
+
+  function automatic rn_mask_t rn_bit(input rn_t rn);
+    rn_bit = rn_mask_t'(1) << rn;
+  endfunction
+
+  function automatic rn_t rn_encode(input rn_mask_t mask);
+    rn_encode = '0;
+    for (int i = 0; i < NUM_RN; i++) begin
+      if (mask[i]) begin
+        rn_encode = rn_encode | rn_t'(i);
+      end
+    end
+  endfunction
+
+  function automatic logic rn_single(input rn_mask_t mask);
+    rn_single = (mask != '0) && ((mask & (mask - 1'b1)) == '0);
+  endfunction
+
+  // Snoop opcodes of the read classes
+  function automatic snp_op_e read_fwd_snoop(input req_op_e opcode);
+    unique case (opcode)
+      REQ_READ_ONCE: read_fwd_snoop = SNP_ONCE_FWD;
+      REQ_READ_CLEAN: read_fwd_snoop = SNP_CLEAN_FWD;
+      REQ_READ_NOT_SHARED_DIRTY: read_fwd_snoop = SNP_NOT_SHARED_DIRTY_FWD;
+      default: read_fwd_snoop = SNP_SHARED_FWD;
+    endcase
+  endfunction
+
+  function automatic snp_op_e read_home_snoop(input req_op_e opcode);
+    unique case (opcode)
+      REQ_READ_ONCE: read_home_snoop = SNP_ONCE;
+      REQ_READ_CLEAN: read_home_snoop = SNP_CLEAN;
+      REQ_READ_NOT_SHARED_DIRTY: read_home_snoop = SNP_NOT_SHARED_DIRTY;
+      REQ_READ_UNIQUE: read_home_snoop = SNP_UNIQUE;
+      default: read_home_snoop = SNP_SHARED;
+    endcase
+  endfunction
+
+  // State a reader gets once other copies are dealt with
+  function automatic resp_e read_grant(input req_op_e opcode);
+    unique case (opcode)
+      REQ_READ_NO_SNP, REQ_READ_ONCE: read_grant = RESP_I;
+      REQ_READ_UNIQUE: read_grant = RESP_UC;
+      default: read_grant = RESP_SC;
+    endcase
+  endfunction
+
+  function automatic dat_op_e wdata_opcode(input req_op_e opcode);
+    if (req_kind(opcode) == KIND_COPYBACK) begin
+      wdata_opcode = DAT_COPY_BACK_WR_DATA;
+    end else begin
+      wdata_opcode = DAT_NON_COPY_BACK_WR_DATA;
+    end
+  endfunction
+
+  // Step builders
+  function automatic trk_step_t with_snoop(input trk_step_t step, input snp_op_e opcode,
+                                           input logic fwd);
+    with_snoop = step;
+    with_snoop.todo.snp = 1'b1;
+    with_snoop.owed.snp = 1'b1;
+    with_snoop.action.snp_opcode = opcode;
+    with_snoop.action.snp_fwd = fwd;
+  endfunction
+
+  // A DMT read gets no receipt, so nothing is owed for it.
+  function automatic trk_step_t with_mem(input trk_step_t step, input mem_op_e op,
+                                         input resp_e resp);
+    with_mem = step;
+    with_mem.todo.mem = 1'b1;
+    with_mem.owed.mem = (op != MEM_READ_DMT);
+    with_mem.action.mem_op = op;
+    with_mem.action.mem_resp = resp;
+  endfunction
+
+  function automatic trk_step_t with_rsp(input trk_step_t step, input rsp_op_e opcode,
+                                         input resp_e resp, input resperr_e err);
+    with_rsp = step;
+    with_rsp.todo.rsp = 1'b1;
+    with_rsp.action.rsp_opcode = opcode;
+    with_rsp.action.rsp_resp = resp;
+    with_rsp.action.rsp_err = err;
+  endfunction
+
+  function automatic trk_step_t with_dat(input trk_step_t step, input resp_e resp,
+                                         input resperr_e err);
+    with_dat = step;
+    with_dat.todo.dat = 1'b1;
+    with_dat.owed.sent = 1'b1;
+    with_dat.action.dat_resp = resp;
+    with_dat.action.dat_err = err;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The rules take whole records and read only the fields their class needs.
+  function automatic trk_view_t lookup_view(input sf_rsp_t look);
+    lookup_view.broadcast = look.broadcast;
+    lookup_view.state = look.hit ? look.state : SF_I;
+    lookup_view.owner = look.owner;
+    lookup_view.presence = look.hit ? look.presence : '0;
+  endfunction
+
+  // First step, taken when the lookup result arrives
+  function automatic trk_step_t flow_start(input trk_req_t req, input trk_view_t view);
+    rn_mask_t others;
+    logic owned;
+    trk_step_t step;
+    others = view.presence & ~rn_bit(req.rn);
+    owned  = ((view.state == SF_O) || (view.state == SF_U)) && (view.owner != req.rn);
+    step   = '0;
+    unique case (req_kind(
+        req.opcode
+    ))
+      KIND_READ: begin
+        step.owed.ack = 1'b1;
+        step.action.grant_resp = read_grant(req.opcode);
+        if (req.opcode == REQ_READ_NO_SNP) begin
+          step = with_mem(step, MEM_READ_DMT, RESP_I);
+        end else if (view.broadcast) begin
+          step = with_snoop(step, read_home_snoop(req.opcode), 1'b0);
+        end else if (req.opcode == REQ_READ_UNIQUE) begin
+          if (others != '0) begin
+            step = with_snoop(step, SNP_UNIQUE, 1'b0);
+          end else begin
+            step = with_mem(step, MEM_READ_DMT, RESP_UC);
+          end
+        end else if (owned) begin
+          step = with_snoop(step, read_fwd_snoop(req.opcode), 1'b1);
+        end else if (req.opcode == REQ_READ_ONCE) begin
+          step = with_mem(step, MEM_READ_DMT, RESP_I);
+        end else begin
+          step = with_mem(step, MEM_READ_DMT, (others == '0) ? RESP_UC : RESP_SC);
+        end
+      end
+      KIND_COPYBACK: begin
+        step = with_rsp(step, RSP_COMP_DBID_RESP, RESP_I, RESPERR_OK);
+        step.owed.wdata = 1'b1;
+      end
+      KIND_DATALESS: begin
+        if (req.opcode == REQ_EVICT) begin
+          step = with_rsp(step, RSP_COMP, RESP_I, RESPERR_OK);
+        end
+      end
+      default: begin
+      end
+    endcase
+    flow_start = step;
+  endfunction
+
+  // Narrow a view to the holders that answered a non-forwarding snoop.
+  // A lone holder may have kept a unique copy, so it is recorded as owner in U.
+  function automatic trk_view_t view_of_holders(input trk_view_t view, input rn_mask_t holders,
+                                                input logic kept_dirty, input rn_t dirty_owner);
+    view_of_holders = view;
+    view_of_holders.presence = holders;
+    if (holders == '0) begin
+      view_of_holders.state = SF_I;
+    end else if (rn_single(holders)) begin
+      view_of_holders.state = SF_U;
+      view_of_holders.owner = rn_encode(holders);
+    end else if (kept_dirty) begin
+      view_of_holders.state = SF_O;
+      view_of_holders.owner = dirty_owner;
+    end else begin
+      view_of_holders.state = SF_S;
+    end
+  endfunction
+
+  // Record a snoop done message and work out the filter update
+  function automatic trk_snooped_t flow_snooped(input trk_req_t req, input trk_view_t view,
+                                                input trk_action_t action, input snp_done_t done);
+    rn_mask_t self;
+    rn_mask_t owner_bit;
+    logic owner_lost;
+    trk_snooped_t info;
+    self = rn_bit(req.rn);
+    owner_bit = rn_bit(view.owner);
+    owner_lost = !done.holders[view.owner];
+    info.update = 1'b0;
+    info.view = view;
+    info.fwded = done.fwded;
+    info.data = done.data_valid;
+    info.full = done.data_full;
+    info.dirty = done.data_dirty;
+    info.kept_dirty = done.dirty_owner_valid;
+    info.err = done.err;
+    if (req_kind(req.opcode) == KIND_READ) begin
+      if (req.opcode == REQ_READ_UNIQUE) begin
+        info.update = 1'b1;
+        info.view.state = SF_U;
+        info.view.owner = req.rn;
+        info.view.presence = self;
+      end else if (view.broadcast) begin
+        info.update = 1'b1;
+        if (req.opcode == REQ_READ_ONCE) begin
+          info.view = view_of_holders(view, done.holders, done.dirty_owner_valid, done.dirty_owner);
+        end else begin
+          info.view.presence = done.holders | self;
+          info.view.state = done.dirty_owner_valid ? SF_O : SF_S;
+          info.view.owner = done.dirty_owner_valid ? done.dirty_owner : req.rn;
+        end
+      end else if (action.snp_fwd) begin
+        if (req.opcode == REQ_READ_ONCE) begin
+          if (owner_lost) begin
+            info.update = 1'b1;
+            info.view.presence = view.presence & ~owner_bit;
+            info.view.state = ((view.presence & ~owner_bit) != '0) ? SF_S : SF_I;
+          end
+        end else if (!done.dirty_owner_valid) begin
+          info.update = 1'b1;
+          info.view.state = SF_S;
+          info.view.presence = (view.presence | self) & ~(owner_lost ? owner_bit : '0);
+        end
+      end
+    end
+    flow_snooped = info;
+  endfunction
+
+  // Next step, taken once no snoop, memory access or write data is owed.
+  // Results only accumulate, so each branch fires once per flow.
+  function automatic trk_step_t flow_next(input trk_req_t req, input trk_result_t result,
+                                          input trk_action_t action);
+    logic takes_dirty;
+    logic write_back;
+    resp_e resp;
+    trk_step_t step;
+    step = '0;
+    unique case (req_kind(
+        req.opcode
+    ))
+      KIND_READ: begin
+        takes_dirty = (req.opcode == REQ_READ_UNIQUE);
+        write_back = result.snp_dirty && !result.snp_kept_dirty && !takes_dirty && !result.snp_err;
+        resp = (takes_dirty && result.snp_dirty) ? RESP_UD_PD : action.grant_resp;
+        if (result.mem_write_done) begin
+        end else if (result.snp_fwded) begin
+          if (write_back && result.snp_full) begin
+            step = with_mem(step, MEM_WRITE_FULL, RESP_I);
+          end
+        end else if (result.snp_data && result.snp_full && !result.snp_err) begin
+          step = with_dat(step, resp, RESPERR_OK);
+          if (write_back) begin
+            step = with_mem(step, MEM_WRITE_FULL, RESP_I);
+          end
+        end else if (result.snp_data || result.snp_err) begin
+          // Partial snooped data or a snoop error is never served by DMT. The
+          // line is read into the buffer, merged under the snooped bytes, and
+          // only then sent and written back.
+          if (!result.mem_read_done) begin
+            step = with_mem(step, MEM_READ_HOME, RESP_I);
+          end else begin
+            step = with_dat(step, resp,
+                            (result.snp_err || result.mem_err) ? RESPERR_DERR : RESPERR_OK);
+            if (write_back) begin
+              step = with_mem(step, result.mem_err ? MEM_WRITE_PTL : MEM_WRITE_FULL, RESP_I);
+            end
+          end
+        end else begin
+          step = with_mem(step, MEM_READ_DMT, resp);
+        end
+      end
+      KIND_COPYBACK: begin
+        if (!result.mem_write_done && result.wdata_dirty && !result.wdata_err) begin
+          step = with_mem(step, (req.opcode == REQ_WRITE_BACK_PTL) ? MEM_WRITE_PTL : MEM_WRITE_FULL,
+                          RESP_I);
+        end
+      end
+      default: begin
+      end
+    endcase
+    flow_next = step;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
