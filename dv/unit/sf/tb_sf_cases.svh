@@ -1,0 +1,537 @@
+// Test cases of the snoop filter unit testbench, included in tb_sf
+
+// Every word of every macro starts as random data, then reset and init
+task automatic case_init_random();
+  int unknown = 0;
+  case_name = "sf_init_random";
+  hook_run(HOOK_SCRAMBLE, 0);
+  // Count words that would not decode cleanly before initialization
+  for (int row = 0; row < 64; row++) begin
+    logic [68:0] data;
+    hook_run(HOOK_PEEK, row);
+    for (int way = 0; way < SF_WAYS; way++) begin
+      if (sf_code::decode({hook_word[0][way][1], hook_word[0][way][0]}, data) != 0) unknown++;
+    end
+  end
+  check(unknown > 0, "macro contents were not random before initialization");
+  do_reset(5);
+  check_init("power-up initialization");
+  finish_case();
+endtask
+
+// An unparked lookup and an update answer three cycles after acceptance
+task automatic case_latency();
+  int id;
+  sf_rsp_t result;
+  case_name = "sf_latency";
+  wait_idle();
+  id = send_lookup(REQ_READ_SHARED, 3, make_line(100, 1));
+  wait_answer(id);
+  check(answer_cycle[id] - accept_cycle[id] == 3, $sformatf(
+        "lookup answered %0d cycles after acceptance", answer_cycle[id] - accept_cycle[id]));
+  release_id(id, make_line(100, 1));
+  wait_idle();
+  id = take_id();
+  line_busy[make_line(100, 1)] = 1;
+  send_update(id, make_line(100, 1), SF_S, 0, 32'h0000_0009);
+  wait_answer(id);
+  check(answer_cycle[id] - accept_cycle[id] == 3, $sformatf(
+        "update answered %0d cycles after acceptance", answer_cycle[id] - accept_cycle[id]));
+  release_id(id, make_line(100, 1));
+  lookup_now(REQ_READ_NO_SNP, 0, make_line(100, 1), result);
+  check(result.hit && result.state == SF_S && result.presence == 32'h9, "update not written");
+  finish_case();
+endtask
+
+// Every lookup opcode against every kind of old entry
+task automatic case_lookup_write_table();
+  req_op_e opcodes[$];
+  start_t starts[$];
+  sf_rsp_t result;
+  int requester = 6;
+  int other = 11;
+  int third = 20;
+  int tag = 1000;
+  case_name = "sf_lookup_write_table";
+  opcodes = '{
+      REQ_READ_NO_SNP,
+      REQ_READ_ONCE,
+      REQ_READ_CLEAN,
+      REQ_READ_NOT_SHARED_DIRTY,
+      REQ_READ_SHARED,
+      REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE,
+      REQ_MAKE_UNIQUE,
+      REQ_EVICT,
+      REQ_CLEAN_SHARED,
+      REQ_CLEAN_INVALID,
+      REQ_MAKE_INVALID,
+      REQ_WRITE_BACK_FULL,
+      REQ_WRITE_BACK_PTL,
+      REQ_WRITE_CLEAN_FULL,
+      REQ_WRITE_NO_SNP_FULL,
+      REQ_WRITE_NO_SNP_PTL,
+      REQ_WRITE_UNIQUE_FULL,
+      REQ_WRITE_UNIQUE_PTL,
+      REQ_ATOMIC_STORE_ADD,
+      REQ_ATOMIC_LOAD_ADD,
+      REQ_ATOMIC_SWAP,
+      REQ_ATOMIC_COMPARE,
+      REQ_STASH_ONCE_UNIQUE,
+      REQ_STASH_ONCE_SHARED,
+      REQ_WRITE_UNIQUE_FULL_STASH
+  };
+  starts = '{
+      '{SF_I, 0, 0},
+      '{SF_S, 0, 1 << requester},
+      '{SF_S, 0, (1 << requester) | (1 << other)},
+      '{SF_S, 0, (1 << other) | (1 << third)},
+      '{SF_O, other, (1 << other) | (1 << requester)},
+      '{SF_O, other, 1 << other},
+      '{SF_O, other, (1 << other) | (1 << third)},
+      '{SF_O, requester, (1 << requester) | (1 << other)},
+      '{SF_U, other, 1 << other},
+      '{SF_U, other, (1 << other) | (1 << third)},
+      '{SF_U, requester, 1 << requester},
+      '{SF_U, requester, (1 << requester) | (1 << other)},
+      '{SF_S, 0, 0}
+  };
+  foreach (opcodes[op]) begin
+    foreach (starts[start]) begin
+      line_t line = make_line(200 + (tag % 64) * 2, tag);
+      tag++;
+      if (starts[start].state != SF_I) begin
+        lookup_now(REQ_READ_SHARED, third, line, result);
+        update_now(line, starts[start].state, starts[start].owner, starts[start].presence, result);
+      end
+      lookup_now(opcodes[op], requester, line, result);
+      lookup_now(REQ_READ_NO_SNP, requester, line, result);
+      update_now(line, SF_I, 0, 0, result);
+    end
+  end
+  finish_case();
+endtask
+
+// Updates hit, miss, and free a way with state I
+task automatic case_update();
+  sf_rsp_t result;
+  int set = 301;
+  case_name = "sf_update";
+  update_now(make_line(set, 7), SF_U, 3, 32'h8, result);
+  check(result.dropped, "update of an absent line not dropped");
+  fill_set(set, 10, SF_WAYS);
+  update_now(make_line(set, 15), SF_I, 0, 0, result);
+  check(!result.dropped && result.hit, "update of a present line dropped");
+  // The freed way takes the next line without a victim
+  begin
+    int victims_before = victims_seen;
+    lookup_now(REQ_READ_UNIQUE, 9, make_line(set, 40), result);
+    check(victims_seen == victims_before, "allocation after an update to I evicted a line");
+  end
+  update_now(make_line(set, 40), SF_O, 9, 32'h0000_0600, result);
+  lookup_now(REQ_READ_NO_SNP, 0, make_line(set, 40), result);
+  finish_case();
+endtask
+
+// Victim is a line with the fewest sharers
+task automatic case_victim_choice();
+  sf_rsp_t result;
+  int set = 402;
+  case_name   = "sf_victim_choice";
+  auto_retire = 1;
+  fill_set(set, 50, SF_WAYS);
+  for (int round = 0; round < 40; round++) begin
+    // Give every line a count; some rounds make ties at the minimum
+    for (int index = 0; index < SF_WAYS; index++) begin
+      int count;
+      rn_mask_t presence = 0;
+      int found;
+      line_t line;
+      count = (round % 3 == 0) ? 1 + $urandom_range(0, 2) : 1 + $urandom_range(0, 20);
+      for (int bit_index = 0; bit_index < count; bit_index++)
+      presence[(bit_index*7+round)%NUM_RN] = 1'b1;
+      line = '0;
+      foreach (model.lines[set][way]) begin
+        if (way == index) line = make_line(set, int'(model.lines[set][way].tag));
+      end
+      if (index < model.lines[set].size()) update_now(line, SF_S, 0, presence, result);
+    end
+    lookup_now(REQ_READ_CLEAN, round % NUM_RN, make_line(set, 5000 + round), result);
+  end
+  finish_case();
+endtask
+
+// Back-to-back allocations in one set under bank conflicts and a full queue
+task automatic case_same_set_bank_conflict();
+  int sets[$] = '{600, 602, 604};
+  line_t lines[$];
+  int next_tag = 7000;
+  int id;
+  case_name = "sf_same_set_bank_conflict";
+  auto_retire = 1;
+  retire_min = 2;
+  retire_max = 12;
+  auto_update = 1;
+  update_percent = 40;
+  for (int burst = 0; burst < 300; burst++) begin
+    int length = $urandom_range(1, 6);
+    for (int index = 0; index < length; index++) begin
+      int set = sets[$urandom_range(0, sets.size()-1)];
+      line_t line;
+      // Mostly new lines, sometimes one the filter already holds
+      if ($urandom_range(0, 3) == 0 && model.lines.exists(set) && model.lines[set].size() > 0) begin
+        line = make_line(set,
+                         int'(model.lines[set][$urandom_range(0, model.lines[set].size()-1)].tag));
+      end else begin
+        line = make_line(set, next_tag);
+        next_tag++;
+      end
+      if (!line_busy.exists(line) && id_busy.size() < 60) begin
+        id = send_lookup(
+            $urandom_range(
+                0, 1
+            ) ? REQ_READ_SHARED : REQ_READ_UNIQUE,
+            $urandom_range(
+                0, NUM_RN - 1
+            ),
+            line
+        );
+      end
+    end
+    wait_cycles($urandom_range(0, 5));
+  end
+  wait_idle();
+  auto_update = 0;
+  foreach (sets[index]) begin
+    if (model.lines.exists(sets[index])) begin
+      foreach (model.lines[sets[index]][way])
+      lines.push_back(make_line(sets[index], int'(model.lines[sets[index]][way].tag)));
+    end
+  end
+  verify_lines(lines);
+  check(drained_bypass_cycles > 0, "no lookup took a just-drained write from the bypass");
+  check(queue_full_cycles > 0, "the write queue never filled");
+  retire_min = 4;
+  retire_max = 40;
+  finish_case();
+endtask
+
+// Lookups of a line in a slot park and replay after the retire
+task automatic case_binv_park_replay();
+  sf_rsp_t result;
+  int set = 800;
+  int id;
+  int ids[$];
+  int holder;
+  line_t victim_line;
+  line_t waiting[$];
+  bit below[$];
+  int expected[$];
+  case_name   = "sf_binv_park_replay";
+
+  // A victim held in its slot, and a lookup of that line parks
+  auto_retire = 0;
+  fill_set(set, 100, SF_WAYS);
+  begin
+    int victims_before = victims_seen;
+    lookup_now(REQ_READ_SHARED, 1, make_line(set, 200), result);
+    check(victims_seen == victims_before + 1, "full set allocated without a victim");
+  end
+  holder = -1;
+  for (int slot = 0; slot < NUM_BINV; slot++) if (slot_busy[slot]) holder = slot;
+  victim_line = slot_line[holder];
+  id = send_lookup(REQ_READ_SHARED, 2, victim_line);
+  wait_cycles(60);
+  check(!answer.exists(id), "lookup of a line in a slot was answered");
+  slot_retire_at[holder] = cycle;
+  wait_answer(id);
+  check(!answer[id].hit, "replayed lookup of the evicted line hit");
+  release_id(id, victim_line);
+  retire_all_slots();
+  wait_idle();
+
+  // A lookup right behind the one that evicts its line sees the victim leave S4
+  for (int gap = 0; gap < 4; gap++) begin
+    line_t low_line;
+    int miss_id;
+    // One line with a single sharer, the rest with three
+    foreach (model.lines[set][way]) begin
+      line_t line = make_line(set, int'(model.lines[set][way].tag));
+      update_now(line, SF_S, 0, (way == 3) ? 32'h1 : 32'h7, result);
+      if (way == 3) low_line = line;
+    end
+    miss_id = send_lookup(REQ_READ_SHARED, 4, make_line(set, 300 + gap));
+    wait_cycles(gap);
+    id = send_lookup(REQ_READ_SHARED, 5, low_line);
+    wait_answer(miss_id);
+    release_id(miss_id, make_line(set, 300 + gap));
+    wait_cycles(40);
+    check(!answer.exists(id), $sformatf("lookup %0d cycles behind its eviction was answered", gap));
+    retire_all_slots();
+    wait_answer(id);
+    release_id(id, low_line);
+    wait_idle();
+    retire_all_slots();
+  end
+
+  // No free slot: misses park and replay below-minimum first, then oldest
+  for (int index = 0; index < NUM_BINV; index++) begin
+    lookup_now(REQ_READ_SHARED, 6, make_line(set, 400 + index), result);
+  end
+  check(binv_free == '0, "slots not all busy");
+  below = '{0, 1, 0, 1, 1, 0};
+  foreach (below[index]) begin
+    waiting.push_back(make_line(set, 500 + index));
+    ids.push_back(send_lookup(REQ_READ_SHARED, 7, waiting[index], below[index]));
+    wait_cycles(2);
+  end
+  wait_cycles(40);
+  foreach (ids[index]) check(!answer.exists(ids[index]), "lookup answered with no free slot");
+  foreach (below[index]) if (below[index]) expected.push_back(ids[index]);
+  foreach (below[index]) if (!below[index]) expected.push_back(ids[index]);
+  answer_order.delete();
+  for (int round = 0; round < ids.size(); round++) begin
+    int oldest = -1;
+    for (int slot = 0; slot < NUM_BINV; slot++) if (slot_busy[slot] && oldest < 0) oldest = slot;
+    slot_retire_at[oldest] = cycle;
+    wait_cycles(30);
+    check(answer_order.size() == round + 1, $sformatf(
+          "%0d answers after %0d retires", answer_order.size(), round + 1));
+    check(answer_order[round] == expected[round], $sformatf(
+          "replay %0d answered ID %0d, expected %0d", round, answer_order[round], expected[round]));
+  end
+  foreach (ids[index]) release_id(ids[index], waiting[index]);
+  auto_retire = 1;
+  finish_case();
+endtask
+
+// Single-bit errors are corrected, counted and written back
+task automatic case_ecc_single();
+  sf_rsp_t result;
+  int set = 900;
+  int positions[$] = '{0, 17, 31, 33, 36, 40, 68, 69, 72, 75, 76};
+  logic [77:0] words[SF_WAYS];
+  logic [68:0] data;
+  case_name = "sf_ecc_single";
+  fill_set(set, 30, 6);
+  foreach (positions[index]) begin
+    line_t line = make_line(set, 30 + index % 6);
+    line_t other = make_line(set, 30 + (index + 1) % 6);
+    int way;
+    wait_idle();
+    find_way((index % 2 == 0) ? line : other, way);
+    check(way >= 0, "line not found in the macros");
+    flip_bit(set, way, positions[index]);
+    model.plant_single(set);
+    lookup_now(REQ_READ_NO_SNP, 2, line, result);
+    wait_idle();
+    peek_set(set, words);
+    check(sf_code::decode(words[way], data) == 0, $sformatf(
+          "way %0d still holds an error after bit %0d was corrected", way, positions[index]));
+  end
+  finish_case();
+endtask
+
+// A double error on a way that held a dirty line poisons it; misses broadcast
+task automatic case_ecc_poison_dirty();
+  sf_rsp_t result;
+  int set = 1002;
+  int way;
+  line_t dirty_line = make_line(set, 77);
+  line_t kept_line = make_line(set, 78);
+  case_name = "sf_ecc_poison_dirty";
+  lookup_now(REQ_READ_UNIQUE, 7, dirty_line, result);
+  lookup_now(REQ_READ_SHARED, 8, kept_line, result);
+  wait_idle();
+  find_way(dirty_line, way);
+  check(way >= 0, "dirty line not found");
+  flip_bit(set, way, 3);
+  flip_bit(set, way, 50);
+  model.plant_double(set, way, line_tag(dirty_line), 1);
+  lookup_now(REQ_READ_SHARED, 3, dirty_line, result);
+  check(result.broadcast && !result.hit, "lookup of the lost dirty line not broadcast");
+  check(
+      stat.poison[0].valid && stat.poison[0].set == sf_set_t'(set) && stat.poison[0].way == sf_way_t'(way),
+      "poisoned way not in the table");
+  lookup_now(REQ_READ_UNIQUE, 4, make_line(set, 79), result);
+  check(result.broadcast, "miss in a poisoned set not broadcast");
+  lookup_now(REQ_READ_SHARED, 9, kept_line, result);
+  check(result.hit && !result.broadcast, "hit in a poisoned set changed");
+  for (int index = 0; index < 20; index++) begin
+    lookup_now(REQ_READ_CLEAN, index, make_line(set, 90 + index), result);
+  end
+  finish_case();
+endtask
+
+// Clearing the poisoned way writes Invalid and frees the table entry
+task automatic case_poison_clear();
+  sf_rsp_t result;
+  int set = 1002;
+  int way;
+  logic [77:0] words[SF_WAYS];
+  logic [68:0] data;
+  longint start;
+  case_name = "sf_poison_clear";
+  check(stat.poison[0].valid, "no poisoned way to clear");
+  way = int'(stat.poison[0].way);
+  @(posedge clk);
+  #2;
+  ctrl.poison_clear = 1'b1;
+  ctrl.poison_clear_index = 2'd0;
+  start = cycle;
+  while (stat.poison[0].valid) begin
+    @(negedge clk);
+    if (cycle - start > 100) fail("poison entry not cleared");
+  end
+  model.clear_way(set);
+  wait_idle();
+  peek_set(set, words);
+  check(sf_code::decode(words[way], data) == 0 && data == '0,
+        "cleared way does not hold an encoded Invalid entry");
+  lookup_now(REQ_READ_SHARED, 5, make_line(set, 150), result);
+  check(!result.broadcast, "miss after the clear still broadcast");
+  lookup_now(REQ_READ_NO_SNP, 5, make_line(set, 150), result);
+  check(result.hit, "miss after the clear did not allocate");
+  finish_case();
+endtask
+
+// Five poisoned ways overflow the table, every lookup broadcasts, reinit clears
+task automatic case_poison_overflow();
+  sf_rsp_t result;
+  line_t   held = make_line(1201, 5);
+  case_name = "sf_poison_overflow";
+  lookup_now(REQ_READ_SHARED, 1, held, result);
+  for (int index = 0; index < POISON_ENTRIES + 1; index++) begin
+    int set = 1100 + 2 * index;
+    int way;
+    wait_idle();
+    find_free_way(set, way);
+    flip_bit(set, way, 10);
+    flip_bit(set, way, 60);
+    model.plant_double(set, way, 0, 0);
+    lookup_now(REQ_READ_NO_SNP, 1, make_line(set, 1), result);
+  end
+  check(stat.poison_overflow, "overflow flag not set");
+  lookup_now(REQ_READ_SHARED, 2, held, result);
+  check(result.broadcast && result.hit, "hit during overflow not broadcast");
+  lookup_now(REQ_READ_SHARED, 2, make_line(1301, 9), result);
+  check(result.broadcast, "miss during overflow not broadcast");
+  finish_case();
+endtask
+
+// Reinitialization through the control register clears the array and the table
+task automatic case_reinit();
+  sf_rsp_t result;
+  line_t   held = make_line(1201, 5);
+  case_name = "sf_reinit";
+  @(posedge clk);
+  #2;
+  ctrl.reinit = 1'b1;
+  wait_cycles(2);
+  check(!init_done, "init done still high after reinit");
+  model.reset();
+  check_init("reinitialization");
+  check(!stat.poison_overflow && stat.poison == '0, "poison table not cleared by reinit");
+  lookup_now(REQ_READ_SHARED, 2, held, result);
+  check(!result.hit && !result.broadcast, "line survived reinitialization");
+  finish_case();
+endtask
+
+// Random traffic over a few sets in both banks
+task automatic case_random();
+  int sets[$];
+  line_t lines[$];
+  int steps;
+  case_name = "sf_random";
+  if (!$value$plusargs("sf_random_steps=%d", steps)) steps = 12000;
+  auto_retire = 1;
+  auto_update = 1;
+  update_percent = 30;
+  for (int index = 0; index < 6; index++) sets.push_back(1400 + index);
+  for (int index = 0; index < 30; index++) sets.push_back($urandom_range(0, SF_SETS - 1));
+  for (int step = 0; step < steps; step++) begin
+    int set = sets[($urandom_range(
+        0, 3
+    )==0)?$urandom_range(
+        0, sets.size()-1
+    ) : $urandom_range(
+        0, 5
+    )];
+    line_t line = make_line(set, $urandom_range(0, 40));
+    req_op_e opcodes[$] = '{
+        REQ_READ_SHARED,
+        REQ_READ_CLEAN,
+        REQ_READ_UNIQUE,
+        REQ_READ_NO_SNP,
+        REQ_READ_ONCE,
+        REQ_MAKE_UNIQUE,
+        REQ_EVICT,
+        REQ_WRITE_BACK_FULL,
+        REQ_WRITE_CLEAN_FULL,
+        REQ_CLEAN_UNIQUE,
+        REQ_READ_NOT_SHARED_DIRTY,
+        REQ_WRITE_UNIQUE_PTL
+    };
+    if (!line_busy.exists(line) && id_busy.size() < 80) begin
+      void'(send_lookup(
+          opcodes[$urandom_range(
+              0, opcodes.size()-1
+          )],
+          $urandom_range(
+              0, NUM_RN - 1
+          ),
+          line,
+          $urandom_range(
+              0, 3) == 0
+      ));
+    end
+    if ($urandom_range(0, 2) == 0) wait_cycles(1);
+  end
+  wait_idle();
+  auto_update = 0;
+  foreach (sets[index]) begin
+    if (model.lines.exists(sets[index])) begin
+      foreach (model.lines[sets[index]][way])
+      lines.push_back(make_line(sets[index], int'(model.lines[sets[index]][way].tag)));
+    end
+  end
+  verify_lines(lines);
+  check(park_cycles > 0, "random traffic never parked a lookup");
+  finish_case();
+endtask
+
+// Reset in the middle of traffic, then a request at the first chance
+task automatic case_reset_mid_traffic();
+  sf_rsp_t result;
+  case_name   = "sf_reset_mid_traffic";
+  auto_update = 1;
+  for (int step = 0; step < 200; step++) begin
+    line_t line = make_line(1500 + step % 4, $urandom_range(0, 30));
+    if (!line_busy.exists(line) && id_busy.size() < 80)
+      void'(send_lookup(REQ_READ_SHARED, $urandom_range(0, NUM_RN - 1), line));
+  end
+  wait_cycles(25);
+  auto_update = 0;
+  do_reset(3);
+  check_init("initialization after a reset in traffic");
+  lookup_now(REQ_READ_SHARED, 1, make_line(1500, 1), result);
+  check(!result.hit, "line survived reset");
+  finish_case();
+endtask
+
+task automatic run_cases();
+  case_init_random();
+  case_latency();
+  case_lookup_write_table();
+  case_update();
+  case_victim_choice();
+  case_same_set_bank_conflict();
+  case_binv_park_replay();
+  case_ecc_single();
+  case_ecc_poison_dirty();
+  case_poison_clear();
+  case_poison_overflow();
+  case_reinit();
+  case_random();
+  case_reset_mid_traffic();
+endtask

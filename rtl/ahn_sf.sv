@@ -1,0 +1,836 @@
+// Snoop filter: 4,096 sets by 16 ways in two banks of single-port macros,
+// each entry guarded by SECDED. S1 picks one operation and reads its bank, S2
+// checks the 16 codewords, S3 merges newer writes, compares tags and the
+// back-invalidation slots and picks a victim, and S4 answers and queues the
+// write. Writes drain to a bank in cycles when S1 does not read it.
+module ahn_sf
+  import ahn_pkg::*;
+  import ahn_sf_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_lookup_valid,
+    input  sf_req_t                   i_lookup,
+    output logic                      o_lookup_ready,
+    input  logic                      i_update_valid,
+    input  sf_req_t                   i_update,
+    output logic                      o_update_ready,
+    output logic                      o_rsp_valid,
+    output sf_rsp_t                   o_rsp,
+    output logic                      o_victim_valid,
+    output victim_t                   o_victim,
+    input  binv_slot_t [NUM_BINV-1:0] i_binv_slots,
+    input  logic       [NUM_BINV-1:0] i_binv_free,
+    input  logic       [NUM_BINV-1:0] i_binv_retire,
+    output logic                      o_init_done,
+    output sf_stat_t                  o_stat,
+    input  sf_ctrl_t                  i_ctrl,
+    output err_event_t                o_err
+);
+
+  // Newest first: S4 write, S4 scrub, queue newest to oldest, scrub
+  // register, then the writes drained one and two cycles ago.
+  localparam int unsigned SOURCES = 2 + SF_WRITE_QUEUE_DEPTH + 1 + SF_DRAIN_VISIBLE;
+
+  function automatic logic set_bank(input sf_set_t set);
+    set_bank = set[SF_BANK_BIT-SF_SET_LSB];
+  endfunction
+
+  function automatic sf_row_t set_row(input sf_set_t set);
+    set_row = sf_row_t'(set >> 1);
+  endfunction
+
+  // Control state
+  logic reinit_pending_r;
+  logic array_init_done;
+  logic accepting;
+  sf_poison_t [SF_POISON_ENTRIES-1:0] poison_r;
+  logic poison_overflow_r;
+  logic [SF_POISON_ENTRIES-1:0] clear_pending_r;
+  sf_way_t pointer_r;
+
+  // S1
+  logic [SF_BANKS-1:0] bank_ok;
+  logic clear_any;
+  logic [SF_POISON_W-1:0] clear_index;
+  logic clear_bank;
+  logic clear_go;
+  logic replay_go;
+  logic update_go;
+  logic lookup_go;
+  logic park_room;
+  logic [SF_PARK_W:0] park_free_count;
+  logic [SF_PARK_W:0] new_lookups_in_flight;
+  logic replay_valid;
+  sf_park_t replay_index;
+  sf_req_t replay_req;
+  sf_op_t s1_op;
+  logic s1_valid;
+
+  // Write queue and macros
+  logic queue_full;
+  logic queue_empty;
+  logic queue_head_bank;
+  logic queue_push;
+  sf_write_t queue_push_write;
+  sf_word_t queue_push_word;
+  logic drain_valid;
+  sf_write_t drain_write;
+  sf_word_t drain_word;
+  sf_write_t [SF_WRITE_QUEUE_DEPTH-1:0] queue_pending;
+  sf_write_t [SF_DRAIN_VISIBLE-1:0] queue_drained;
+  sf_word_t [SF_WAYS-1:0] rdata;
+  logic start_init;
+
+  // S2
+  logic s2_valid_r;
+  sf_op_t s2_op_r;
+  sf_entry_t [SF_WAYS-1:0] s2_entry;
+  sf_count_t [SF_WAYS-1:0] s2_count;
+  logic [SF_WAYS-1:0] s2_single;
+  logic [SF_WAYS-1:0] s2_double;
+  sf_count_t s2_update_count;
+
+  // S3
+  logic s3_valid_r;
+  sf_op_t s3_op_r;
+  sf_entry_t [SF_WAYS-1:0] s3_ram_entry_r;
+  sf_count_t [SF_WAYS-1:0] s3_ram_count_r;
+  logic [SF_WAYS-1:0] s3_single_r;
+  logic [SF_WAYS-1:0] s3_double_r;
+  sf_count_t s3_update_count_r;
+  sf_write_t [SOURCES-1:0] source;
+  logic [SOURCES-1:0] source_match;
+  sf_entry_t [SF_WAYS-1:0] way_entry;
+  sf_count_t [SF_WAYS-1:0] way_count;
+  logic [SF_WAYS-1:0] way_bypassed;
+  logic [SF_WAYS-1:0] way_single;
+  logic [SF_WAYS-1:0] way_double;
+  logic [SF_WAYS-1:0] way_poisoned;
+  logic [SF_WAYS-1:0] way_usable;
+  logic [SF_WAYS-1:0] way_valid;
+  logic [SF_WAYS-1:0] way_hit;
+  logic [SF_WAYS-1:0] way_corrected;
+  logic [SF_WAYS-1:0] way_new_double;
+  sf_tag_t s3_tag;
+  logic s3_hit;
+  sf_way_t s3_hit_way;
+  sf_entry_t s3_hit_entry;
+  sf_count_t s3_hit_count;
+  logic alloc_found;
+  logic [SF_WAYS-1:0] alloc_select;
+  sf_way_t alloc_way;
+  sf_entry_t alloc_entry;
+  logic alloc_taken;
+  logic new_double;
+  sf_way_t new_double_way;
+  logic corrected_any;
+  sf_way_t corrected_way;
+  sf_entry_t corrected_entry;
+  sf_count_t corrected_count;
+  logic [NUM_BINV-1:0] slot_match;
+  logic [NUM_BINV-1:0] s4_slot_select;
+  logic [NUM_BINV-1:0] wait_mask;
+  logic [NUM_BINV-1:0] free_slots;
+  logic slot_found;
+  binv_t slot_index;
+  logic overflow_now;
+  logic set_poisoned;
+  logic s3_broadcast;
+  logic s3_allocate;
+  logic s3_need_victim;
+  logic s3_park_slot;
+  logic s3_park;
+  logic s3_answer;
+  logic s3_write;
+  sf_way_t s3_write_way;
+
+  // S4
+  logic s4_valid_r;
+  sf_op_t s4_op_r;
+  logic s4_answer_r;
+  logic s4_park_r;
+  logic [NUM_BINV-1:0] s4_wait_r;
+  logic s4_wait_any_r;
+  logic s4_hit_r;
+  sf_entry_t s4_old_r;
+  sf_count_t s4_old_count_r;
+  sf_count_t s4_update_count_r;
+  logic s4_broadcast_r;
+  logic s4_write_r;
+  sf_way_t s4_write_way_r;
+  logic s4_allocate_r;
+  logic s4_victim_r;
+  binv_t s4_victim_slot_r;
+  line_t s4_victim_line_r;
+  sf_entry_t s4_victim_entry_r;
+  logic s4_new_double_r;
+  sf_way_t s4_new_double_way_r;
+  logic s4_corrected_r;
+  logic s4_scrub_r;
+  sf_way_t s4_scrub_way_r;
+  sf_entry_t s4_scrub_entry_r;
+  sf_count_t s4_scrub_count_r;
+  sf_entry_t s4_new_entry;
+  sf_count_t s4_new_count;
+  logic s4_push;
+  logic s4_scrub_keep;
+  logic s4_victim_out;
+  logic poison_insert;
+  logic poison_full;
+  logic [SF_POISON_W-1:0] poison_free_index;
+
+  // Scrub register
+  logic scrub_valid_r;
+  sf_write_t scrub_r;
+  logic scrub_push;
+  logic scrub_cancel;
+
+  // S1: pick one operation and read its bank
+
+  // A full queue keeps S1 off the bank its head waits for
+  always_comb begin
+    for (int unsigned bank = 0; bank < SF_BANKS; bank++) begin
+      bank_ok[bank] = !(queue_full && (queue_head_bank == 1'(bank)));
+    end
+  end
+
+  assign accepting = array_init_done && !reinit_pending_r;
+
+  // Pending poison clears
+  always_comb begin
+    clear_any   = 1'b0;
+    clear_index = '0;
+    for (int signed index = SF_POISON_ENTRIES - 1; index >= 0; index--) begin
+      if (clear_pending_r[index]) begin
+        clear_any   = 1'b1;
+        clear_index = SF_POISON_W'(index);
+      end
+    end
+  end
+
+  assign clear_bank = set_bank(poison_r[clear_index].set);
+
+  // Lookups that may still park need a free park entry each
+  always_comb begin
+    new_lookups_in_flight = '0;
+    if (s2_valid_r && (s2_op_r.kind == SF_KIND_LOOKUP) && !s2_op_r.replay) begin
+      new_lookups_in_flight = new_lookups_in_flight + 1'b1;
+    end
+    if (s3_valid_r && (s3_op_r.kind == SF_KIND_LOOKUP) && !s3_op_r.replay) begin
+      new_lookups_in_flight = new_lookups_in_flight + 1'b1;
+    end
+    if (s4_valid_r && (s4_op_r.kind == SF_KIND_LOOKUP) && !s4_op_r.replay) begin
+      new_lookups_in_flight = new_lookups_in_flight + 1'b1;
+    end
+  end
+
+  assign park_room = park_free_count > new_lookups_in_flight;
+
+  // Priority: poison clear, replay, tracker update, new lookup
+  assign clear_go = accepting && clear_any && bank_ok[clear_bank];
+  assign replay_go = accepting && !clear_go && replay_valid;
+  assign o_update_ready = accepting && !clear_go && !replay_go && bank_ok[set_bank(
+      line_set(i_update.line)
+  )];
+  assign update_go = o_update_ready && i_update_valid;
+  assign o_lookup_ready = accepting && !clear_go && !replay_go && !update_go && park_room
+      && bank_ok[set_bank(
+      line_set(i_lookup.line)
+  )];
+  assign lookup_go = o_lookup_ready && i_lookup_valid;
+
+  assign s1_valid = clear_go || replay_go || update_go || lookup_go;
+
+  always_comb begin
+    s1_op = '0;
+    if (clear_go) begin
+      s1_op.kind = SF_KIND_CLEAR;
+      s1_op.set = poison_r[clear_index].set;
+      s1_op.clear_way = poison_r[clear_index].way;
+      s1_op.clear_index = clear_index;
+    end else if (replay_go) begin
+      s1_op.kind = SF_KIND_LOOKUP;
+      s1_op.replay = 1'b1;
+      s1_op.park_index = replay_index;
+      s1_op.req = replay_req;
+      s1_op.set = line_set(replay_req.line);
+    end else if (update_go) begin
+      s1_op.kind = SF_KIND_UPDATE;
+      s1_op.req  = i_update;
+      s1_op.set  = line_set(i_update.line);
+    end else begin
+      s1_op.kind = SF_KIND_LOOKUP;
+      s1_op.req  = i_lookup;
+      s1_op.set  = line_set(i_lookup.line);
+    end
+  end
+
+  ahn_sf_park u_park (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_park_valid   (s4_valid_r && s4_park_r),
+      .i_park_replay  (s4_op_r.replay),
+      .i_park_index   (s4_op_r.park_index),
+      .i_park_req     (s4_op_r.req),
+      .i_park_wait    (s4_wait_r),
+      .i_park_wait_any(s4_wait_any_r),
+      .i_done_valid   (s4_valid_r && s4_answer_r && s4_op_r.replay),
+      .i_done_index   (s4_op_r.park_index),
+      .i_retire       (i_binv_retire),
+      .i_bank_ok      (bank_ok),
+      .i_replay_take  (replay_go),
+      .o_replay_valid (replay_valid),
+      .o_replay_index (replay_index),
+      .o_replay_req   (replay_req),
+      .o_free_count   (park_free_count)
+  );
+
+  ahn_sf_array u_array (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reinit     (start_init),
+      .o_init_done  (array_init_done),
+      .i_read_valid (s1_valid),
+      .i_read_bank  (set_bank(s1_op.set)),
+      .i_read_row   (set_row(s1_op.set)),
+      .i_write_valid(drain_valid),
+      .i_write_bank (set_bank(drain_write.set)),
+      .i_write_row  (set_row(drain_write.set)),
+      .i_write_way  (drain_write.way),
+      .i_write_word (drain_word),
+      .o_rdata      (rdata)
+  );
+
+  ahn_sf_wq u_wq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (start_init),
+      .i_hold       (!array_init_done),
+      .i_push       (queue_push),
+      .i_push_write (queue_push_write),
+      .i_push_word  (queue_push_word),
+      .i_read_valid (s1_valid),
+      .i_read_bank  (set_bank(s1_op.set)),
+      .o_drain_valid(drain_valid),
+      .o_drain_write(drain_write),
+      .o_drain_word (drain_word),
+      .o_full       (queue_full),
+      .o_empty      (queue_empty),
+      .o_head_bank  (queue_head_bank),
+      .o_pending    (queue_pending),
+      .o_drained    (queue_drained)
+  );
+
+  // S2: check every codeword, count sharers from the raw bits
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid) begin
+      s2_op_r <= s1_op;
+    end
+  end
+
+  for (genvar way = 0; way < SF_WAYS; way++) begin : g_decode
+    ahn_sf_ecc_dec u_dec (
+        .i_word  (rdata[way]),
+        .o_entry (s2_entry[way]),
+        .o_count (s2_count[way]),
+        .o_single(s2_single[way]),
+        .o_double(s2_double[way])
+    );
+  end
+
+  always_comb begin
+    s2_update_count = '0;
+    for (int unsigned requester = 0; requester < NUM_RN; requester++) begin
+      s2_update_count = s2_update_count + SF_COUNT_W'(s2_op_r.req.upd_presence[requester]);
+    end
+  end
+
+  // S3: newest view of the set, tag compare, slots and victim
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      s3_op_r <= s2_op_r;
+      s3_ram_entry_r <= s2_entry;
+      s3_ram_count_r <= s2_count;
+      s3_single_r <= s2_single;
+      s3_double_r <= s2_double;
+      s3_update_count_r <= s2_update_count;
+    end
+  end
+
+  assign s3_tag = line_tag(s3_op_r.req.line);
+
+  // Bypass sources
+  always_comb begin
+    source[0] = '0;
+    source[0].valid = s4_push;
+    source[0].set = s4_op_r.set;
+    source[0].way = s4_write_way_r;
+    source[0].entry = s4_new_entry;
+    source[0].count = s4_new_count;
+
+    source[1] = '0;
+    source[1].valid = s4_scrub_keep;
+    source[1].set = s4_op_r.set;
+    source[1].way = s4_scrub_way_r;
+    source[1].entry = s4_scrub_entry_r;
+    source[1].count = s4_scrub_count_r;
+
+    for (int unsigned index = 0; index < SF_WRITE_QUEUE_DEPTH; index++) begin
+      source[2+index] = queue_pending[SF_WRITE_QUEUE_DEPTH-1-index];
+    end
+
+    source[2+SF_WRITE_QUEUE_DEPTH] = scrub_r;
+    source[2+SF_WRITE_QUEUE_DEPTH].valid = scrub_valid_r;
+
+    for (int unsigned index = 0; index < SF_DRAIN_VISIBLE; index++) begin
+      source[3+SF_WRITE_QUEUE_DEPTH+index] = queue_drained[index];
+    end
+
+    for (int unsigned index = 0; index < SOURCES; index++) begin
+      source_match[index] = source[index].valid && (source[index].set == s3_op_r.set);
+    end
+  end
+
+  // Newest write of each way, else the macro data
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      way_entry[way] = s3_ram_entry_r[way];
+      way_count[way] = s3_ram_count_r[way];
+      way_bypassed[way] = 1'b0;
+      for (int signed index = SOURCES - 1; index >= 0; index--) begin
+        if (source_match[index] && (source[index].way == SF_WAY_W'(way))) begin
+          way_entry[way] = source[index].entry;
+          way_count[way] = source[index].count;
+          way_bypassed[way] = 1'b1;
+        end
+      end
+      way_single[way] = s3_single_r[way] && !way_bypassed[way];
+      way_double[way] = s3_double_r[way] && !way_bypassed[way];
+    end
+  end
+
+  // Poisoned ways, including one S4 is adding now
+  always_comb begin
+    way_poisoned = '0;
+    for (int unsigned index = 0; index < SF_POISON_ENTRIES; index++) begin
+      if (poison_r[index].valid && (poison_r[index].set == s3_op_r.set)) begin
+        way_poisoned[poison_r[index].way] = 1'b1;
+      end
+    end
+    if (s4_valid_r && s4_new_double_r && (s4_op_r.set == s3_op_r.set)) begin
+      way_poisoned[s4_new_double_way_r] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      way_usable[way] = !way_poisoned[way] && !way_double[way];
+      way_valid[way] = way_entry[way].state != SF_I;
+      way_hit[way] = way_usable[way] && way_valid[way] && (way_entry[way].tag == s3_tag);
+      way_corrected[way] = way_single[way] && !way_poisoned[way];
+      way_new_double[way] = way_double[way] && !way_poisoned[way];
+    end
+  end
+
+  // Hit way
+  always_comb begin
+    s3_hit_way   = '0;
+    s3_hit_entry = '0;
+    s3_hit_count = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (way_hit[way]) begin
+        s3_hit_way   = s3_hit_way | SF_WAY_W'(way);
+        s3_hit_entry = s3_hit_entry | way_entry[way];
+        s3_hit_count = s3_hit_count | way_count[way];
+      end
+    end
+  end
+
+  assign s3_hit = |way_hit;
+
+  // Allocation way
+  ahn_sf_victim u_victim (
+      .i_eligible(way_usable),
+      .i_valid   (way_valid),
+      .i_count   (way_count),
+      .i_pointer (pointer_r),
+      .o_found   (alloc_found),
+      .o_select  (alloc_select),
+      .o_way     (alloc_way)
+  );
+
+  always_comb begin
+    alloc_entry = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (alloc_select[way]) begin
+        alloc_entry = alloc_entry | way_entry[way];
+      end
+    end
+  end
+
+  assign alloc_taken = |(alloc_select & way_valid);
+
+  // First new double error and first corrected way
+  always_comb begin
+    new_double_way = '0;
+    corrected_way  = '0;
+    for (int signed way = SF_WAYS - 1; way >= 0; way--) begin
+      if (way_new_double[way]) begin
+        new_double_way = SF_WAY_W'(way);
+      end
+      if (way_corrected[way]) begin
+        corrected_way = SF_WAY_W'(way);
+      end
+    end
+  end
+
+  assign new_double = |way_new_double;
+  assign corrected_any = |way_corrected;
+  assign corrected_entry = way_entry[corrected_way];
+  assign corrected_count = way_count[corrected_way];
+
+  // Back-invalidation slots, including the victim leaving S4 now
+  always_comb begin
+    s4_slot_select = '0;
+    if (s4_victim_out) begin
+      s4_slot_select[s4_victim_slot_r] = 1'b1;
+    end
+    for (int unsigned slot = 0; slot < NUM_BINV; slot++) begin
+      slot_match[slot] = i_binv_slots[slot].valid && (i_binv_slots[slot].line == s3_op_r.req.line);
+    end
+    if (s4_victim_out && (s4_victim_line_r == s3_op_r.req.line)) begin
+      slot_match = slot_match | s4_slot_select;
+    end
+    wait_mask  = slot_match;
+    free_slots = i_binv_free & ~s4_slot_select;
+  end
+
+  always_comb begin
+    slot_found = |free_slots;
+    slot_index = '0;
+    for (int signed slot = NUM_BINV - 1; slot >= 0; slot--) begin
+      if (free_slots[slot]) begin
+        slot_index = BINV_W'(slot);
+      end
+    end
+  end
+
+  // Lookup outcome
+  assign overflow_now = poison_overflow_r || (s4_valid_r && s4_new_double_r && poison_full);
+  assign set_poisoned = (|way_poisoned) || new_double;
+  assign s3_allocate = !s3_hit && sf_opcode_allocates(s3_op_r.req.opcode);
+  assign s3_broadcast = overflow_now || (!s3_hit && set_poisoned) || (s3_allocate && !alloc_found);
+  assign s3_need_victim = s3_allocate && !s3_broadcast && alloc_taken;
+  assign s3_park_slot = s3_need_victim && !slot_found;
+
+  always_comb begin
+    s3_park = 1'b0;
+    s3_answer = 1'b0;
+    s3_write = 1'b0;
+    s3_write_way = s3_hit_way;
+    unique case (s3_op_r.kind)
+      SF_KIND_LOOKUP: begin
+        s3_park   = (|wait_mask) || s3_park_slot;
+        s3_answer = !s3_park;
+        if (s3_hit) begin
+          s3_write = s3_answer && !s3_broadcast && sf_opcode_writes(s3_op_r.req.opcode);
+        end else begin
+          s3_write = s3_answer && !s3_broadcast && s3_allocate;
+          s3_write_way = alloc_way;
+        end
+      end
+      SF_KIND_UPDATE: begin
+        s3_answer = 1'b1;
+        s3_write  = s3_hit;
+      end
+      default: begin
+        s3_write = 1'b1;
+        s3_write_way = s3_op_r.clear_way;
+      end
+    endcase
+  end
+
+  // S4: answer, new entry, queue the write
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      s4_op_r <= s3_op_r;
+      s4_answer_r <= s3_answer;
+      s4_park_r <= s3_park;
+      s4_wait_r <= wait_mask & ~i_binv_retire;
+      s4_wait_any_r <= s3_park_slot && !(|i_binv_retire);
+      s4_hit_r <= s3_hit;
+      s4_old_r <= s3_hit ? s3_hit_entry : '0;
+      s4_old_count_r <= s3_hit ? s3_hit_count : '0;
+      s4_update_count_r <= s3_update_count_r;
+      s4_broadcast_r <= s3_broadcast && (s3_op_r.kind == SF_KIND_LOOKUP);
+      s4_write_r <= s3_write;
+      s4_write_way_r <= s3_write_way;
+      s4_allocate_r <= s3_write && s3_allocate && (s3_op_r.kind == SF_KIND_LOOKUP);
+      s4_victim_r <= s3_answer && s3_need_victim && (s3_op_r.kind == SF_KIND_LOOKUP);
+      s4_victim_slot_r <= slot_index;
+      s4_victim_line_r <= {alloc_entry.tag, s3_op_r.set, line_slice(s3_op_r.req.line)};
+      s4_victim_entry_r <= alloc_entry;
+      s4_new_double_r <= new_double;
+      s4_new_double_way_r <= new_double_way;
+      s4_corrected_r <= corrected_any;
+      s4_scrub_r <= corrected_any && !(s3_write && (s3_write_way == corrected_way));
+      s4_scrub_way_r <= corrected_way;
+      s4_scrub_entry_r <= corrected_entry;
+      s4_scrub_count_r <= corrected_count;
+    end
+  end
+
+  ahn_sf_next u_next (
+      .i_kind        (s4_op_r.kind),
+      .i_req         (s4_op_r.req),
+      .i_hit         (s4_hit_r),
+      .i_old         (s4_old_r),
+      .i_old_count   (s4_old_count_r),
+      .i_update_count(s4_update_count_r),
+      .o_entry       (s4_new_entry),
+      .o_count       (s4_new_count)
+  );
+
+  assign s4_push = s4_valid_r && s4_write_r;
+  assign s4_victim_out = s4_valid_r && s4_victim_r;
+  assign s4_scrub_keep = s4_valid_r && s4_scrub_r && !scrub_valid_r;
+
+  // The scrub register writes back a corrected word when S4 leaves a gap
+  assign scrub_push = scrub_valid_r && !s4_push && !queue_full;
+  assign scrub_cancel = s4_push && scrub_valid_r && (scrub_r.set == s4_op_r.set)
+      && (scrub_r.way == s4_write_way_r);
+
+  always_comb begin
+    queue_push = s4_push || scrub_push;
+    if (s4_push) begin
+      queue_push_write = source[0];
+      queue_push_word  = sf_word_encode(s4_new_entry);
+    end else begin
+      queue_push_write = scrub_r;
+      queue_push_word  = sf_word_encode(scrub_r.entry);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_init) begin
+      scrub_valid_r <= 1'b0;
+    end else if (s4_scrub_keep) begin
+      scrub_valid_r <= 1'b1;
+    end else if (scrub_push || scrub_cancel) begin
+      scrub_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_scrub_keep) begin
+      scrub_r <= source[1];
+    end
+  end
+
+  // Rotating tie pointer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pointer_r <= '0;
+    end else if (s4_valid_r && s4_allocate_r) begin
+      pointer_r <= s4_write_way_r + 1'b1;
+    end
+  end
+
+  // Answer and victim
+  always_comb begin
+    o_rsp_valid = s4_valid_r && s4_answer_r && (s4_op_r.kind != SF_KIND_CLEAR);
+    o_rsp.op = (s4_op_r.kind == SF_KIND_UPDATE) ? SF_OP_UPDATE : SF_OP_LOOKUP;
+    o_rsp.id = s4_op_r.req.id;
+    o_rsp.hit = s4_hit_r;
+    o_rsp.state = s4_old_r.state;
+    o_rsp.owner = s4_old_r.owner;
+    o_rsp.presence = s4_old_r.presence;
+    o_rsp.broadcast = s4_broadcast_r;
+    o_rsp.dropped = (s4_op_r.kind == SF_KIND_UPDATE) && !s4_hit_r;
+  end
+
+  assign o_victim_valid = s4_victim_out;
+  assign o_victim.slot = s4_victim_slot_r;
+  assign o_victim.line = s4_victim_line_r;
+  assign o_victim.state = s4_victim_entry_r.state;
+  assign o_victim.owner = s4_victim_entry_r.owner;
+  assign o_victim.presence = s4_victim_entry_r.presence;
+
+  // Poisoned ways, errors and statistics
+
+  always_comb begin
+    poison_full = 1'b1;
+    poison_free_index = '0;
+    for (int signed index = SF_POISON_ENTRIES - 1; index >= 0; index--) begin
+      if (!poison_r[index].valid) begin
+        poison_full = 1'b0;
+        poison_free_index = SF_POISON_W'(index);
+      end
+    end
+  end
+
+  assign poison_insert = s4_valid_r && s4_new_double_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_init) begin
+      poison_r <= '0;
+      poison_overflow_r <= 1'b0;
+    end else begin
+      if (s4_valid_r && (s4_op_r.kind == SF_KIND_CLEAR)) begin
+        poison_r[s4_op_r.clear_index].valid <= 1'b0;
+      end
+      if (poison_insert) begin
+        if (poison_full) begin
+          poison_overflow_r <= 1'b1;
+        end else begin
+          poison_r[poison_free_index].valid <= 1'b1;
+          poison_r[poison_free_index].set   <= s4_op_r.set;
+          poison_r[poison_free_index].way   <= s4_new_double_way_r;
+        end
+      end
+    end
+  end
+
+  // Clear requests for entries that hold a way
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_init) begin
+      clear_pending_r <= '0;
+    end else begin
+      if (clear_go) begin
+        clear_pending_r[clear_index] <= 1'b0;
+      end
+      if (i_ctrl.poison_clear && poison_r[i_ctrl.poison_clear_index].valid) begin
+        clear_pending_r[i_ctrl.poison_clear_index] <= 1'b1;
+      end
+    end
+  end
+
+  // Reinitialization once the pipeline and queue are empty
+  assign start_init = reinit_pending_r && !s2_valid_r && !s3_valid_r && !s4_valid_r && queue_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reinit_pending_r <= 1'b0;
+    end else if (i_ctrl.reinit) begin
+      reinit_pending_r <= 1'b1;
+    end else if (start_init) begin
+      reinit_pending_r <= 1'b0;
+    end
+  end
+
+  assign o_init_done = array_init_done && !reinit_pending_r;
+
+  always_comb begin
+    o_err = '0;
+    o_err.valid = poison_insert;
+    o_err.code = poison_full ? ERR_SF_POISON_FULL : ERR_SF_UNCORRECTABLE;
+    o_err.addr[SF_SET_LSB+:SF_SET_W] = s4_op_r.set;
+    o_err.addr[SF_WAY_W-1:0] = s4_new_double_way_r;
+    o_err.txn_id = TXN_W'(s4_op_r.req.id);
+  end
+
+  always_comb begin
+    o_stat.init_done = o_init_done;
+    o_stat.corrected = s4_valid_r && s4_corrected_r;
+    o_stat.uncorrectable = poison_insert;
+    o_stat.poison = poison_r;
+    o_stat.poison_overflow = poison_overflow_r;
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{drain_write.valid, drain_write.entry, drain_write.count, s4_op_r.clear_way,
+                           s4_victim_entry_r.tag};
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_one_operation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {clear_go, replay_go, update_go, lookup_go}
+  ));
+  a_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> $onehot0(way_hit));
+  a_one_allocation_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> ($onehot0(
+      alloc_select
+  ) && ((alloc_select != '0) == alloc_found)));
+  a_victim_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid |-> i_binv_free[o_victim.slot]);
+  a_victim_with_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_victim_valid |-> (o_rsp_valid && s4_push));
+  a_park_or_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_valid_r && (s4_op_r.kind == SF_KIND_LOOKUP)) |-> (s4_park_r != s4_answer_r));
+  a_no_push_to_full_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_push && queue_full) |-> drain_valid);
+  a_no_ops_during_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !array_init_done |-> !s1_valid);
+
+  // Shadow of what every way holds, updated where writes are queued. An
+  // allocation must find its way free or holding the victim it reports, so a
+  // bypass that misses a write in flight is caught here.
+  logic [SF_TAG_W:0] shadow[SF_SETS][SF_WAYS];
+  logic shadow_way_valid;
+  sf_tag_t shadow_way_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_init) begin
+      for (int unsigned set = 0; set < SF_SETS; set++) begin
+        for (int unsigned way = 0; way < SF_WAYS; way++) begin
+          shadow[set][way] <= '0;
+        end
+      end
+    end else if (queue_push) begin
+      shadow[queue_push_write.set][queue_push_write.way] <= {
+        queue_push_write.entry.state != SF_I, queue_push_write.entry.tag
+      };
+    end
+  end
+
+  assign {shadow_way_valid, shadow_way_tag} = shadow[s4_op_r.set][s4_write_way_r];
+
+  a_allocation_takes_free_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_push && s4_allocate_r && !s4_victim_r) |-> !shadow_way_valid);
+  a_allocation_evicts_reported_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_push && s4_allocate_r && s4_victim_r) |->
+      (shadow_way_valid && (shadow_way_tag == s4_victim_entry_r.tag)));
+  a_hit_write_keeps_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_push && s4_hit_r && (s4_op_r.kind != SF_KIND_CLEAR)) |->
+      (shadow_way_valid && (shadow_way_tag == line_tag(
+      s4_op_r.req.line
+  ))));
+`endif
+
+endmodule
