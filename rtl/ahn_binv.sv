@@ -43,7 +43,7 @@ module ahn_binv
     SLOT_MEMORY_WAIT
   } slot_state_e;
 
-  localparam qos_t HOME_QOS = '1;
+  localparam qos_t HOME_QOS = {CLASS_W'(TOP_CLASS), 2'b00};
 
   slot_state_e [NUM_BINV-1:0] state_r;
   slot_state_e [NUM_BINV-1:0] state_nxt;
@@ -60,8 +60,14 @@ module ahn_binv
   logic [NUM_BINV-1:0] want_snoop;
   logic [NUM_BINV-1:0] want_memory;
   binv_t search_slot;
+  binv_t snoop_pick;
+  binv_t memory_pick;
   binv_t snoop_slot;
   binv_t memory_slot;
+  logic snoop_hold_r;
+  binv_t snoop_hold_slot_r;
+  logic memory_hold_r;
+  binv_t memory_hold_slot_r;
   logic snoop_taken;
   logic memory_taken;
   logic done_is_ours;
@@ -86,18 +92,36 @@ module ahn_binv
     end
 
     search_slot = '0;
-    snoop_slot  = '0;
-    memory_slot = '0;
+    snoop_pick  = '0;
+    memory_pick = '0;
     for (int signed slot = NUM_BINV - 1; slot >= 0; slot--) begin
       if (want_search[slot]) begin
         search_slot = BINV_W'(slot);
       end
       if (want_snoop[slot]) begin
-        snoop_slot = BINV_W'(slot);
+        snoop_pick = BINV_W'(slot);
       end
       if (want_memory[slot]) begin
-        memory_slot = BINV_W'(slot);
+        memory_pick = BINV_W'(slot);
       end
+    end
+  end
+
+  // A request that waits for ready keeps its slot, so the payload holds
+  assign snoop_slot  = snoop_hold_r ? snoop_hold_slot_r : snoop_pick;
+  assign memory_slot = memory_hold_r ? memory_hold_slot_r : memory_pick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snoop_hold_r <= 1'b0;
+      snoop_hold_slot_r <= '0;
+      memory_hold_r <= 1'b0;
+      memory_hold_slot_r <= '0;
+    end else begin
+      snoop_hold_r <= o_snp_job_valid && !i_snp_job_ready;
+      snoop_hold_slot_r <= snoop_slot;
+      memory_hold_r <= o_mem_req_valid && !i_mem_req_ready;
+      memory_hold_slot_r <= memory_slot;
     end
   end
 
@@ -111,10 +135,9 @@ module ahn_binv
     o_snp_job = '0;
     o_snp_job.id = slot_id(snoop_slot);
     o_snp_job.line = line_r[snoop_slot];
-    o_snp_job.opcode = SNP_UNIQUE;
+    o_snp_job.opcode = SNP_CLEAN_INVALID;
     o_snp_job.targets = presence_r[snoop_slot];
-    o_snp_job.fwd_opcode = SNP_UNIQUE_FWD;
-    o_snp_job.qos = HOME_QOS;
+        o_snp_job.qos = HOME_QOS;
   end
 
   assign o_snp_job_valid = |want_snoop;
