@@ -1,0 +1,909 @@
+// Data buffer unit testbench
+//
+// The model keeps every line byte by byte with the ranks that have written
+// each byte, and applies the ranking rule as each beat is driven. A send
+// snapshots its line when it is accepted, and the TXDAT beats must come out
+// in acceptance order with the snapshot's bytes. A line with a send pending is
+// never written or cleared, and a send is raised at least one cycle after the
+// last beat to its line.
+module tb_databuf;
+  import ahn_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned DRAIN_LIMIT = 2000;
+  localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned STREAM_SENDS = 60;
+
+  typedef struct packed {
+    dat_flit_t flit;
+    line_mask_t care_line;
+    id_t id;
+    logic [1:0] client;
+  } expect_beat_t;
+
+  typedef struct packed {
+    node_t src_id;
+    txn_t  txn_id;
+  } expect_err_t;
+
+  typedef enum int {
+    RANK_NONE,
+    RANK_REQ,
+    RANK_SNP,
+    RANK_MEM
+  } rank_e;
+
+  logic       clk;
+  logic       rst_n;
+  node_t      home_nid;
+  logic       alloc_valid;
+  alloc_t     alloc;
+  logic       binv_clear_valid;
+  id_t        binv_clear_id;
+  logic       rxdat_valid;
+  dat_flit_t  rxdat;
+  id_mask_t   expect_req;
+  id_mask_t   expect_snp;
+  id_mask_t   expect_mem;
+  logic       send_valid       [DB_CLIENTS];
+  dat_send_t  send             [DB_CLIENTS];
+  logic       send_ready       [DB_CLIENTS];
+  logic       sent_valid;
+  dat_sent_t  sent;
+  logic       dat_valid;
+  dat_flit_t  dat;
+  logic       dat_ready;
+  err_event_t err;
+
+  ahn_databuf dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_home_nid        (home_nid),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc           (alloc),
+      .i_binv_clear_valid(binv_clear_valid),
+      .i_binv_clear_id   (binv_clear_id),
+      .i_rxdat_valid     (rxdat_valid),
+      .i_rxdat           (rxdat),
+      .i_expect_req_data (expect_req),
+      .i_expect_snp_data (expect_snp),
+      .i_expect_mem_data (expect_mem),
+      .i_send_valid      (send_valid),
+      .i_send            (send),
+      .o_send_ready      (send_ready),
+      .o_sent_valid      (sent_valid),
+      .o_sent            (sent),
+      .o_dat_valid       (dat_valid),
+      .o_dat             (dat),
+      .i_dat_ready       (dat_ready),
+      .o_err             (err)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Model
+  byte unsigned model_value      [    NUM_ID] [LINE_BYTES];
+  bit           model_req        [    NUM_ID] [LINE_BYTES];
+  bit           model_snp        [    NUM_ID] [LINE_BYTES];
+  bit           model_mem        [    NUM_ID] [LINE_BYTES];
+  int           lock_count       [    NUM_ID];
+  longint       last_write       [    NUM_ID];
+  id_mask_t     model_expect_req;
+  id_mask_t     model_expect_snp;
+  id_mask_t     model_expect_mem;
+
+  // Stimulus and expectations
+  dat_flit_t    beat_queue       [         $];
+  int           alloc_queue      [         $];
+  dat_send_t    client_queue     [DB_CLIENTS] [         $];
+  expect_beat_t expect_dat       [         $];
+  expect_err_t  expect_err       [         $];
+  dat_sent_t    expect_sent      [         $];
+  longint       sent_due         [         $];
+  longint       dat_cycles       [         $];
+
+  longint       cycle;
+  int unsigned  passed;
+  string        phase;
+
+  // Random traffic knobs, in percent
+  bit           random_on;
+  bit           paired_beats;
+  bit           next_beat;
+  int unsigned  rx_percent;
+  int unsigned  send_percent;
+  int unsigned  ready_percent;
+  int unsigned  clear_percent;
+  int unsigned  flip_percent;
+  int unsigned  odd_percent;
+
+  function automatic rank_e rank_of(input dat_op_e opcode);
+    case (opcode)
+      DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA, DAT_WRITE_DATA_CANCEL: return RANK_REQ;
+      DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED: return RANK_SNP;
+      DAT_COMP_DATA: return RANK_MEM;
+      default: return RANK_NONE;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] random32();
+    return $urandom();
+  endfunction
+
+  function automatic data_t random_data();
+    data_t value;
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      value[word*32+:32] = random32();
+    end
+    return value;
+  endfunction
+
+  function automatic be_t random_be();
+    int unsigned first;
+    int unsigned last;
+    be_t value;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: value = '1;
+      1: value = '0;
+      2, 3: value = random32();
+      default: begin
+        first = $urandom_range(0, BE_W - 1);
+        last  = $urandom_range(first, BE_W - 1);
+        value = '0;
+        for (int unsigned index = first; index <= last; index++) value[index] = 1'b1;
+      end
+    endcase
+    return value;
+  endfunction
+
+  // Ranking rule: requester bytes always land, snooped bytes land where the
+  // requester has not written, memory bytes where neither has.
+  task automatic model_write(input dat_flit_t flit);
+    rank_e rank;
+    int line;
+    int base;
+    rank = rank_of(flit.opcode);
+    line = int'(flit.txn_id);
+    base = int'(flit.data_id[0]) * BE_W;
+    if (flit.opcode == DAT_WRITE_DATA_CANCEL) return;
+    for (int index = 0; index < BE_W; index++) begin
+      if (flit.be[index]) begin
+        case (rank)
+          RANK_REQ: begin
+            model_value[line][base+index] = flit.data[index*8+:8];
+            model_req[line][base+index]   = 1'b1;
+          end
+          RANK_SNP: begin
+            if (!model_req[line][base+index]) model_value[line][base+index] = flit.data[index*8+:8];
+            model_snp[line][base+index] = 1'b1;
+          end
+          RANK_MEM: begin
+            if (!model_req[line][base+index] && !model_snp[line][base+index]) begin
+              model_value[line][base+index] = flit.data[index*8+:8];
+            end
+            model_mem[line][base+index] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  endtask
+
+  task automatic model_clear(input int line);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      model_req[line][index] = 1'b0;
+      model_snp[line][index] = 1'b0;
+      model_mem[line][index] = 1'b0;
+    end
+  endtask
+
+  function automatic bit expected_now(input dat_flit_t flit);
+    int line;
+    if (flit.txn_id >= TXN_W'(NUM_ID)) return 1'b0;
+    line = int'(flit.txn_id);
+    case (rank_of(
+        flit.opcode
+    ))
+      RANK_REQ: return model_expect_req[line];
+      RANK_SNP: return model_expect_snp[line];
+      RANK_MEM: return model_expect_mem[line];
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // Expected TXDAT beats of an accepted send, from the model as it is now
+  task automatic expect_send(input dat_send_t request, input int client);
+    expect_beat_t beat;
+    int line;
+    line = int'(request.id);
+    for (int index = 0; index < BEATS; index++) begin
+      beat = '0;
+      beat.id = request.id;
+      beat.client = 2'(client);
+      beat.flit.qos = request.qos;
+      beat.flit.tgt_id = request.tgt_id;
+      beat.flit.src_id = home_nid;
+      beat.flit.txn_id = request.txn_id;
+      beat.flit.home_nid = home_nid;
+      beat.flit.opcode = request.opcode;
+      beat.flit.resp_err = request.resp_err;
+      beat.flit.resp = request.resp;
+      beat.flit.fwd_state = RESP_I;
+      beat.flit.dbid = request.dbid;
+      beat.flit.data_id = dataid_t'(index);
+      for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+        int position;
+        bit valid;
+        position = index * BE_W + byte_index;
+        valid = model_req[line][position] || model_snp[line][position] || model_mem[line][position];
+        beat.flit.be[byte_index] = request.use_mask ? valid : 1'b1;
+        beat.flit.data[byte_index*8+:8] = request.zero_data ? 8'h00 : model_value[line][position];
+        beat.care_line[position] = request.zero_data ? 1'b1 : valid;
+      end
+      expect_dat.push_back(beat);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Checks on the outputs, once per cycle
+  // ------------------------------------------------------------------
+
+  task automatic check_outputs();
+    expect_beat_t want;
+    expect_err_t want_err;
+    dat_sent_t want_sent;
+    int accepted;
+
+    if (err.valid) begin
+      if (expect_err.size() == 0) begin
+        $fatal(1, "%s: unexpected o_err code %0d txn %03h src %02h", phase, err.code, err.txn_id,
+               err.src_id);
+      end
+      want_err = expect_err.pop_front();
+      if (err.code != ERR_UNEXPECTED_DAT || err.txn_id != want_err.txn_id ||
+          err.src_id != want_err.src_id) begin
+        $fatal(1, "%s: o_err expected txn %03h src %02h, seen code %0d txn %03h src %02h", phase,
+               want_err.txn_id, want_err.src_id, err.code, err.txn_id, err.src_id);
+      end
+      passed++;
+    end
+
+    if (sent_due.size() != 0 && sent_due[0] == cycle) begin
+      want_sent = expect_sent.pop_front();
+      void'(sent_due.pop_front());
+      if (!sent_valid || sent != want_sent) begin
+        $fatal(1, "%s: o_sent expected id %0d client %0d, seen valid %0b id %0d client %0d", phase,
+               want_sent.id, want_sent.client, sent_valid, sent.id, sent.client);
+      end
+      passed++;
+    end else if (sent_valid) begin
+      $fatal(1, "%s: o_sent pulsed with no send finishing (id %0d)", phase, sent.id);
+    end
+
+    if (dat_valid && dat_ready) begin
+      if (expect_dat.size() == 0) begin
+        $fatal(1, "%s: TXDAT beat with no send outstanding (txn %03h)", phase, dat.txn_id);
+      end
+      want = expect_dat.pop_front();
+      begin
+        dat_flit_t seen_header;
+        dat_flit_t want_header;
+        seen_header = dat;
+        want_header = want.flit;
+        seen_header.data = '0;
+        want_header.data = '0;
+        if (seen_header != want_header) begin
+          $fatal(1, "%s: TXDAT header of line %0d beat %0d expected %h, seen %h", phase, want.id,
+                 want.flit.data_id, want_header, seen_header);
+        end
+      end
+      for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+        if (want.care_line[int'(want.flit.data_id[0])*BE_W+byte_index] &&
+            dat.data[byte_index*8+:8] != want.flit.data[byte_index*8+:8]) begin
+          $fatal(1, "%s: TXDAT line %0d beat %0d byte %0d expected %02h, seen %02h", phase,
+                 want.id, want.flit.data_id, byte_index, want.flit.data[byte_index*8+:8],
+                 dat.data[byte_index*8+:8]);
+        end
+      end
+      passed++;
+      dat_cycles.push_back(cycle);
+      if (want.flit.data_id == 2'd1) begin
+        want_sent.id = want.id;
+        want_sent.client = want.client;
+        expect_sent.push_back(want_sent);
+        sent_due.push_back(cycle + 1);
+        lock_count[int'(want.id)]--;
+      end
+    end
+
+    // Send handshakes
+    accepted = 0;
+    for (int client = 0; client < DB_CLIENTS; client++) begin
+      if (send_valid[client] && send_ready[client]) begin
+        accepted++;
+        expect_send(send[client], client);
+      end else if (send_ready[client]) begin
+        $fatal(1, "%s: o_send_ready[%0d] without a valid send", phase, client);
+      end
+    end
+    if (accepted > 1) begin
+      $fatal(1, "%s: %0d sends accepted in one cycle", phase, accepted);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Stimulus, once per cycle, driven with nonblocking assignments
+  // ------------------------------------------------------------------
+
+  function automatic int pick_free_line(input bit for_write);
+    int line;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      line = $urandom_range(0, NUM_ID - 1);
+      if (lock_count[line] == 0 && (for_write || last_write[line] < cycle)) return line;
+    end
+    return -1;
+  endfunction
+
+  // A queued send waits until its line has no beat waiting or driven this cycle
+  function automatic bit line_busy(input int line);
+    if (last_write[line] >= cycle) return 1'b1;
+    foreach (beat_queue[index]) begin
+      if (beat_queue[index].txn_id == txn_t'(line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic dat_send_t random_send(input int line);
+    dat_send_t request;
+    request = '0;
+    request.id = id_t'(line);
+    request.tgt_id = node_t'($urandom_range(0, 255));
+    request.txn_id = txn_t'($urandom_range(0, 4095));
+    request.opcode = ($urandom_range(0, 1) == 0) ? DAT_COMP_DATA : DAT_NON_COPY_BACK_WR_DATA;
+    request.resp = resp_e'($urandom_range(0, 7));
+    request.resp_err = resperr_e'($urandom_range(0, 3));
+    request.dbid = txn_t'($urandom_range(0, 4095));
+    request.qos = qos_t'($urandom_range(0, 15));
+    request.use_mask = 1'($urandom_range(0, 1));
+    request.zero_data = ($urandom_range(0, 15) == 0);
+    return request;
+  endfunction
+
+  function automatic dat_flit_t random_beat(input int line);
+    dat_flit_t flit;
+    dat_op_e   opcodes[7];
+    opcodes = '{
+        DAT_COPY_BACK_WR_DATA,
+        DAT_NON_COPY_BACK_WR_DATA,
+        DAT_SNP_RESP_DATA,
+        DAT_SNP_RESP_DATA_PTL,
+        DAT_SNP_RESP_DATA_FWDED,
+        DAT_COMP_DATA,
+        DAT_WRITE_DATA_CANCEL
+    };
+    flit = '0;
+    flit.qos = qos_t'($urandom_range(0, 15));
+    flit.tgt_id = home_nid;
+    flit.src_id = node_t'($urandom_range(0, 255));
+    flit.txn_id = txn_t'(line);
+    flit.opcode = opcodes[$urandom_range(0, 6)];
+    flit.resp = resp_e'($urandom_range(0, 7));
+    flit.data_id = dataid_t'($urandom_range(0, 1));
+    if (paired_beats) begin
+      flit.data_id = dataid_t'(next_beat);
+      next_beat = !next_beat;
+    end
+    flit.be = random_be();
+    if (paired_beats) begin
+      flit.be = (random32() | 32'h1) & 32'h7fff_ffff;
+    end
+    flit.data = random_data();
+    return flit;
+  endfunction
+
+  task automatic drive_beat(input dat_flit_t flit);
+    int line;
+    rxdat_valid <= 1'b1;
+    rxdat <= flit;
+    if (flit.txn_id < TXN_W'(NUM_ID)) begin
+      line = int'(flit.txn_id);
+      if (lock_count[line] != 0) begin
+        $fatal(1, "%s: testbench wrote line %0d while a send is pending", phase, line);
+      end
+      last_write[line] = cycle;
+    end
+    if (expected_now(flit)) begin
+      model_write(flit);
+    end else if (flit.txn_id != SINK_DBID) begin
+      expect_err.push_back('{src_id: flit.src_id, txn_id: flit.txn_id});
+    end
+  endtask
+
+  task automatic drive_inputs();
+    bit [NUM_ID-1:0] cleared;
+    cleared = '0;
+
+    // Expect vectors
+    if (random_on && $urandom_range(0, 99) < flip_percent) begin
+      int line;
+      line = $urandom_range(0, NUM_ID - 1);
+      case ($urandom_range(
+          0, 2
+      ))
+        0: model_expect_req[line] = !model_expect_req[line];
+        1: model_expect_snp[line] = !model_expect_snp[line];
+        default: model_expect_mem[line] = !model_expect_mem[line];
+      endcase
+    end
+    expect_req <= model_expect_req;
+    expect_snp <= model_expect_snp;
+    expect_mem <= model_expect_mem;
+
+    // Sends
+    for (int client = 0; client < DB_CLIENTS; client++) begin
+      if (!send_valid[client] || send_ready[client]) begin
+        dat_send_t request;
+        bit raise;
+        int line;
+        raise = 1'b0;
+        if (client_queue[client].size() != 0) begin
+          if (!line_busy(int'(client_queue[client][0].id))) begin
+            request = client_queue[client].pop_front();
+            raise   = 1'b1;
+          end
+        end else if (random_on && $urandom_range(0, 99) < send_percent) begin
+          line = pick_free_line(1'b0);
+          if (line >= 0) begin
+            request = random_send(line);
+            raise   = 1'b1;
+          end
+        end
+        if (raise) begin
+          if (last_write[int'(request.id)] >= cycle) begin
+            $fatal(1, "%s: testbench raised a send on line %0d in its write cycle", phase,
+                   request.id);
+          end
+          lock_count[int'(request.id)]++;
+          send_valid[client] <= 1'b1;
+          send[client] <= request;
+        end else begin
+          send_valid[client] <= 1'b0;
+          send[client] <= 'x;
+        end
+      end
+    end
+
+    // Clears, never in the cycle after a write to the line
+    alloc_valid <= 1'b0;
+    binv_clear_valid <= 1'b0;
+    if (alloc_queue.size() != 0) begin
+      int line;
+      line = alloc_queue.pop_front();
+      if (lock_count[line] != 0 || last_write[line] >= cycle - 1) begin
+        $fatal(1, "%s: testbench cleared busy line %0d", phase, line);
+      end
+      alloc_valid <= 1'b1;
+      alloc <= '0;
+      alloc.id <= id_t'(line);
+      model_clear(line);
+      cleared[line] = 1'b1;
+    end else if (random_on && $urandom_range(0, 99) < clear_percent) begin
+      int line;
+      line = pick_free_line(1'b1);
+      if (line >= 0 && last_write[line] < cycle - 1) begin
+        alloc_valid <= 1'b1;
+        alloc <= '0;
+        alloc.id <= id_t'(line);
+        model_clear(line);
+        cleared[line] = 1'b1;
+      end
+    end
+    if (random_on && $urandom_range(0, 99) < clear_percent) begin
+      int line;
+      line = pick_free_line(1'b1);
+      if (line >= 0 && !cleared[line] && last_write[line] < cycle - 1) begin
+        binv_clear_valid <= 1'b1;
+        binv_clear_id <= id_t'(line);
+        model_clear(line);
+      end
+    end
+
+    // RXDAT
+    rxdat_valid <= 1'b0;
+    rxdat <= 'x;
+    if (beat_queue.size() != 0) begin
+      drive_beat(beat_queue.pop_front());
+    end else if (random_on && $urandom_range(0, 99) < rx_percent) begin
+      dat_flit_t flit;
+      int line;
+      line = pick_free_line(1'b1);
+      if (line >= 0) begin
+        flit = random_beat(line);
+        if ($urandom_range(0, 99) < odd_percent) begin
+          case ($urandom_range(
+              0, 2
+          ))
+            0: flit.txn_id = SINK_DBID;
+            1: flit.txn_id = txn_t'($urandom_range(NUM_ID, 4094));
+            default: flit.opcode = dat_op_e'(4'h8);
+          endcase
+        end
+        drive_beat(flit);
+      end
+    end
+
+    dat_ready <= !random_on || ($urandom_range(0, 99) < ready_percent);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Clocked loop
+  // ------------------------------------------------------------------
+
+  bit run_loop;
+
+  initial begin
+    run_loop = 1'b0;
+    cycle = 0;
+    wait (run_loop);
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog after %0d cycles", phase, cycle);
+      if (rst_n) begin
+        check_outputs();
+        drive_inputs();
+      end
+    end
+  end
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int waited;
+    waited = 0;
+    while (beat_queue.size() != 0 || expect_dat.size() != 0 || sent_due.size() != 0 ||
+           client_queue[0].size() != 0 || client_queue[1].size() != 0 ||
+           client_queue[2].size() != 0 || send_valid[0] || send_valid[1] || send_valid[2]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DRAIN_LIMIT) begin
+        $fatal(1, "%s: drain stuck with %0d beats and %0d sends outstanding", phase,
+               expect_dat.size(), sent_due.size());
+      end
+    end
+    wait_cycles(4);
+    if (expect_err.size() != 0) begin
+      $fatal(1, "%s: %0d expected o_err events never came", phase, expect_err.size());
+    end
+  endtask
+
+  function automatic dat_flit_t make_beat(input int line, input dat_op_e opcode, input int beat,
+                                          input be_t be, input data_t data);
+    dat_flit_t flit;
+    flit = '0;
+    flit.tgt_id = home_nid;
+    flit.src_id = node_t'(32'h40 + line);
+    flit.txn_id = txn_t'(line);
+    flit.opcode = opcode;
+    flit.data_id = dataid_t'(beat);
+    flit.be = be;
+    flit.data = data;
+    return flit;
+  endfunction
+
+  function automatic data_t fill(input byte unsigned value);
+    return {BE_W{value}};
+  endfunction
+
+  function automatic dat_send_t line_send(input int line, input bit use_mask);
+    dat_send_t request;
+    request = '0;
+    request.id = id_t'(line);
+    request.tgt_id = 8'h21;
+    request.txn_id = txn_t'(32'h100 + line);
+    request.opcode = DAT_COMP_DATA;
+    request.resp = RESP_UC;
+    request.use_mask = use_mask;
+    return request;
+  endfunction
+
+  // Directed line contents, checked by value as well as by the model
+  task automatic check_line(input int line, input byte unsigned want[LINE_BYTES],
+                            input bit want_valid[LINE_BYTES]);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      bit valid;
+      valid = model_req[line][index] || model_snp[line][index] || model_mem[line][index];
+      if (valid != want_valid[index] || (valid && model_value[line][index] != want[index])) begin
+        $fatal(1, "%s: model line %0d byte %0d expected %02h/%0b, has %02h/%0b", phase, line,
+               index, want[index], want_valid[index], model_value[line][index], valid);
+      end
+    end
+    passed++;
+  endtask
+
+  task automatic directed_merge();
+    byte unsigned want[LINE_BYTES];
+    bit want_valid[LINE_BYTES];
+    model_expect_req = '1;
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+
+    // Requester bytes 0-3 first, then a full snoop line
+    phase = "requester_before_snoop";
+    beat_queue.push_back(make_beat(5, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'hA1)));
+    beat_queue.push_back(make_beat(5, DAT_NON_COPY_BACK_WR_DATA, 1, 32'h0000_0000, fill(8'hA1)));
+    beat_queue.push_back(make_beat(5, DAT_SNP_RESP_DATA, 0, '1, fill(8'hB2)));
+    beat_queue.push_back(make_beat(5, DAT_SNP_RESP_DATA, 1, '1, fill(8'hB2)));
+    wait_cycles(6);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want[index] = (index < 4) ? 8'hA1 : 8'hB2;
+      want_valid[index] = 1'b1;
+    end
+    check_line(5, want, want_valid);
+    client_queue[0].push_back(line_send(5, 1'b1));
+    drain();
+
+    // A full snoop line, then requester bytes 8-11 in the very next cycles
+    phase = "requester_after_snoop";
+    beat_queue.push_back(make_beat(6, DAT_SNP_RESP_DATA, 0, '1, fill(8'hC3)));
+    beat_queue.push_back(make_beat(6, DAT_COPY_BACK_WR_DATA, 0, 32'h0000_0f00, fill(8'hD4)));
+    beat_queue.push_back(make_beat(6, DAT_SNP_RESP_DATA, 1, '1, fill(8'hC3)));
+    beat_queue.push_back(make_beat(6, DAT_COPY_BACK_WR_DATA, 1, 32'h8000_0000, fill(8'hD4)));
+    wait_cycles(6);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want[index] = ((index >= 8 && index < 12) || index == 63) ? 8'hD4 : 8'hC3;
+    end
+    check_line(6, want, want_valid);
+    client_queue[1].push_back(line_send(6, 1'b1));
+    drain();
+
+    // Partial requester and snoop data, then memory fills the holes
+    phase = "memory_fills_holes";
+    beat_queue.push_back(make_beat(7, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00ff, fill(8'h11)));
+    beat_queue.push_back(make_beat(7, DAT_SNP_RESP_DATA_PTL, 0, 32'h00ff_0f00, fill(8'h22)));
+    beat_queue.push_back(make_beat(7, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_ff00, fill(8'h22)));
+    beat_queue.push_back(make_beat(7, DAT_COMP_DATA, 0, '1, fill(8'h33)));
+    beat_queue.push_back(make_beat(7, DAT_COMP_DATA, 1, '1, fill(8'h33)));
+    wait_cycles(8);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      if (index < 8) want[index] = 8'h11;
+      else if ((index >= 8 && index < 12) || (index >= 16 && index < 24)) want[index] = 8'h22;
+      else if (index >= 40 && index < 48) want[index] = 8'h22;
+      else want[index] = 8'h33;
+    end
+    check_line(7, want, want_valid);
+    client_queue[2].push_back(line_send(7, 1'b0));
+    drain();
+
+    // Memory first, snoop over it, requester over both
+    phase = "memory_then_snoop_then_requester";
+    beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 1, '1, fill(8'h44)));
+    beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 0, '1, fill(8'h44)));
+    beat_queue.push_back(make_beat(8, DAT_SNP_RESP_DATA_PTL, 0, 32'hffff_0000, fill(8'h55)));
+    beat_queue.push_back(make_beat(8, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h00ff_00ff, fill(8'h66)));
+    beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 0, '1, fill(8'h77)));
+    wait_cycles(8);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      if (index >= 32) want[index] = 8'h44;
+      else if (index < 8 || (index >= 16 && index < 24)) want[index] = 8'h66;
+      else if (index >= 24) want[index] = 8'h55;
+      else want[index] = 8'h77;
+    end
+    check_line(8, want, want_valid);
+    client_queue[0].push_back(line_send(8, 1'b1));
+    drain();
+
+    // One word written byte by byte in consecutive cycles, sent the cycle after
+    phase = "back_to_back_same_word";
+    for (int index = 0; index < 6; index++) begin
+      beat_queue.push_back(
+          make_beat(9, DAT_NON_COPY_BACK_WR_DATA, 1, be_t'(1) << index, fill(byte'(32'h80 + index))
+          ));
+    end
+    client_queue[0].push_back(line_send(9, 1'b1));
+    drain();
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = (index >= 32 && index < 38);
+      want[index] = byte'(32'h80 + index - 32);
+    end
+    check_line(9, want, want_valid);
+
+    // Beat 0 merged in the cycle before its send is taken, so the first read
+    // of the send meets the write of that word
+    phase = "send_meets_write";
+    beat_queue.push_back(make_beat(12, DAT_COMP_DATA, 1, '1, fill(8'h5A)));
+    beat_queue.push_back(make_beat(12, DAT_COMP_DATA, 0, '1, fill(8'h5A)));
+    beat_queue.push_back(make_beat(12, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_ff00, fill(8'hA5)));
+    client_queue[2].push_back(line_send(12, 1'b1));
+    drain();
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = 1'b1;
+      want[index] = (index >= 8 && index < 16) ? 8'hA5 : 8'h5A;
+    end
+    check_line(12, want, want_valid);
+
+    // Clear on allocation, then a partial line
+    phase = "clear_then_partial";
+    wait_cycles(2);
+    alloc_queue.push_back(6);
+    wait_cycles(2);
+    beat_queue.push_back(make_beat(6, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_0003, fill(8'h99)));
+    wait_cycles(4);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = (index < 2);
+      want[index] = 8'h99;
+    end
+    check_line(6, want, want_valid);
+    client_queue[1].push_back(line_send(6, 1'b1));
+    drain();
+  endtask
+
+  task automatic directed_drops();
+    phase = "drops";
+    model_expect_req = '1;
+    model_expect_snp = '0;
+    model_expect_mem = '1;
+    model_expect_mem[10] = 1'b0;
+    beat_queue.push_back(make_beat(10, DAT_SNP_RESP_DATA, 0, '1, fill(8'hEE)));
+    beat_queue.push_back(make_beat(10, DAT_COMP_DATA, 1, '1, fill(8'hEE)));
+    begin
+      dat_flit_t flit;
+      flit = make_beat(0, DAT_COPY_BACK_WR_DATA, 0, '1, fill(8'hEE));
+      flit.txn_id = SINK_DBID;
+      beat_queue.push_back(flit);
+      flit.txn_id = 12'd100;
+      beat_queue.push_back(flit);
+      flit.txn_id = 12'd11;
+      flit.opcode = dat_op_e'(4'h0);
+      beat_queue.push_back(flit);
+    end
+    beat_queue.push_back(make_beat(10, DAT_COPY_BACK_WR_DATA, 0, 32'h0000_00f0, fill(8'h12)));
+    wait_cycles(10);
+    client_queue[2].push_back(line_send(10, 1'b1));
+    drain();
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+  endtask
+
+  // Two lines on two clients at once, with TXDAT always ready
+  task automatic directed_full_rate();
+    longint first;
+    phase = "full_rate_two_clients";
+    wait_cycles(4);
+    dat_cycles.delete();
+    client_queue[0].push_back(line_send(20, 1'b1));
+    client_queue[1].push_back(line_send(21, 1'b0));
+    drain();
+    if (dat_cycles.size() != 4) $fatal(1, "%s: %0d beats, expected 4", phase, dat_cycles.size());
+    first = dat_cycles[0];
+    for (int index = 1; index < 4; index++) begin
+      if (dat_cycles[index] != first + longint'(index)) begin
+        $fatal(1, "%s: beat %0d left in cycle %0d, expected %0d", phase, index,
+               dat_cycles[index] - first, index);
+      end
+    end
+    passed++;
+    $display("tb_databuf: two lines on two clients took %0d TXDAT cycles",
+             dat_cycles[3] - first + 1);
+  endtask
+
+  // A long stream from all three clients, with RXDAT idle, in every cycle
+  // with random beats, or in every cycle as beat 0 then beat 1 of each line
+  // with every beat merged
+  task automatic stream(input int mode);
+    longint span;
+    case (mode)
+      0: phase = "stream";
+      1: phase = "stream_with_rxdat";
+      default: phase = "stream_with_paired_rxdat";
+    endcase
+    wait_cycles(4);
+    dat_cycles.delete();
+    for (int index = 0; index < STREAM_SENDS; index++) begin
+      client_queue[index%DB_CLIENTS].push_back(line_send(30 + index, 1'($urandom_range(0, 1))));
+    end
+    if (mode != 0) begin
+      random_on = 1'b1;
+      paired_beats = (mode == 2);
+      next_beat = 1'b0;
+      rx_percent = 100;
+      send_percent = 0;
+      ready_percent = 100;
+      clear_percent = 0;
+      flip_percent = 0;
+      odd_percent = 0;
+    end
+    drain();
+    random_on = 1'b0;
+    paired_beats = 1'b0;
+    span = dat_cycles[dat_cycles.size()-1] - dat_cycles[0] + 1;
+    $display("tb_databuf: %s sent %0d lines in %0d TXDAT cycles", phase, STREAM_SENDS, span);
+    if (mode == 0 && span != 2 * STREAM_SENDS) begin
+      $fatal(1, "%s: %0d lines took %0d cycles, expected %0d", phase, STREAM_SENDS, span,
+             2 * STREAM_SENDS);
+    end
+    if (mode == 2 && span > 2 * STREAM_SENDS + 1) begin
+      $fatal(1, "%s: %0d lines took %0d cycles, expected at most %0d", phase, STREAM_SENDS, span,
+             2 * STREAM_SENDS + 1);
+    end
+    if (mode != 1) passed++;
+    drain();
+  endtask
+
+  task automatic random_phase(input string name, input int unsigned rx, input int unsigned snd,
+                              input int unsigned ready, input int unsigned clear);
+    phase = name;
+    random_on = 1'b1;
+    rx_percent = rx;
+    send_percent = snd;
+    ready_percent = ready;
+    clear_percent = clear;
+    flip_percent = 5;
+    odd_percent = 3;
+    wait_cycles(RANDOM_CYCLES);
+    random_on = 1'b0;
+    drain();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    phase = "reset";
+    random_on = 1'b0;
+    paired_beats = 1'b0;
+    next_beat = 1'b0;
+    home_nid = 8'h3c;
+    rst_n = 1'b0;
+    alloc_valid = 1'b0;
+    alloc = '0;
+    binv_clear_valid = 1'b0;
+    binv_clear_id = '0;
+    rxdat_valid = 1'b0;
+    rxdat = '0;
+    expect_req = '1;
+    expect_snp = '1;
+    expect_mem = '1;
+    model_expect_req = '1;
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+    dat_ready = 1'b1;
+    for (int client = 0; client < DB_CLIENTS; client++) begin
+      send_valid[client] = 1'b0;
+      send[client] = '0;
+    end
+    for (int line = 0; line < NUM_ID; line++) begin
+      lock_count[line] = 0;
+      last_write[line] = -10;
+      model_clear(line);
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    run_loop = 1'b1;
+    @(posedge clk);
+
+    directed_merge();
+    directed_drops();
+    directed_full_rate();
+    stream(0);
+    stream(1);
+    stream(2);
+    random_phase("random_mixed", 50, 30, 100, 2);
+    random_phase("random_rxdat_every_cycle", 100, 40, 70, 2);
+    random_phase("random_backpressure", 100, 60, 20, 1);
+    random_phase("random_sends_only", 10, 90, 90, 1);
+    random_phase("random_sparse_sends", 100, 3, 100, 1);
+
+    $display("tb_databuf: %0d passed, 0 failed", passed);
+    $finish;
+  end
+
+endmodule

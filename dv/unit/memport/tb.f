@@ -1,0 +1,4 @@
+-F rtl/common.f
+rtl/ahn_mem_queue.sv
+rtl/ahn_memport_mesh.sv
+dv/unit/memport/tb_memport.sv

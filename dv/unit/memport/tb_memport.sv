@@ -1,0 +1,527 @@
+// Memory port (MESH) directed testbench
+//
+// Each case drives requests and subordinate messages by hand and checks the
+// TXREQ flits, data sends, done pulses and error events against values
+// written out from the memory port's rules.
+module tb_memport;
+  import ahn_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 20000;
+  localparam node_t HOME = 8'h50;
+  localparam node_t SN = 8'h60;
+
+  typedef struct packed {
+    longint    cycle;
+    req_flit_t flit;
+  } txreq_event_t;
+
+  logic       clk;
+  logic       rst_n;
+  logic       trk_req_valid;
+  mem_req_t   trk_req;
+  logic       trk_req_ready;
+  logic       binv_req_valid;
+  mem_req_t   binv_req;
+  logic       binv_req_ready;
+  logic       done_valid;
+  mem_done_t  done;
+  logic       txreq_valid;
+  req_flit_t  txreq;
+  logic       txreq_ready;
+  logic       rxrsp_valid;
+  rsp_flit_t  rxrsp;
+  logic       rxdat_valid;
+  dat_flit_t  rxdat;
+  logic       send_valid;
+  dat_send_t  send;
+  logic       send_ready;
+  logic       sent_valid;
+  dat_sent_t  sent;
+  logic       retire_valid;
+  retire_t    retire;
+  id_mask_t   expect_mem;
+  cfg_t       cfg;
+  err_event_t err;
+
+  ahn_memport_mesh dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_home_nid       (HOME),
+      .i_sn_nid         (SN),
+      .i_trk_req_valid  (trk_req_valid),
+      .i_trk_req        (trk_req),
+      .o_trk_req_ready  (trk_req_ready),
+      .i_binv_req_valid (binv_req_valid),
+      .i_binv_req       (binv_req),
+      .o_binv_req_ready (binv_req_ready),
+      .o_done_valid     (done_valid),
+      .o_done           (done),
+      .o_txreq_valid    (txreq_valid),
+      .o_txreq          (txreq),
+      .i_txreq_ready    (txreq_ready),
+      .i_rxrsp_valid    (rxrsp_valid),
+      .i_rxrsp          (rxrsp),
+      .i_rxdat_valid    (rxdat_valid),
+      .i_rxdat          (rxdat),
+      .o_send_valid     (send_valid),
+      .o_send           (send),
+      .i_send_ready     (send_ready),
+      .i_sent_valid     (sent_valid),
+      .i_sent           (sent),
+      .i_retire_valid   (retire_valid),
+      .i_retire         (retire),
+      .o_expect_mem_data(expect_mem),
+      .i_cfg            (cfg),
+      .o_err            (err)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  longint       cycle;
+  int unsigned  passed;
+  string        phase;
+  txreq_event_t txreq_log   [     $];
+  mem_done_t    done_log    [     $];
+  err_event_t   err_log     [     $];
+  dat_send_t    send_log    [     $];
+  longint       accept_cycle[NUM_ID];
+  longint       txreq_first [NUM_ID];
+
+  // Monitor
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog", phase);
+    if (rst_n) begin
+      if (trk_req_valid && trk_req_ready) accept_cycle[trk_req.id] = cycle;
+      if (binv_req_valid && binv_req_ready) accept_cycle[binv_req.id] = cycle;
+      if (txreq_valid && txreq_first[txreq.txn_id[ID_W-1:0]] < 0) begin
+        txreq_first[txreq.txn_id[ID_W-1:0]] = cycle;
+      end
+      if (txreq_valid && txreq_ready) txreq_log.push_back('{cycle: cycle, flit: txreq});
+      if (send_valid && send_ready) send_log.push_back(send);
+      if (done_valid) done_log.push_back(done);
+      if (err.valid) err_log.push_back(err);
+    end
+  end
+
+  task automatic step(input int count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic mem_req_t make_req(input int id, input mem_op_e op, input line_t line);
+    mem_req_t request;
+    request = '0;
+    request.id = id_t'(id);
+    request.op = op;
+    request.line = line;
+    request.part_id = part_t'(id % NUM_PART);
+    request.qos = qos_t'(32'hc - (id % 4));
+    request.return_nid = 8'h07;
+    request.return_txn_id = txn_t'(32'h800 + id);
+    request.return_resp = RESP_SC;
+    return request;
+  endfunction
+
+  task automatic push(input bit binv, input mem_req_t request);
+    if (binv) begin
+      binv_req_valid <= 1'b1;
+      binv_req <= request;
+      do @(posedge clk); while (!binv_req_ready);
+      binv_req_valid <= 1'b0;
+    end else begin
+      trk_req_valid <= 1'b1;
+      trk_req <= request;
+      do @(posedge clk); while (!trk_req_ready);
+      trk_req_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic subordinate_rsp(input rsp_op_e opcode, input int id, input node_t src,
+                                 input txn_t dbid, input resperr_e resp_err);
+    rxrsp_valid <= 1'b1;
+    rxrsp <= '0;
+    rxrsp.opcode <= opcode;
+    rxrsp.txn_id <= txn_t'(id);
+    rxrsp.src_id <= src;
+    rxrsp.tgt_id <= HOME;
+    rxrsp.dbid <= dbid;
+    rxrsp.resp_err <= resp_err;
+    step();
+    rxrsp_valid <= 1'b0;
+  endtask
+
+  task automatic read_beat(input int id, input int beat, input resperr_e resp_err);
+    rxdat_valid <= 1'b1;
+    rxdat <= '0;
+    rxdat.opcode <= DAT_COMP_DATA;
+    rxdat.txn_id <= txn_t'(id);
+    rxdat.src_id <= SN;
+    rxdat.data_id <= dataid_t'(beat);
+    rxdat.be <= '1;
+    rxdat.resp_err <= resp_err;
+    step();
+    rxdat_valid <= 1'b0;
+  endtask
+
+  task automatic data_sent(input int id, input int client);
+    sent_valid <= 1'b1;
+    sent.id <= id_t'(id);
+    sent.client <= 2'(client);
+    step();
+    sent_valid <= 1'b0;
+  endtask
+
+  task automatic retire_id(input int id);
+    retire_valid <= 1'b1;
+    retire <= '0;
+    retire.id <= id_t'(id);
+    step();
+    retire_valid <= 1'b0;
+  endtask
+
+  task automatic expect_true(input bit condition, input string what);
+    if (!condition) $fatal(1, "%s: expected %s", phase, what);
+    passed++;
+  endtask
+
+  // Expected TXREQ flit of a request
+  function automatic req_flit_t want_txreq(input mem_req_t request);
+    req_flit_t flit;
+    flit = '0;
+    flit.qos = request.qos;
+    flit.tgt_id = SN;
+    flit.src_id = HOME;
+    flit.txn_id = txn_t'(request.id);
+    flit.size = 3'd6;
+    flit.addr = {request.line, 6'd0};
+    flit.part_id = request.part_id;
+    case (request.op)
+      MEM_READ_DMT: begin
+        flit.opcode = REQ_READ_NO_SNP;
+        flit.return_nid = request.return_nid;
+        flit.return_txn_id = request.return_txn_id;
+        flit.return_resp = request.return_resp;
+      end
+      MEM_READ_HOME: begin
+        flit.opcode = REQ_READ_NO_SNP;
+        flit.return_nid = HOME;
+        flit.return_txn_id = txn_t'(request.id);
+      end
+      MEM_WRITE_FULL: flit.opcode = REQ_WRITE_NO_SNP_FULL;
+      default: flit.opcode = REQ_WRITE_NO_SNP_PTL;
+    endcase
+    return flit;
+  endfunction
+
+  task automatic check_txreq(input mem_req_t request);
+    txreq_event_t seen;
+    req_flit_t want;
+    int waited;
+    waited = 0;
+    while (txreq_log.size() == 0) begin
+      step();
+      if (++waited > 20) $fatal(1, "%s: no TXREQ for ID %0d", phase, request.id);
+    end
+    seen = txreq_log.pop_front();
+    want = want_txreq(request);
+    // The home read's ReturnResp is not part of the contract
+    if (request.op == MEM_READ_HOME) want.return_resp = seen.flit.return_resp;
+    if (seen.flit != want) begin
+      $fatal(1, "%s: TXREQ for ID %0d expected %h, seen %h", phase, request.id, want, seen.flit);
+    end
+    passed++;
+  endtask
+
+  task automatic check_latency(input int id);
+    longint latency;
+    latency = txreq_first[id] - accept_cycle[id];
+    if (latency < 1 || latency > 2) begin
+      $fatal(1, "%s: ID %0d took %0d cycles from acceptance to TXREQ valid", phase, id, latency);
+    end
+    $display("tb_memport: request to TXREQ valid took %0d cycles", latency);
+    passed++;
+  endtask
+
+  task automatic check_done(input int id, input mem_op_e op, input bit want_err, input int limit);
+    mem_done_t seen;
+    int waited;
+    waited = 0;
+    while (done_log.size() == 0) begin
+      step();
+      if (++waited > limit) $fatal(1, "%s: no done for ID %0d", phase, id);
+    end
+    seen = done_log.pop_front();
+    if (seen.id != id_t'(id) || seen.op != op || seen.err != want_err) begin
+      $fatal(1, "%s: done expected id %0d op %0d err %0b, seen id %0d op %0d err %0b", phase, id,
+             op, want_err, seen.id, seen.op, seen.err);
+    end
+    passed++;
+  endtask
+
+  task automatic check_no_done(input int cycles);
+    step(cycles);
+    if (done_log.size() != 0) $fatal(1, "%s: early done for ID %0d", phase, done_log[0].id);
+    passed++;
+  endtask
+
+  task automatic check_err(input err_code_e code, input int txn, input int limit);
+    err_event_t seen;
+    int waited;
+    waited = 0;
+    while (err_log.size() == 0) begin
+      step();
+      if (++waited > limit) $fatal(1, "%s: no error event %0d", phase, code);
+    end
+    seen = err_log.pop_front();
+    if (seen.code != code || seen.txn_id != txn_t'(txn)) begin
+      $fatal(1, "%s: error expected code %0d txn %0d, seen code %0d txn %0d", phase, code, txn,
+             seen.code, seen.txn_id);
+    end
+    passed++;
+  endtask
+
+  task automatic check_send(input int id, input txn_t dbid, input bit use_mask, input qos_t qos);
+    dat_send_t seen;
+    int waited;
+    waited = 0;
+    while (send_log.size() == 0) begin
+      step();
+      if (++waited > 10) $fatal(1, "%s: no data send for ID %0d", phase, id);
+    end
+    seen = send_log.pop_front();
+    if (seen.id != id_t'(id) || seen.tgt_id != SN || seen.txn_id != dbid ||
+        seen.opcode != DAT_NON_COPY_BACK_WR_DATA || seen.use_mask != use_mask ||
+        seen.zero_data || seen.qos != qos) begin
+      $fatal(1, "%s: data send for ID %0d wrong: %p", phase, id, seen);
+    end
+    passed++;
+  endtask
+
+  task automatic check_quiet();
+    step(4);
+    expect_true(
+        done_log.size() == 0 && err_log.size() == 0 && send_log.size() == 0 &&
+                txreq_log.size() == 0,
+        "no stray done, error, send or TXREQ");
+  endtask
+
+  initial begin
+    mem_req_t request;
+    passed = 0;
+    cycle = 0;
+    phase = "reset";
+    rst_n = 1'b0;
+    trk_req_valid = 1'b0;
+    trk_req = '0;
+    binv_req_valid = 1'b0;
+    binv_req = '0;
+    txreq_ready = 1'b1;
+    rxrsp_valid = 1'b0;
+    rxrsp = '0;
+    rxdat_valid = 1'b0;
+    rxdat = '0;
+    send_ready = 1'b1;
+    sent_valid = 1'b0;
+    sent = '0;
+    retire_valid = 1'b0;
+    retire = '0;
+    cfg = '0;
+    cfg.mem_slots = 7'd8;
+    for (int id = 0; id < NUM_ID; id++) txreq_first[id] = -1;
+    step(4);
+    rst_n <= 1'b1;
+    step(2);
+
+    phase   = "dmt_read";
+    request = make_req(5, MEM_READ_DMT, 46'h1234_5678_9ab);
+    push(1'b0, request);
+    check_txreq(request);
+    check_latency(5);
+    expect_true(expect_mem == '0, "no read data expected for a DMT read");
+    check_no_done(10);
+    retire_id(5);
+    check_quiet();
+
+    phase   = "home_read";
+    request = make_req(9, MEM_READ_HOME, 46'h2_0000_0040);
+    push(1'b1, request);
+    check_txreq(request);
+    check_latency(9);
+    step();
+    expect_true(expect_mem[9] && $countones(expect_mem) == 1, "read data expected on ID 9");
+    read_beat(9, 1, RESPERR_OK);
+    check_no_done(4);
+    expect_true(expect_mem[9], "read data still expected after one beat");
+    read_beat(9, 0, RESPERR_OK);
+    check_done(9, MEM_READ_HOME, 1'b0, 4);
+    expect_true(expect_mem == '0, "read data no longer expected");
+    check_quiet();
+
+    phase   = "home_read_error";
+    request = make_req(11, MEM_READ_HOME, 46'h3_0000_0080);
+    push(1'b0, request);
+    check_txreq(request);
+    read_beat(11, 0, RESPERR_DERR);
+    read_beat(11, 1, RESPERR_OK);
+    check_done(11, MEM_READ_HOME, 1'b1, 4);
+    check_err(ERR_MEM_READ, 11, 4);
+    check_quiet();
+
+    phase   = "write_ptl_comp_first";
+    request = make_req(20, MEM_WRITE_PTL, 46'h4_0000_0100);
+    push(1'b0, request);
+    check_txreq(request);
+    step(3);
+    expect_true(send_log.size() == 0 && !send_valid, "no data before DBIDResp");
+    subordinate_rsp(RSP_DBID_RESP, 20, SN, 12'h345, RESPERR_OK);
+    check_send(20, 12'h345, 1'b1, request.qos);
+    subordinate_rsp(RSP_COMP, 20, SN, 12'h000, RESPERR_OK);
+    check_no_done(6);
+    data_sent(20, DB_CLIENT_TRACKER);
+    check_no_done(4);
+    data_sent(20, DB_CLIENT_MEMPORT);
+    check_done(20, MEM_WRITE_PTL, 1'b0, 4);
+    check_quiet();
+
+    phase   = "write_full_data_first_comp_error";
+    request = make_req(21, MEM_WRITE_FULL, 46'h5_0000_0140);
+    push(1'b1, request);
+    check_txreq(request);
+    send_ready <= 1'b0;
+    subordinate_rsp(RSP_DBID_RESP, 21, SN, 12'h0a1, RESPERR_OK);
+    step(3);
+    expect_true(send_valid && send.txn_id == 12'h0a1 && !send.use_mask, "held full-line send");
+    send_ready <= 1'b1;
+    check_send(21, 12'h0a1, 1'b0, request.qos);
+    data_sent(21, DB_CLIENT_MEMPORT);
+    check_no_done(6);
+    subordinate_rsp(RSP_COMP, 21, SN, 12'h000, RESPERR_NDERR);
+    check_done(21, MEM_WRITE_FULL, 1'b1, 4);
+    check_err(ERR_MEM_WRITE, 21, 4);
+    check_quiet();
+
+    phase = "unexpected_responses";
+    subordinate_rsp(RSP_COMP, 70, SN, 12'h000, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_RSP, 70, 4);
+    request = make_req(22, MEM_WRITE_FULL, 46'h6_0000_0180);
+    push(1'b0, request);
+    check_txreq(request);
+    subordinate_rsp(RSP_DBID_RESP, 22, 8'h61, 12'h077, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_RSP, 22, 4);
+    expect_true(send_log.size() == 0, "no send on a DBIDResp from another node");
+    subordinate_rsp(RSP_DBID_RESP, 22, SN, 12'h078, RESPERR_OK);
+    check_send(22, 12'h078, 1'b0, request.qos);
+    subordinate_rsp(RSP_DBID_RESP, 22, SN, 12'h079, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_RSP, 22, 4);
+    subordinate_rsp(RSP_COMP, 22, SN, 12'h000, RESPERR_OK);
+    data_sent(22, DB_CLIENT_MEMPORT);
+    check_done(22, MEM_WRITE_FULL, 1'b0, 4);
+    check_quiet();
+
+    phase = "slot_limit_oldest_first";
+    cfg.mem_slots <= 7'd2;
+    step();
+    begin
+      mem_req_t queued[5];
+      queued[0] = make_req(50, MEM_READ_DMT, 46'h10);
+      queued[1] = make_req(3, MEM_READ_DMT, 46'h11);
+      queued[2] = make_req(77, MEM_READ_DMT, 46'h12);
+      queued[3] = make_req(10, MEM_READ_HOME, 46'h13);
+      queued[4] = make_req(60, MEM_WRITE_FULL, 46'h14);
+      push(1'b0, queued[0]);
+      push(1'b1, queued[1]);
+      push(1'b0, queued[2]);
+      push(1'b1, queued[3]);
+      push(1'b0, queued[4]);
+      check_txreq(queued[0]);
+      check_txreq(queued[1]);
+      step(10);
+      expect_true(txreq_log.size() == 0 && !txreq_valid, "nothing issued past two slots");
+      retire_id(50);
+      check_txreq(queued[2]);
+      step(5);
+      expect_true(txreq_log.size() == 0, "still two slots in use");
+      retire_id(3);
+      check_txreq(queued[3]);
+      read_beat(10, 0, RESPERR_OK);
+      read_beat(10, 1, RESPERR_OK);
+      check_done(10, MEM_READ_HOME, 1'b0, 4);
+      check_txreq(queued[4]);
+      retire_id(77);
+      subordinate_rsp(RSP_DBID_RESP, 60, SN, 12'h001, RESPERR_OK);
+      check_send(60, 12'h001, 1'b0, queued[4].qos);
+      data_sent(60, DB_CLIENT_MEMPORT);
+      subordinate_rsp(RSP_COMP, 60, SN, 12'h000, RESPERR_OK);
+      check_done(60, MEM_WRITE_FULL, 1'b0, 4);
+    end
+    check_quiet();
+
+    phase = "slot_released_by_comp";
+    cfg.mem_slots <= 7'd1;
+    begin
+      mem_req_t first;
+      mem_req_t second;
+      first  = make_req(40, MEM_WRITE_FULL, 46'h20);
+      second = make_req(41, MEM_READ_DMT, 46'h21);
+      push(1'b0, first);
+      push(1'b0, second);
+      check_txreq(first);
+      subordinate_rsp(RSP_DBID_RESP, 40, SN, 12'h002, RESPERR_OK);
+      check_send(40, 12'h002, 1'b0, first.qos);
+      step(4);
+      expect_true(txreq_log.size() == 0, "DBIDResp frees no slot");
+      subordinate_rsp(RSP_COMP, 40, SN, 12'h000, RESPERR_OK);
+      check_txreq(second);
+      data_sent(40, DB_CLIENT_MEMPORT);
+      check_done(40, MEM_WRITE_FULL, 1'b0, 4);
+      retire_id(41);
+    end
+    check_quiet();
+
+    phase = "both_ports_and_backpressure";
+    cfg.mem_slots <= 7'd8;
+    txreq_ready   <= 1'b0;
+    begin
+      mem_req_t from_tracker;
+      mem_req_t from_binv;
+      from_tracker = make_req(30, MEM_READ_DMT, 46'h30);
+      from_binv = make_req(90, MEM_WRITE_FULL, 46'h31);
+      trk_req_valid <= 1'b1;
+      trk_req <= from_tracker;
+      binv_req_valid <= 1'b1;
+      binv_req <= from_binv;
+      step();
+      expect_true(trk_req_ready != binv_req_ready, "one request taken per cycle");
+      if (trk_req_ready) trk_req_valid <= 1'b0;
+      else binv_req_valid <= 1'b0;
+      step();
+      expect_true(trk_req_ready || binv_req_ready, "the other request taken next");
+      trk_req_valid  <= 1'b0;
+      binv_req_valid <= 1'b0;
+      step(6);
+      expect_true(txreq_valid && txreq_log.size() == 0, "TXREQ held while not ready");
+      txreq_ready <= 1'b1;
+      if (accept_cycle[30] < accept_cycle[90]) begin
+        check_txreq(from_tracker);
+        check_txreq(from_binv);
+      end else begin
+        check_txreq(from_binv);
+        check_txreq(from_tracker);
+      end
+      retire_id(30);
+      subordinate_rsp(RSP_DBID_RESP, 90, SN, 12'h003, RESPERR_OK);
+      check_send(90, 12'h003, 1'b0, from_binv.qos);
+      subordinate_rsp(RSP_COMP, 90, SN, 12'h000, RESPERR_OK);
+      data_sent(90, DB_CLIENT_MEMPORT);
+      check_done(90, MEM_WRITE_FULL, 1'b0, 4);
+    end
+    check_quiet();
+
+    $display("tb_memport: %0d passed, 0 failed", passed);
+    $finish;
+  end
+
+endmodule

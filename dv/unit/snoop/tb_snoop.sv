@@ -1,0 +1,529 @@
+// Snoop engine directed testbench
+//
+// Each case sends jobs by hand, checks every snoop flit that leaves, answers
+// as the requesters would and checks the summary against values written out
+// from the response rules.
+module tb_snoop;
+  import ahn_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 20000;
+  localparam node_t HOME = 8'h50;
+  localparam node_t RN_BASE = 8'h20;
+
+  typedef struct packed {
+    longint    cycle;
+    snp_flit_t flit;
+  } snoop_event_t;
+
+  logic       clk;
+  logic       rst_n;
+  logic       trk_job_valid;
+  snp_job_t   trk_job;
+  logic       trk_job_ready;
+  logic       binv_job_valid;
+  snp_job_t   binv_job;
+  logic       binv_job_ready;
+  logic       done_valid;
+  snp_done_t  done;
+  logic       snp_valid;
+  snp_flit_t  snp;
+  logic       snp_ready;
+  logic       rxrsp_valid;
+  rsp_flit_t  rxrsp;
+  logic       rxdat_valid;
+  dat_flit_t  rxdat;
+  id_mask_t   expect_snp;
+  err_event_t err;
+
+  ahn_snoop dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_home_nid       (HOME),
+      .i_rn_base        (RN_BASE),
+      .i_trk_job_valid  (trk_job_valid),
+      .i_trk_job        (trk_job),
+      .o_trk_job_ready  (trk_job_ready),
+      .i_binv_job_valid (binv_job_valid),
+      .i_binv_job       (binv_job),
+      .o_binv_job_ready (binv_job_ready),
+      .o_done_valid     (done_valid),
+      .o_done           (done),
+      .o_snp_valid      (snp_valid),
+      .o_snp            (snp),
+      .i_snp_ready      (snp_ready),
+      .i_rxrsp_valid    (rxrsp_valid),
+      .i_rxrsp          (rxrsp),
+      .i_rxdat_valid    (rxdat_valid),
+      .i_rxdat          (rxdat),
+      .o_expect_snp_data(expect_snp),
+      .o_err            (err)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  longint       cycle;
+  int unsigned  passed;
+  string        phase;
+  snoop_event_t snoop_log         [$];
+  snp_done_t    done_log          [$];
+  err_event_t   err_log           [$];
+  longint       trk_accept_cycle;
+  longint       binv_accept_cycle;
+
+  // Monitor
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog", phase);
+    if (rst_n) begin
+      if (trk_job_valid && trk_job_ready) trk_accept_cycle = cycle;
+      if (binv_job_valid && binv_job_ready) binv_accept_cycle = cycle;
+      if (snp_valid && snp_ready) snoop_log.push_back('{cycle: cycle, flit: snp});
+      if (done_valid) done_log.push_back(done);
+      if (err.valid) err_log.push_back(err);
+    end
+  end
+
+  task automatic step(input int count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic snp_job_t make_job(input int id, input snp_op_e opcode,
+                                        input rn_mask_t targets);
+    snp_job_t job;
+    job = '0;
+    job.id = id_t'(id);
+    job.line = line_t'(46'h1_0000_0000 + id * 46'h40);
+    job.opcode = opcode;
+    job.targets = targets;
+    job.qos = qos_t'(id % 16);
+    job.ret_to_src = id[0];
+    job.do_not_go_to_sd = id[1];
+    return job;
+  endfunction
+
+  task automatic send_job(input bit binv, input snp_job_t job);
+    if (binv) begin
+      binv_job_valid <= 1'b1;
+      binv_job <= job;
+      do @(posedge clk); while (!binv_job_ready);
+      binv_job_valid <= 1'b0;
+    end else begin
+      trk_job_valid <= 1'b1;
+      trk_job <= job;
+      do @(posedge clk); while (!trk_job_ready);
+      trk_job_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic snoop_rsp(input int id, input int rn, input rsp_op_e opcode, input resp_e resp,
+                           input resp_e fwd_state, input resperr_e resp_err);
+    rxrsp_valid <= 1'b1;
+    rxrsp <= '0;
+    rxrsp.opcode <= opcode;
+    rxrsp.txn_id <= txn_t'(id);
+    rxrsp.src_id <= RN_BASE + node_t'(rn);
+    rxrsp.tgt_id <= HOME;
+    rxrsp.resp <= resp;
+    rxrsp.fwd_state <= fwd_state;
+    rxrsp.resp_err <= resp_err;
+    step();
+    rxrsp_valid <= 1'b0;
+  endtask
+
+  task automatic snoop_beat(input int id, input int rn, input dat_op_e opcode, input resp_e resp,
+                            input int beat, input be_t be, input resperr_e resp_err);
+    rxdat_valid <= 1'b1;
+    rxdat <= '0;
+    rxdat.opcode <= opcode;
+    rxdat.txn_id <= txn_t'(id);
+    rxdat.src_id <= RN_BASE + node_t'(rn);
+    rxdat.tgt_id <= HOME;
+    rxdat.resp <= resp;
+    rxdat.fwd_state <= RESP_SC;
+    rxdat.resp_err <= resp_err;
+    rxdat.data_id <= dataid_t'(beat);
+    rxdat.be <= be;
+    step();
+    rxdat_valid <= 1'b0;
+  endtask
+
+  task automatic expect_true(input bit condition, input string what);
+    if (!condition) $fatal(1, "%s: expected %s", phase, what);
+    passed++;
+  endtask
+
+  // Expected snoop flit to one requester
+  function automatic snp_flit_t want_snoop(input snp_job_t job, input int rn, input bit forward);
+    snp_flit_t flit;
+    flit = '0;
+    flit.qos = job.qos;
+    flit.tgt_id = RN_BASE + node_t'(rn);
+    flit.src_id = HOME;
+    flit.txn_id = txn_t'(job.id);
+    flit.addr = job.line;
+    flit.do_not_go_to_sd = job.do_not_go_to_sd;
+    flit.ret_to_src = job.ret_to_src;
+    if (forward) begin
+      flit.opcode = job.fwd_opcode;
+      flit.fwd_nid = job.fwd_nid;
+      flit.fwd_txn_id = job.fwd_txn_id;
+    end else begin
+      flit.opcode = job.opcode;
+    end
+    return flit;
+  endfunction
+
+  task automatic check_snoop(input snp_job_t job, input int rn, input bit forward,
+                             output longint seen_cycle);
+    snoop_event_t seen;
+    snp_flit_t want;
+    int waited;
+    waited = 0;
+    while (snoop_log.size() == 0) begin
+      step();
+      if (++waited > 20) $fatal(1, "%s: no snoop to requester %0d", phase, rn);
+    end
+    seen = snoop_log.pop_front();
+    want = want_snoop(job, rn, forward);
+    if (seen.flit != want) begin
+      $fatal(1, "%s: snoop to requester %0d expected %h, seen %h", phase, rn, want, seen.flit);
+    end
+    seen_cycle = seen.cycle;
+    passed++;
+  endtask
+
+  task automatic check_done(input snp_done_t want, input int limit);
+    snp_done_t seen;
+    int waited;
+    waited = 0;
+    while (done_log.size() == 0) begin
+      step();
+      if (++waited > limit) $fatal(1, "%s: no done for ID %0d", phase, want.id);
+    end
+    seen = done_log.pop_front();
+    if (seen != want) begin
+      $fatal(1, "%s: done expected %p, seen %p", phase, want, seen);
+    end
+    passed++;
+  endtask
+
+  task automatic check_no_done(input int cycles);
+    step(cycles);
+    if (done_log.size() != 0) $fatal(1, "%s: early done for ID %0d", phase, done_log[0].id);
+    passed++;
+  endtask
+
+  task automatic check_err(input err_code_e code, input int txn, input node_t src, input int limit);
+    err_event_t seen;
+    int waited;
+    waited = 0;
+    while (err_log.size() == 0) begin
+      step();
+      if (++waited > limit) $fatal(1, "%s: no error event %0d", phase, code);
+    end
+    seen = err_log.pop_front();
+    if (seen.code != code || seen.txn_id != txn_t'(txn) || seen.src_id != src) begin
+      $fatal(1, "%s: error expected code %0d txn %0d src %02h, seen code %0d txn %0d src %02h",
+             phase, code, txn, src, seen.code, seen.txn_id, seen.src_id);
+    end
+    passed++;
+  endtask
+
+  task automatic check_quiet();
+    step(4);
+    expect_true(done_log.size() == 0 && err_log.size() == 0 && snoop_log.size() == 0,
+                "no stray done, error or snoop");
+    expect_true(expect_snp == '0, "no snoop data expected when idle");
+  endtask
+
+  function automatic snp_done_t empty_done(input int id);
+    snp_done_t summary;
+    summary = '0;
+    summary.id = id_t'(id);
+    summary.fwd_state = RESP_I;
+    return summary;
+  endfunction
+
+  initial begin
+    snp_job_t  job;
+    snp_done_t want;
+    longint    first;
+    longint    seen_cycle;
+    passed = 0;
+    cycle = 0;
+    phase = "reset";
+    rst_n = 1'b0;
+    trk_job_valid = 1'b0;
+    trk_job = '0;
+    binv_job_valid = 1'b0;
+    binv_job = '0;
+    snp_ready = 1'b1;
+    rxrsp_valid = 1'b0;
+    rxrsp = '0;
+    rxdat_valid = 1'b0;
+    rxdat = '0;
+    step(4);
+    rst_n <= 1'b1;
+    step(2);
+
+    // Three targets, one snoop per cycle from the lowest, one of them with data
+    phase = "multicast";
+    job   = make_job(4, SNP_SHARED, 32'h8000_0022);
+    send_job(1'b0, job);
+    check_snoop(job, 1, 1'b0, first);
+    check_snoop(job, 5, 1'b0, seen_cycle);
+    expect_true(seen_cycle == first + 1, "second snoop in the next cycle");
+    check_snoop(job, 31, 1'b0, seen_cycle);
+    expect_true(seen_cycle == first + 2, "third snoop in the cycle after");
+    expect_true(expect_snp[4] && $countones(expect_snp) == 1, "snoop data expected on ID 4");
+    snoop_rsp(4, 1, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    snoop_rsp(4, 5, RSP_SNP_RESP, RESP_SC, RESP_I, RESPERR_OK);
+    snoop_beat(4, 31, DAT_SNP_RESP_DATA, RESP_SD_PD, 0, '1, RESPERR_OK);
+    check_no_done(4);
+    expect_true(expect_snp[4], "snoop data still expected after one beat");
+    snoop_beat(4, 31, DAT_SNP_RESP_DATA, RESP_SD_PD, 1, '1, RESPERR_OK);
+    want = empty_done(4);
+    want.holders = 32'h8000_0020;
+    want.dirty_owner_valid = 1'b1;
+    want.dirty_owner = 5'd31;
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    want.data_dirty = 1'b1;
+    check_done(want, 5);
+    check_quiet();
+
+    // Forwarding snoop first, then the plain one, the forwarder counted once
+    phase = "forwarding";
+    job = make_job(7, SNP_SHARED, 32'h0000_0204);
+    job.fwd_valid = 1'b1;
+    job.fwd_rn = 5'd9;
+    job.fwd_opcode = SNP_SHARED_FWD;
+    job.fwd_nid = 8'h2a;
+    job.fwd_txn_id = 12'h123;
+    send_job(1'b1, job);
+    check_snoop(job, 9, 1'b1, first);
+    check_snoop(job, 2, 1'b0, seen_cycle);
+    step(3);
+    expect_true(snoop_log.size() == 0, "two snoops for two targets");
+    snoop_rsp(7, 2, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    check_no_done(4);
+    snoop_rsp(7, 9, RSP_SNP_RESP_FWDED, RESP_SD, RESP_SC, RESPERR_OK);
+    want = empty_done(7);
+    want.holders = 32'h0000_0200;
+    want.dirty_owner_valid = 1'b1;
+    want.dirty_owner = 5'd9;
+    want.fwded = 1'b1;
+    want.fwd_state = RESP_SC;
+    check_done(want, 5);
+    check_quiet();
+
+    // The forwarder cannot forward a partial line and returns it to the home
+    phase = "partial_data";
+    job = make_job(12, SNP_ONCE, '0);
+    job.fwd_valid = 1'b1;
+    job.fwd_rn = 5'd6;
+    job.fwd_opcode = SNP_ONCE_FWD;
+    job.fwd_nid = 8'h21;
+    job.fwd_txn_id = 12'h010;
+    send_job(1'b0, job);
+    check_snoop(job, 6, 1'b1, first);
+    snoop_beat(12, 6, DAT_SNP_RESP_DATA_PTL, RESP_I_PD, 0, '1, RESPERR_OK);
+    snoop_beat(12, 6, DAT_SNP_RESP_DATA_PTL, RESP_I_PD, 1, 32'hffff_fff0, RESPERR_OK);
+    want = empty_done(12);
+    want.data_valid = 1'b1;
+    want.data_dirty = 1'b1;
+    check_done(want, 5);
+    check_quiet();
+
+    // Forwarded with dirty data to the home as well
+    phase = "forwarded_data";
+    job = make_job(8, SNP_UNIQUE, '0);
+    job.fwd_valid = 1'b1;
+    job.fwd_rn = 5'd3;
+    job.fwd_opcode = SNP_UNIQUE_FWD;
+    job.fwd_nid = 8'h22;
+    job.fwd_txn_id = 12'h011;
+    send_job(1'b0, job);
+    check_snoop(job, 3, 1'b1, first);
+    rxdat_valid <= 1'b1;
+    rxdat <= '0;
+    rxdat.opcode <= DAT_SNP_RESP_DATA_FWDED;
+    rxdat.txn_id <= 12'd8;
+    rxdat.src_id <= RN_BASE + 8'd3;
+    rxdat.resp <= RESP_I_PD;
+    rxdat.fwd_state <= RESP_UC;
+    rxdat.be <= '1;
+    step();
+    rxdat.data_id <= 2'd1;
+    step();
+    rxdat_valid <= 1'b0;
+    want = empty_done(8);
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    want.data_dirty = 1'b1;
+    want.fwded = 1'b1;
+    want.fwd_state = RESP_UC;
+    check_done(want, 5);
+    check_quiet();
+
+    // Two data responses with their beats interleaved, and a response in the
+    // same cycle as a data beat of the same job
+    phase = "interleaved";
+    job   = make_job(15, SNP_ONCE, 32'h0000_0016);
+    send_job(1'b0, job);
+    check_snoop(job, 1, 1'b0, first);
+    check_snoop(job, 2, 1'b0, first);
+    check_snoop(job, 4, 1'b0, first);
+    snoop_beat(15, 1, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    snoop_beat(15, 2, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    rxrsp_valid <= 1'b1;
+    rxrsp <= '0;
+    rxrsp.opcode <= RSP_SNP_RESP;
+    rxrsp.txn_id <= 12'd15;
+    rxrsp.src_id <= RN_BASE + 8'd4;
+    rxrsp.resp <= RESP_I;
+    snoop_beat(15, 2, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    rxrsp_valid <= 1'b0;
+    check_no_done(4);
+    snoop_beat(15, 1, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    want = empty_done(15);
+    want.holders = 32'h0000_0006;
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    check_done(want, 5);
+    check_quiet();
+
+    // Responses that do not belong to a job
+    phase = "unexpected";
+    snoop_rsp(40, 0, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_RSP, 40, RN_BASE, 4);
+    job = make_job(13, SNP_MAKE_INVALID, 32'h0000_0010);
+    send_job(1'b0, job);
+    check_snoop(job, 4, 1'b0, first);
+    expect_true(!expect_snp[13], "no snoop data expected for SnpMakeInvalid");
+    snoop_rsp(13, 6, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_RSP, 13, RN_BASE + 8'd6, 4);
+    snoop_beat(13, 7, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 13, RN_BASE + 8'd7, 4);
+    rxrsp_valid <= 1'b1;
+    rxrsp <= '0;
+    rxrsp.opcode <= RSP_SNP_RESP;
+    rxrsp.txn_id <= 12'd13;
+    rxrsp.src_id <= 8'h10;
+    step();
+    rxrsp_valid <= 1'b0;
+    check_err(ERR_UNEXPECTED_RSP, 13, 8'h10, 4);
+    check_no_done(3);
+    snoop_rsp(13, 4, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    check_done(empty_done(13), 5);
+    snoop_rsp(13, 4, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_RSP, 13, RN_BASE + 8'd4, 4);
+    check_quiet();
+
+    // A response error is carried in the summary and logged
+    phase = "response_error";
+    job   = make_job(14, SNP_CLEAN_INVALID, 32'h0000_0001);
+    send_job(1'b1, job);
+    check_snoop(job, 0, 1'b0, first);
+    snoop_rsp(14, 0, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_DERR);
+    check_err(ERR_SNOOP, 14, RN_BASE, 4);
+    want = empty_done(14);
+    want.err = 1'b1;
+    check_done(want, 5);
+    check_quiet();
+
+    // A job with no target is done at once
+    phase = "no_targets";
+    send_job(1'b0, make_job(16, SNP_UNIQUE, '0));
+    check_done(empty_done(16), 5);
+    check_quiet();
+
+    // Back-to-back jobs keep TXSNP busy, and backpressure holds the flit
+    phase = "back_to_back_and_backpressure";
+    begin
+      snp_job_t second;
+      job = make_job(17, SNP_CLEAN, 32'h0000_0003);
+      second = make_job(18, SNP_CLEAN, 32'h0000_0004);
+      send_job(1'b0, job);
+      send_job(1'b0, second);
+      check_snoop(job, 0, 1'b0, first);
+      check_snoop(job, 1, 1'b0, seen_cycle);
+      expect_true(seen_cycle == first + 1, "second snoop of the job in the next cycle");
+      check_snoop(second, 2, 1'b0, seen_cycle);
+      expect_true(seen_cycle == first + 2, "next job's snoop without a bubble");
+      job = make_job(19, SNP_CLEAN, 32'h0000_0030);
+      snp_ready <= 1'b0;
+      send_job(1'b1, job);
+      step(5);
+      expect_true(snp_valid && snp.tgt_id == RN_BASE + 8'd4 && snoop_log.size() == 0,
+                  "snoop held while not ready");
+      snp_ready <= 1'b1;
+      check_snoop(job, 4, 1'b0, first);
+      check_snoop(job, 5, 1'b0, first);
+      snoop_rsp(17, 0, RSP_SNP_RESP, RESP_SC, RESP_I, RESPERR_OK);
+      snoop_rsp(18, 2, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+      snoop_rsp(17, 1, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+      snoop_rsp(19, 4, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+      snoop_rsp(19, 5, RSP_SNP_RESP, RESP_UC, RESP_I, RESPERR_OK);
+      want = empty_done(18);
+      check_done(want, 5);
+      want = empty_done(17);
+      want.holders = 32'h0000_0001;
+      check_done(want, 5);
+      want = empty_done(19);
+      want.holders = 32'h0000_0020;
+      check_done(want, 5);
+    end
+    check_quiet();
+
+    // Both job ports busy are taken one per cycle, in turn
+    phase = "round_robin";
+    begin
+      int trk_sent;
+      int binv_sent;
+      int last_port;
+      trk_sent  = 0;
+      binv_sent = 0;
+      last_port = -1;
+      trk_job_valid <= 1'b1;
+      trk_job <= make_job(20, SNP_UNIQUE, '0);
+      binv_job_valid <= 1'b1;
+      binv_job <= make_job(88, SNP_UNIQUE, '0);
+      while (trk_sent < 4 || binv_sent < 4) begin
+        step();
+        expect_true(!(trk_job_ready && binv_job_ready), "one job taken per cycle");
+        if (trk_job_valid && binv_job_valid && (trk_job_ready || binv_job_ready)) begin
+          expect_true(last_port != (trk_job_ready ? 0 : 1), "ports taken in turn");
+        end
+        if (trk_job_valid && trk_job_ready) begin
+          last_port = 0;
+          trk_sent++;
+          trk_job_valid <= (trk_sent < 4);
+          trk_job <= make_job(20 + trk_sent, SNP_UNIQUE, '0);
+        end
+        if (binv_job_valid && binv_job_ready) begin
+          last_port = 1;
+          binv_sent++;
+          binv_job_valid <= (binv_sent < 4);
+          binv_job <= make_job(88 + binv_sent, SNP_UNIQUE, '0);
+        end
+      end
+      step(6);
+      expect_true(done_log.size() == 8, "eight jobs done");
+      for (int index = 0; index < 8; index++) begin
+        int id;
+        id = int'(done_log[index].id);
+        expect_true((id >= 20 && id < 24) || (id >= 88 && id < 92), "done for a job sent");
+      end
+      done_log.delete();
+    end
+    check_quiet();
+
+    $display("tb_snoop: %0d passed, 0 failed", passed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,597 @@
+// Data buffer
+//
+// Each ID owns one 64-byte line, kept as two 256-bit beats in two 1R1W banks
+// (beat 0 and beat 1) with the requester, snoop and memory byte masks of every
+// line in flops. Every RXDAT beat that its owner expects is merged by source
+// rank, and a beat that does not rewrite its whole word reads the old word in
+// the cycle after it arrives, ahead of any send, and writes the merged word one
+// cycle later. Sends from three clients are read beat 0 then beat 1 and leave on
+// TXDAT in the order they were accepted.
+module ahn_databuf
+  import ahn_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input node_t i_home_nid,
+
+    // Line clears
+    input logic   i_alloc_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the ID of an allocation clears a line
+    input alloc_t i_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   i_binv_clear_valid,
+    input id_t    i_binv_clear_id,
+
+    // RXDAT head, taken every cycle
+    input logic      i_rxdat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // response and routing fields belong to the flow owners
+    input dat_flit_t i_rxdat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input id_mask_t  i_expect_req_data,
+    input id_mask_t  i_expect_snp_data,
+    input id_mask_t  i_expect_mem_data,
+
+    // Send port
+    input  logic      i_send_valid[DB_CLIENTS],
+    input  dat_send_t i_send      [DB_CLIENTS],
+    output logic      o_send_ready[DB_CLIENTS],
+    output logic      o_sent_valid,
+    output dat_sent_t o_sent,
+
+    // TXDAT
+    output logic      o_dat_valid,
+    output dat_flit_t o_dat,
+    input  logic      i_dat_ready,
+
+    output err_event_t o_err
+);
+
+  // The register-file macro is 128 words deep, IDs 96 to 127 are never used.
+  localparam int unsigned RAM_DEPTH = 128;
+  localparam int unsigned CLIENT_W = $clog2(DB_CLIENTS);
+  localparam int unsigned JOB_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef logic [CLIENT_W-1:0] client_t;
+
+  typedef enum logic [1:0] {
+    RANK_NONE = 2'd0,
+    RANK_REQ  = 2'd1,
+    RANK_SNP  = 2'd2,
+    RANK_MEM  = 2'd3
+  } rank_e;
+
+  typedef struct packed {
+    dat_send_t send;
+    client_t   client;
+  } job_t;
+
+  typedef struct packed {
+    dat_flit_t flit;
+    id_t       id;
+    client_t   client;
+    logic      last;
+  } out_entry_t;
+
+  function automatic rank_e rank_of(input dat_op_e opcode);
+    unique case (opcode)
+      DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA, DAT_WRITE_DATA_CANCEL: rank_of = RANK_REQ;
+      DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED: rank_of = RANK_SNP;
+      DAT_COMP_DATA: rank_of = RANK_MEM;
+      default: rank_of = RANK_NONE;
+    endcase
+  endfunction
+
+  // Byte masks per line
+  line_mask_t [NUM_ID-1:0] req_mask_r;
+  line_mask_t [NUM_ID-1:0] snp_mask_r;
+  line_mask_t [NUM_ID-1:0] mem_mask_r;
+  line_mask_t [NUM_ID-1:0] req_mask_nxt;
+  line_mask_t [NUM_ID-1:0] snp_mask_nxt;
+  line_mask_t [NUM_ID-1:0] mem_mask_nxt;
+  id_mask_t                line_clear;
+
+  // Banks
+  logic                    bank_re         [BEATS];
+  id_t                     bank_raddr      [BEATS];
+  data_t                   bank_rdata      [BEATS];
+  logic                    bank_we         [BEATS];
+  id_t                     bank_waddr      [BEATS];
+  data_t                   bank_wdata      [BEATS];
+
+  // Write stage 1
+  logic                    w1_valid_r;
+  logic                    w1_need_old_r;
+  id_t                     w1_id_r;
+  logic                    w1_beat_r;
+  rank_e                   w1_rank_r;
+  be_t                     w1_be_r;
+  data_t                   w1_data_r;
+
+  // ------------------------------------------------------------------
+  // RXDAT head
+  // ------------------------------------------------------------------
+
+  rank_e                   head_rank;
+  id_t                     head_id;
+  logic                    head_in_range;
+  logic                    head_sink;
+  logic                    head_expected;
+  logic                    head_accept;
+  logic                    head_unexpected;
+  logic                    head_beat;
+  be_t                     head_be;
+  be_t                     head_req_bytes;
+  be_t                     head_snp_bytes;
+  logic                    head_after_w1;
+  logic                    head_whole;
+  logic                    head_need_old;
+
+  assign head_rank = rank_of(i_rxdat.opcode);
+  assign head_id = i_rxdat.txn_id[ID_W-1:0];
+  assign head_in_range = (i_rxdat.txn_id < TXN_W'(NUM_ID));
+  assign head_sink = (i_rxdat.txn_id == SINK_DBID);
+
+  always_comb begin
+    unique case (head_rank)
+      RANK_REQ: head_expected = head_in_range && i_expect_req_data[head_id];
+      RANK_SNP: head_expected = head_in_range && i_expect_snp_data[head_id];
+      RANK_MEM: head_expected = head_in_range && i_expect_mem_data[head_id];
+      default:  head_expected = 1'b0;
+    endcase
+  end
+
+  assign head_accept = i_rxdat_valid && head_expected;
+  assign head_unexpected = i_rxdat_valid && !head_expected && !head_sink;
+
+  // Old word needed unless the beat rewrites all of it. The masks do not yet
+  // hold a beat of the same word in write stage 1, so such a beat counts as
+  // data already there.
+  assign head_beat = i_rxdat.data_id[0];
+  assign head_be = (i_rxdat.opcode == DAT_WRITE_DATA_CANCEL) ? '0 : i_rxdat.be;
+  assign head_req_bytes = req_mask_r[head_id][head_beat*BE_W+:BE_W];
+  assign head_snp_bytes = snp_mask_r[head_id][head_beat*BE_W+:BE_W];
+  assign head_after_w1 = w1_valid_r && (w1_id_r == head_id) && (w1_beat_r == head_beat);
+
+  always_comb begin
+    unique case (head_rank)
+      RANK_REQ: head_whole = 1'b1;
+      RANK_SNP: head_whole = (head_req_bytes == '0) && !head_after_w1;
+      RANK_MEM: head_whole = ((head_req_bytes | head_snp_bytes) == '0) && !head_after_w1;
+      default:  head_whole = 1'b0;
+    endcase
+  end
+
+  assign head_need_old = (head_be != '0) && !(head_whole && (head_be == '1));
+
+  // Unexpected data log
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err <= '0;
+    end else begin
+      o_err.valid  <= head_unexpected;
+      o_err.code   <= ERR_UNEXPECTED_DAT;
+      o_err.src_id <= i_rxdat.src_id;
+      o_err.addr   <= '0;
+      o_err.txn_id <= i_rxdat.txn_id;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Write path, stage 1: masks and old-word read
+  // ------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w1_valid_r <= 1'b0;
+      w1_need_old_r <= 1'b0;
+    end else begin
+      w1_valid_r <= head_accept;
+      w1_need_old_r <= head_accept && head_need_old;
+    end
+  end
+
+  // A write-data cancel carries no bytes, so it only closes the beat.
+  always_ff @(posedge i_clk) begin
+    if (head_accept) begin
+      w1_id_r   <= head_id;
+      w1_beat_r <= head_beat;
+      w1_rank_r <= head_rank;
+      w1_be_r   <= head_be;
+      w1_data_r <= i_rxdat.data;
+    end
+  end
+
+  be_t w1_req_bytes;
+  be_t w1_snp_bytes;
+  be_t w1_write_bytes;
+
+  assign w1_req_bytes = req_mask_r[w1_id_r][w1_beat_r*BE_W+:BE_W];
+  assign w1_snp_bytes = snp_mask_r[w1_id_r][w1_beat_r*BE_W+:BE_W];
+
+  // Merge rank
+  always_comb begin
+    unique case (w1_rank_r)
+      RANK_REQ: w1_write_bytes = w1_be_r;
+      RANK_SNP: w1_write_bytes = w1_be_r & ~w1_req_bytes;
+      RANK_MEM: w1_write_bytes = w1_be_r & ~w1_req_bytes & ~w1_snp_bytes;
+      default:  w1_write_bytes = '0;
+    endcase
+  end
+
+  // ------------------------------------------------------------------
+  // Write path, stage 2: merge and write
+  // ------------------------------------------------------------------
+
+  logic  w2_valid_r;
+  id_t   w2_id_r;
+  logic  w2_beat_r;
+  be_t   w2_bytes_r;
+  data_t w2_data_r;
+  logic  w2_forward_r;
+  data_t w2_old;
+  data_t w2_merged;
+
+  // The last written word, for a read of the same word in the write cycle
+  data_t forward_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w2_valid_r <= 1'b0;
+    end else begin
+      w2_valid_r <= w1_valid_r && (w1_write_bytes != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w1_valid_r) begin
+      w2_id_r <= w1_id_r;
+      w2_beat_r <= w1_beat_r;
+      w2_bytes_r <= w1_write_bytes;
+      w2_data_r <= w1_data_r;
+      w2_forward_r <= w2_valid_r && (w2_id_r == w1_id_r) && (w2_beat_r == w1_beat_r);
+    end
+  end
+
+  // The old word comes from the bank, or from the previous write when the
+  // bank was read in the same cycle as that write and returned stale data.
+  assign w2_old = w2_forward_r ? forward_data_r : bank_rdata[w2_beat_r];
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+      w2_merged[byte_index*8+:8] = w2_bytes_r[byte_index] ?
+          w2_data_r[byte_index*8+:8] : w2_old[byte_index*8+:8];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w2_valid_r) begin
+      forward_data_r <= w2_merged;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Masks
+  // ------------------------------------------------------------------
+
+  always_comb begin
+    for (int line = 0; line < NUM_ID; line++) begin
+      line_clear[line] = (i_alloc_valid && (i_alloc.id == id_t'(line))) ||
+                         (i_binv_clear_valid && (i_binv_clear_id == id_t'(line)));
+    end
+  end
+
+  always_comb begin
+    for (int line = 0; line < NUM_ID; line++) begin
+      req_mask_nxt[line] = line_clear[line] ? '0 : req_mask_r[line];
+      snp_mask_nxt[line] = line_clear[line] ? '0 : snp_mask_r[line];
+      mem_mask_nxt[line] = line_clear[line] ? '0 : mem_mask_r[line];
+      if (w1_valid_r && (w1_id_r == id_t'(line))) begin
+        unique case (w1_rank_r)
+          RANK_REQ: req_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
+          RANK_SNP: snp_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
+          RANK_MEM: mem_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
+          default:  ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_mask_r <= '0;
+      snp_mask_r <= '0;
+      mem_mask_r <= '0;
+    end else begin
+      req_mask_r <= req_mask_nxt;
+      snp_mask_r <= snp_mask_nxt;
+      mem_mask_r <= mem_mask_nxt;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Send arbitration
+  // ------------------------------------------------------------------
+
+  logic      [         DB_CLIENTS-1:0] client_valid;
+  dat_send_t [         DB_CLIENTS-1:0] client_send;
+  logic      [         DB_CLIENTS-1:0] client_grant;
+  client_t                             client_pointer_r;
+  client_t                             grant_client;
+  logic                                job_push;
+  job_t                                job_in;
+  logic                                job_pop;
+  job_t                                job_head;
+  logic                                job_empty;
+  logic                                job_full;
+  logic      [$clog2(JOB_DEPTH+1)-1:0] job_count;
+
+  always_comb begin
+    for (int client = 0; client < DB_CLIENTS; client++) begin
+      client_valid[client] = i_send_valid[client];
+      client_send[client]  = i_send[client];
+    end
+  end
+
+  // Round robin from the pointer
+  always_comb begin
+    logic [CLIENT_W:0] candidate;
+    client_grant = '0;
+    grant_client = '0;
+    for (int offset = DB_CLIENTS - 1; offset >= 0; offset--) begin
+      candidate = {1'b0, client_pointer_r} + (CLIENT_W + 1)'(offset);
+      if (candidate >= (CLIENT_W + 1)'(DB_CLIENTS)) begin
+        candidate = candidate - (CLIENT_W + 1)'(DB_CLIENTS);
+      end
+      if (client_valid[candidate[CLIENT_W-1:0]]) begin
+        client_grant = '0;
+        client_grant[candidate[CLIENT_W-1:0]] = 1'b1;
+        grant_client = candidate[CLIENT_W-1:0];
+      end
+    end
+  end
+
+  assign job_push = (client_grant != '0) && !job_full;
+
+  always_comb begin
+    for (int client = 0; client < DB_CLIENTS; client++) begin
+      o_send_ready[client] = client_grant[client] && !job_full;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      client_pointer_r <= '0;
+    end else if (job_push) begin
+      client_pointer_r <= (grant_client == client_t'(DB_CLIENTS - 1)) ? '0 : grant_client + 1'b1;
+    end
+  end
+
+  assign job_in.send   = client_send[grant_client];
+  assign job_in.client = grant_client;
+
+  ahn_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (job_push),
+      .i_data (job_in),
+      .i_pop  (job_pop),
+      .o_data (job_head),
+      .o_empty(job_empty),
+      .o_full (job_full),
+      .o_count(job_count)
+  );
+
+  // ------------------------------------------------------------------
+  // Send stage 1: read issue
+  // ------------------------------------------------------------------
+
+  logic                         issue_beat_r;
+  logic                         issue_bank_free;
+  logic                         issue_room;
+  logic                         issue;
+  be_t                          issue_be;
+  line_mask_t                   issue_union;
+  logic       [OUT_COUNT_W-1:0] out_count;
+
+  logic                         s2_valid_r;
+  job_t                         s2_job_r;
+  logic                         s2_beat_r;
+  be_t                          s2_be_r;
+  logic                         s2_forward_r;
+
+  // A beat in write stage 1 that reads the old word holds its bank's read port.
+  assign issue_bank_free = !(w1_need_old_r && (w1_beat_r == issue_beat_r));
+  assign issue_room = (32'(out_count) + 32'(s2_valid_r)) < OUT_DEPTH;
+  assign issue = !job_empty && issue_room && (job_head.send.zero_data || issue_bank_free);
+  assign job_pop = issue && issue_beat_r;
+
+  assign issue_union = req_mask_r[job_head.send.id] | snp_mask_r[job_head.send.id] |
+                       mem_mask_r[job_head.send.id];
+  assign issue_be = job_head.send.use_mask ? issue_union[issue_beat_r*BE_W+:BE_W] : '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_beat_r <= 1'b0;
+      s2_valid_r   <= 1'b0;
+    end else begin
+      if (issue) begin
+        issue_beat_r <= !issue_beat_r;
+      end
+      s2_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      s2_job_r <= job_head;
+      s2_beat_r <= issue_beat_r;
+      s2_be_r <= issue_be;
+      s2_forward_r <= w2_valid_r && (w2_id_r == job_head.send.id) && (w2_beat_r == issue_beat_r);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Bank ports
+  // ------------------------------------------------------------------
+
+  always_comb begin
+    for (int bank = 0; bank < BEATS; bank++) begin
+      if (w1_need_old_r && (w1_beat_r == 1'(bank))) begin
+        bank_re[bank] = 1'b1;
+        bank_raddr[bank] = w1_id_r;
+      end else begin
+        bank_re[bank] = issue && !job_head.send.zero_data && (issue_beat_r == 1'(bank));
+        bank_raddr[bank] = job_head.send.id;
+      end
+      bank_we[bank] = w2_valid_r && (w2_beat_r == 1'(bank));
+      bank_waddr[bank] = w2_id_r;
+      bank_wdata[bank] = w2_merged;
+    end
+  end
+
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
+    ahn_ram_1r1w #(
+        .WIDTH(DATA_W),
+        .DEPTH(RAM_DEPTH),
+        .MACRO(1'b1)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_re   (bank_re[bank]),
+        .i_raddr(bank_raddr[bank]),
+        .o_rdata(bank_rdata[bank]),
+        .i_we   (bank_we[bank]),
+        .i_waddr(bank_waddr[bank]),
+        .i_wdata(bank_wdata[bank])
+    );
+  end
+
+  // ------------------------------------------------------------------
+  // Send stage 2: flit
+  // ------------------------------------------------------------------
+
+  out_entry_t out_in;
+  out_entry_t out_head;
+  logic       out_empty;
+  logic       out_full;
+  logic       out_pop;
+  data_t      s2_data;
+
+  always_comb begin
+    if (s2_job_r.send.zero_data) begin
+      s2_data = '0;
+    end else if (s2_forward_r) begin
+      s2_data = forward_data_r;
+    end else begin
+      s2_data = bank_rdata[s2_beat_r];
+    end
+  end
+
+  always_comb begin
+    out_in.flit.qos = s2_job_r.send.qos;
+    out_in.flit.tgt_id = s2_job_r.send.tgt_id;
+    out_in.flit.src_id = i_home_nid;
+    out_in.flit.txn_id = s2_job_r.send.txn_id;
+    out_in.flit.home_nid = i_home_nid;
+    out_in.flit.opcode = s2_job_r.send.opcode;
+    out_in.flit.resp_err = s2_job_r.send.resp_err;
+    out_in.flit.resp = s2_job_r.send.resp;
+    out_in.flit.fwd_state = RESP_I;
+    out_in.flit.dbid = s2_job_r.send.dbid;
+    out_in.flit.data_id = dataid_t'(s2_beat_r);
+    out_in.flit.be = s2_be_r;
+    out_in.flit.data = s2_data;
+    out_in.id = s2_job_r.send.id;
+    out_in.client = s2_job_r.client;
+    out_in.last = s2_beat_r;
+  end
+
+  ahn_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (s2_valid_r),
+      .i_data (out_in),
+      .i_pop  (out_pop),
+      .o_data (out_head),
+      .o_empty(out_empty),
+      .o_full (out_full),
+      .o_count(out_count)
+  );
+
+  assign o_dat_valid = !out_empty;
+  assign o_dat = out_head.flit;
+  assign out_pop = o_dat_valid && i_dat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sent_valid <= 1'b0;
+    end else begin
+      o_sent_valid <= out_pop && out_head.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_pop && out_head.last) begin
+      o_sent.id <= out_head.id;
+      o_sent.client <= out_head.client;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic masks_grow;
+
+  always_comb begin
+    masks_grow = 1'b1;
+    for (int line = 0; line < NUM_ID; line++) begin
+      if (!line_clear[line]) begin
+        masks_grow &= ((req_mask_nxt[line] & req_mask_r[line]) == req_mask_r[line]);
+        masks_grow &= ((snp_mask_nxt[line] & snp_mask_r[line]) == snp_mask_r[line]);
+        masks_grow &= ((mem_mask_nxt[line] & mem_mask_r[line]) == mem_mask_r[line]);
+      end
+    end
+  end
+
+  for (genvar client = 0; client < DB_CLIENTS; client++) begin : g_client_assert
+    a_send_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      client_valid[client] && !o_send_ready[client] |=>
+        client_valid[client] && $stable(
+        client_send[client]
+    ));
+    a_send_id_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      client_valid[client] |-> (client_send[client].id < id_t'(NUM_ID)));
+  end
+
+  a_job_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(job_count) <= JOB_DEPTH);
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(client_grant));
+  a_dat_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dat_valid && !i_dat_ready |=> o_dat_valid && $stable(
+      o_dat
+  ));
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> !out_full || out_pop);
+  a_read_port_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !job_head.send.zero_data |-> !(w1_need_old_r && (w1_beat_r == issue_beat_r)));
+  a_whole_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w1_valid_r && !w1_need_old_r && (w1_be_r != '0) |-> (w1_write_bytes == '1));
+  a_masks_grow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) masks_grow);
+  a_clear_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && i_binv_clear_valid |-> (i_alloc.id != i_binv_clear_id));
+`endif
+
+endmodule

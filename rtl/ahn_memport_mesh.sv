@@ -1,0 +1,570 @@
+// Memory port to the subordinate on the fabric
+//
+// Requests from the tracker and from back-invalidation wait in the memory
+// request queue and leave on TXREQ oldest first while fewer than mem_slots
+// requests are outstanding. A write sends its line through the data buffer
+// when the subordinate's DBIDResp arrives and is done once its Comp has come
+// and its last beat has left. A home read is done when both CompData beats are
+// in. A DMT read keeps its slot until its ID retires.
+module ahn_memport_mesh
+  import ahn_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input node_t i_home_nid,
+    input node_t i_sn_nid,
+
+    // Requests
+    input  logic     i_trk_req_valid,
+    input  mem_req_t i_trk_req,
+    output logic     o_trk_req_ready,
+    input  logic     i_binv_req_valid,
+    input  mem_req_t i_binv_req,
+    output logic     o_binv_req_ready,
+
+    output logic      o_done_valid,
+    output mem_done_t o_done,
+
+    // TXREQ
+    output logic      o_txreq_valid,
+    output req_flit_t o_txreq,
+    input  logic      i_txreq_ready,
+
+    // RXRSP and RXDAT heads, taken every cycle
+    input logic      i_rxrsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // subordinate responses carry no state, QoS or credit fields we use
+    input rsp_flit_t i_rxrsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      i_rxdat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // read data goes to the data buffer, we only count beats
+    input dat_flit_t i_rxdat,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Write data through the data buffer
+    output logic      o_send_valid,
+    output dat_send_t o_send,
+    input  logic      i_send_ready,
+    input  logic      i_sent_valid,
+    input  dat_sent_t i_sent,
+
+    input logic    i_retire_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the ID of a retirement frees a DMT slot
+    input retire_t i_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output id_mask_t   o_expect_mem_data,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the memory slot limit is read here
+    input  cfg_t       i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output err_event_t o_err
+);
+
+  localparam int unsigned SEND_W = ID_W + TXN_W;
+  localparam int unsigned SLOT_W = ID_W + 1;
+
+  typedef enum logic {
+    SRC_TRACKER = 1'b0,
+    SRC_BINV    = 1'b1
+  } req_source_e;
+
+  typedef struct packed {
+    id_t  id;
+    txn_t dbid;
+  } send_entry_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     id_ok;
+    id_t      id;
+    txn_t     txn_id;
+    node_t    src_id;
+    logic     from_sn;
+    logic     is_comp;
+    txn_t     dbid;
+    resperr_e resp_err;
+  } sn_rsp_t;
+
+  // ------------------------------------------------------------------
+  // Request intake
+  // ------------------------------------------------------------------
+
+  req_source_e source_pointer_r;
+  req_source_e source;
+  logic        push;
+  mem_req_t    push_req;
+
+  always_comb begin
+    if (i_trk_req_valid && i_binv_req_valid) begin
+      source = source_pointer_r;
+    end else if (i_binv_req_valid) begin
+      source = SRC_BINV;
+    end else begin
+      source = SRC_TRACKER;
+    end
+  end
+
+  assign o_trk_req_ready = i_trk_req_valid && (source == SRC_TRACKER);
+  assign o_binv_req_ready = i_binv_req_valid && (source == SRC_BINV);
+  assign push = o_trk_req_ready || o_binv_req_ready;
+  assign push_req = (source == SRC_BINV) ? i_binv_req : i_trk_req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      source_pointer_r <= SRC_TRACKER;
+    end else if (push) begin
+      source_pointer_r <= (source == SRC_TRACKER) ? SRC_BINV : SRC_TRACKER;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Queue and issue
+  // ------------------------------------------------------------------
+
+  id_mask_t              pending;
+  logic                  pick_valid;
+  id_t                   pick_id;
+  /* verilator lint_off UNUSEDSIGNAL */  // bypass_tokens is read only by a bandwidth regulator
+  mem_req_t              pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  issue;
+  logic     [SLOT_W-1:0] slots_used_r;
+  logic                  slot_free;
+  id_t                   err_line_id;
+  line_t                 err_line;
+
+  ahn_mem_queue u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push),
+      .i_push      (push_req),
+      .i_eligible  ('1),
+      .o_pending   (pending),
+      .o_pick_valid(pick_valid),
+      .o_pick_id   (pick_id),
+      .o_pick      (pick),
+      .i_pop       (issue),
+      .i_line_id   (err_line_id),
+      .o_line      (err_line)
+  );
+
+  assign slot_free = (slots_used_r < SLOT_W'(i_cfg.mem_slots));
+  assign issue = pick_valid && slot_free && (!o_txreq_valid || i_txreq_ready);
+
+  // TXREQ
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_txreq_valid <= 1'b0;
+    end else if (issue) begin
+      o_txreq_valid <= 1'b1;
+    end else if (i_txreq_ready) begin
+      o_txreq_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      o_txreq <= '0;
+      o_txreq.qos <= pick.qos;
+      o_txreq.tgt_id <= i_sn_nid;
+      o_txreq.src_id <= i_home_nid;
+      o_txreq.txn_id <= txn_t'(pick_id);
+      o_txreq.size <= size_t'(LINE_OFFSET_W);
+      o_txreq.addr <= {pick.line, LINE_OFFSET_W'(0)};
+      o_txreq.part_id <= pick.part_id;
+      unique case (pick.op)
+        MEM_READ_DMT: begin
+          o_txreq.opcode <= REQ_READ_NO_SNP;
+          o_txreq.return_nid <= pick.return_nid;
+          o_txreq.return_txn_id <= pick.return_txn_id;
+          o_txreq.return_resp <= pick.return_resp;
+        end
+        MEM_READ_HOME: begin
+          o_txreq.opcode <= REQ_READ_NO_SNP;
+          o_txreq.return_nid <= i_home_nid;
+          o_txreq.return_txn_id <= txn_t'(pick_id);
+          o_txreq.return_resp <= RESP_UC;
+        end
+        MEM_WRITE_FULL: o_txreq.opcode <= REQ_WRITE_NO_SNP_FULL;
+        default: o_txreq.opcode <= REQ_WRITE_NO_SNP_PTL;
+      endcase
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Response capture
+  // ------------------------------------------------------------------
+
+  sn_rsp_t rsp_r;
+  logic    rsp_take;
+  logic    dat_valid_r;
+  id_t     dat_id_r;
+  logic    dat_err_r;
+  logic    dat_take;
+
+  assign rsp_take = i_rxrsp_valid &&
+                    ((i_rxrsp.opcode == RSP_DBID_RESP) || (i_rxrsp.opcode == RSP_COMP));
+  assign dat_take = i_rxdat_valid && (i_rxdat.opcode == DAT_COMP_DATA) &&
+                    (i_rxdat.txn_id < TXN_W'(NUM_ID));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r.valid <= 1'b0;
+      dat_valid_r <= 1'b0;
+    end else begin
+      rsp_r.valid <= rsp_take;
+      dat_valid_r <= dat_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_take) begin
+      rsp_r.id_ok <= (i_rxrsp.txn_id < TXN_W'(NUM_ID));
+      rsp_r.id <= i_rxrsp.txn_id[ID_W-1:0];
+      rsp_r.txn_id <= i_rxrsp.txn_id;
+      rsp_r.src_id <= i_rxrsp.src_id;
+      rsp_r.from_sn <= (i_rxrsp.src_id == i_sn_nid);
+      rsp_r.is_comp <= (i_rxrsp.opcode == RSP_COMP);
+      rsp_r.dbid <= i_rxrsp.dbid;
+      rsp_r.resp_err <= i_rxrsp.resp_err;
+    end
+    if (dat_take) begin
+      dat_id_r  <= i_rxdat.txn_id[ID_W-1:0];
+      dat_err_r <= i_rxdat.resp_err[1];
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Per-ID progress
+  // ------------------------------------------------------------------
+
+  mem_op_e  [NUM_ID-1:0] op_r;
+  qos_t     [NUM_ID-1:0] qos_r;
+  id_mask_t              dmt_slot_r;
+  id_mask_t              read_wait_r;
+  id_mask_t              read_half_r;
+  id_mask_t              write_active_r;
+  id_mask_t              write_dbid_r;
+  id_mask_t              write_data_r;
+  id_mask_t              write_comp_r;
+  id_mask_t              err_r;
+  id_mask_t              done_r;
+  id_mask_t              dmt_slot_nxt;
+  id_mask_t              read_wait_nxt;
+  id_mask_t              read_half_nxt;
+  id_mask_t              write_active_nxt;
+  id_mask_t              write_dbid_nxt;
+  id_mask_t              write_data_nxt;
+  id_mask_t              write_comp_nxt;
+  id_mask_t              err_nxt;
+  id_mask_t              done_nxt;
+
+  logic                  dbid_match;
+  logic                  comp_match;
+  logic                  read_match;
+  logic                  read_last;
+  logic                  sent_match;
+  logic                  retire_match;
+  logic                  done_pick;
+  id_t                   done_pick_id;
+  logic     [       1:0] slots_freed;
+
+  assign dbid_match = rsp_r.valid && !rsp_r.is_comp && rsp_r.id_ok && rsp_r.from_sn &&
+                      write_dbid_r[rsp_r.id];
+  assign comp_match = rsp_r.valid && rsp_r.is_comp && rsp_r.id_ok && rsp_r.from_sn &&
+                      write_comp_r[rsp_r.id];
+  assign read_match = dat_valid_r && read_wait_r[dat_id_r];
+  assign read_last = read_match && read_half_r[dat_id_r];
+  assign sent_match = i_sent_valid && (i_sent.client == 2'(DB_CLIENT_MEMPORT)) &&
+                      write_data_r[i_sent.id];
+  assign retire_match = i_retire_valid && dmt_slot_r[i_retire.id];
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (push && (push_req.id == id_t'(id))) begin
+        op_r[id]  <= push_req.op;
+        qos_r[id] <= push_req.qos;
+      end
+    end
+  end
+
+  always_comb begin
+    dmt_slot_nxt = dmt_slot_r;
+    read_wait_nxt = read_wait_r;
+    read_half_nxt = read_half_r;
+    write_active_nxt = write_active_r;
+    write_dbid_nxt = write_dbid_r;
+    write_data_nxt = write_data_r;
+    write_comp_nxt = write_comp_r;
+    err_nxt = err_r;
+    done_nxt = done_r;
+
+    // Issue
+    if (issue) begin
+      err_nxt[pick_id] = 1'b0;
+      unique case (pick.op)
+        MEM_READ_DMT: dmt_slot_nxt[pick_id] = 1'b1;
+        MEM_READ_HOME: begin
+          read_wait_nxt[pick_id] = 1'b1;
+          read_half_nxt[pick_id] = 1'b0;
+        end
+        default: begin
+          write_active_nxt[pick_id] = 1'b1;
+          write_dbid_nxt[pick_id]   = 1'b1;
+          write_data_nxt[pick_id]   = 1'b1;
+          write_comp_nxt[pick_id]   = 1'b1;
+        end
+      endcase
+    end
+
+    // Subordinate responses
+    if (dbid_match) begin
+      write_dbid_nxt[rsp_r.id] = 1'b0;
+    end
+    if (comp_match) begin
+      write_comp_nxt[rsp_r.id] = 1'b0;
+      err_nxt[rsp_r.id] |= rsp_r.resp_err[1];
+    end
+    if (sent_match) begin
+      write_data_nxt[i_sent.id] = 1'b0;
+    end
+
+    // Home read beats
+    if (read_match) begin
+      err_nxt[dat_id_r] |= dat_err_r;
+      if (read_half_r[dat_id_r]) begin
+        read_wait_nxt[dat_id_r] = 1'b0;
+        read_half_nxt[dat_id_r] = 1'b0;
+        done_nxt[dat_id_r] = 1'b1;
+      end else begin
+        read_half_nxt[dat_id_r] = 1'b1;
+      end
+    end
+
+    if (retire_match) begin
+      dmt_slot_nxt[i_retire.id] = 1'b0;
+    end
+
+    // A write is done once its Comp is in and its last beat has left.
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (write_active_r[id] && !write_dbid_nxt[id] && !write_data_nxt[id] &&
+          !write_comp_nxt[id]) begin
+        write_active_nxt[id] = 1'b0;
+        done_nxt[id] = 1'b1;
+      end
+    end
+
+    if (done_pick) begin
+      done_nxt[done_pick_id] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dmt_slot_r <= '0;
+      read_wait_r <= '0;
+      read_half_r <= '0;
+      write_active_r <= '0;
+      write_dbid_r <= '0;
+      write_data_r <= '0;
+      write_comp_r <= '0;
+      err_r <= '0;
+      done_r <= '0;
+    end else begin
+      dmt_slot_r <= dmt_slot_nxt;
+      read_wait_r <= read_wait_nxt;
+      read_half_r <= read_half_nxt;
+      write_active_r <= write_active_nxt;
+      write_dbid_r <= write_dbid_nxt;
+      write_data_r <= write_data_nxt;
+      write_comp_r <= write_comp_nxt;
+      err_r <= err_nxt;
+      done_r <= done_nxt;
+    end
+  end
+
+  assign o_expect_mem_data = read_wait_r;
+
+  // ------------------------------------------------------------------
+  // Memory slots
+  // ------------------------------------------------------------------
+
+  // A DMT read frees its slot on retirement, a home read on its second beat
+  // and a write on its Comp, so up to three slots free in one cycle.
+  assign slots_freed = 2'(retire_match) + 2'(read_last) + 2'(comp_match);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_used_r <= '0;
+    end else begin
+      slots_used_r <= slots_used_r + SLOT_W'(issue) - SLOT_W'(slots_freed);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Write data
+  // ------------------------------------------------------------------
+
+  send_entry_t                        send_in;
+  send_entry_t                        send_head;
+  logic                               send_empty;
+  logic                               send_full;
+  logic        [$clog2(NUM_ID+1)-1:0] send_count;
+
+  assign send_in.id   = rsp_r.id;
+  assign send_in.dbid = rsp_r.dbid;
+
+  // One entry per write in flight, so the queue cannot overflow.
+  ahn_fifo #(
+      .WIDTH(SEND_W),
+      .DEPTH(NUM_ID)
+  ) u_send_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (dbid_match),
+      .i_data (send_in),
+      .i_pop  (o_send_valid && i_send_ready),
+      .o_data (send_head),
+      .o_empty(send_empty),
+      .o_full (send_full),
+      .o_count(send_count)
+  );
+
+  assign o_send_valid = !send_empty;
+
+  always_comb begin
+    o_send = '0;
+    o_send.id = send_head.id;
+    o_send.tgt_id = i_sn_nid;
+    o_send.txn_id = send_head.dbid;
+    o_send.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    o_send.resp = RESP_I;
+    o_send.resp_err = RESPERR_OK;
+    o_send.qos = qos_r[send_head.id];
+    o_send.use_mask = (op_r[send_head.id] == MEM_WRITE_PTL);
+    o_send.zero_data = 1'b0;
+  end
+
+  // ------------------------------------------------------------------
+  // Done
+  // ------------------------------------------------------------------
+
+  always_comb begin
+    done_pick_id = '0;
+    for (int id = NUM_ID - 1; id >= 0; id--) begin
+      if (done_r[id]) begin
+        done_pick_id = id_t'(id);
+      end
+    end
+  end
+
+  assign done_pick = (done_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid <= 1'b0;
+    end else begin
+      o_done_valid <= done_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_pick) begin
+      o_done.id  <= done_pick_id;
+      o_done.op  <= op_r[done_pick_id];
+      o_done.err <= err_r[done_pick_id];
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Errors
+  // ------------------------------------------------------------------
+
+  logic write_err;
+  logic read_err;
+
+  assign write_err = comp_match && rsp_r.resp_err[1];
+  assign read_err = read_last && (err_r[dat_id_r] || dat_err_r);
+  assign err_line_id = write_err ? rsp_r.id : dat_id_r;
+
+  // One event per cycle, the unexpected response first.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err <= '0;
+    end else begin
+      o_err.valid <= 1'b1;
+      if (rsp_r.valid && !dbid_match && !comp_match) begin
+        o_err.code   <= ERR_UNEXPECTED_RSP;
+        o_err.src_id <= rsp_r.src_id;
+        o_err.addr   <= '0;
+        o_err.txn_id <= rsp_r.txn_id;
+      end else if (write_err) begin
+        o_err.code   <= ERR_MEM_WRITE;
+        o_err.src_id <= rsp_r.src_id;
+        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
+        o_err.txn_id <= rsp_r.txn_id;
+      end else if (read_err) begin
+        o_err.code   <= ERR_MEM_READ;
+        o_err.src_id <= i_sn_nid;
+        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
+        o_err.txn_id <= txn_t'(dat_id_r);
+      end else begin
+        o_err.valid <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  id_mask_t busy;
+
+  assign busy = pending | read_wait_r | write_active_r | done_r;
+
+  a_trk_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trk_req_valid && !o_trk_req_ready |=> i_trk_req_valid && $stable(
+      i_trk_req
+  ));
+  a_binv_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_binv_req_valid && !o_binv_req_ready |=> i_binv_req_valid && $stable(
+      i_binv_req
+  ));
+  a_one_req_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_req_ready && o_binv_req_ready));
+  a_req_id_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !busy[push_req.id]);
+  a_txreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_txreq_valid && !i_txreq_ready |=> o_txreq_valid && $stable(
+      o_txreq
+  ));
+  a_send_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_send_valid && !i_send_ready |=> o_send_valid && $stable(
+      o_send
+  ));
+  a_send_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dbid_match |-> !send_full);
+  a_send_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(send_count) <= NUM_ID);
+  a_slots_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used_r) <= NUM_ID);
+  a_slots_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(slots_freed) <= 32'(slots_used_r) + 32'(issue));
+  a_slots_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used_r) == $countones(
+      dmt_slot_r
+  ) + $countones(
+      read_wait_r
+  ) + $countones(
+      write_comp_r
+  ));
+  a_issue_under_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> slots_used_r < SLOT_W'(i_cfg.mem_slots));
+  a_done_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_pick |-> !read_wait_r[done_pick_id] && !write_active_r[done_pick_id]);
+`endif
+
+endmodule

@@ -1,0 +1,520 @@
+// Snoop engine
+//
+// Jobs from the tracker and from back-invalidation are taken round robin and
+// queued, and the head job sends one snoop flit per cycle, the forwarding
+// snoop first and then the other targets from the lowest requester up. Every
+// ID keeps the targets that still owe a response, the data responses still
+// owing their second beat and a running summary. A job whose targets have all
+// answered is reported on o_done, one per cycle, lowest ID first.
+module ahn_snoop
+  import ahn_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input node_t i_home_nid,
+    input node_t i_rn_base,
+
+    // Jobs
+    input  logic     i_trk_job_valid,
+    input  snp_job_t i_trk_job,
+    output logic     o_trk_job_ready,
+    input  logic     i_binv_job_valid,
+    input  snp_job_t i_binv_job,
+    output logic     o_binv_job_ready,
+
+    // Summary
+    output logic      o_done_valid,
+    output snp_done_t o_done,
+
+    // TXSNP
+    output logic      o_snp_valid,
+    output snp_flit_t o_snp,
+    input  logic      i_snp_ready,
+
+    // RXRSP and RXDAT heads, taken every cycle
+    input logic      i_rxrsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // routing, DBID and credit fields are not used by snoop responses
+    input rsp_flit_t i_rxrsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      i_rxdat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the data itself goes to the data buffer
+    input dat_flit_t i_rxdat,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output id_mask_t   o_expect_snp_data,
+    output err_event_t o_err
+);
+
+  localparam int unsigned JOB_DEPTH = 2;
+  localparam logic [1:0] STATE_I = 2'b00;
+  localparam logic [1:0] STATE_SD = 2'b11;
+
+  typedef enum logic {
+    SRC_TRACKER = 1'b0,
+    SRC_BINV    = 1'b1
+  } job_source_e;
+
+  // A snoop response as seen by the collector
+  typedef struct packed {
+    logic     valid;
+    logic     id_ok;
+    id_t      id;
+    logic     rn_ok;
+    rn_t      rn;
+    txn_t     txn_id;
+    node_t    src_id;
+    resp_e    resp;
+    resp_e    fwd_state;
+    resperr_e resp_err;
+    logic     fwded;
+    logic     data_pull;
+    logic     beat;
+    logic     beat_full;
+  } snoop_rsp_t;
+
+  function automatic logic opcode_has_data(input snp_op_e opcode);
+    unique case (opcode)
+      SNP_MAKE_INVALID, SNP_MAKE_INVALID_STASH, SNP_STASH_UNIQUE, SNP_STASH_SHARED:
+      opcode_has_data = 1'b0;
+      default: opcode_has_data = 1'b1;
+    endcase
+  endfunction
+
+  function automatic rn_mask_t rn_onehot(input rn_t rn);
+    rn_onehot = '0;
+    rn_onehot[rn] = 1'b1;
+  endfunction
+
+  function automatic rn_mask_t send_set(input rn_mask_t targets, input logic fwd_valid,
+                                        input rn_t fwd_rn);
+    send_set = targets | (fwd_valid ? rn_onehot(fwd_rn) : '0);
+  endfunction
+
+  // Per-ID collection state
+  id_mask_t                                         active_r;
+  id_mask_t                                         active_nxt;
+  rn_mask_t    [             NUM_ID-1:0]            pending_r;
+  rn_mask_t    [             NUM_ID-1:0]            pending_nxt;
+  rn_mask_t    [             NUM_ID-1:0]            owing_r;
+  rn_mask_t    [             NUM_ID-1:0]            owing_nxt;
+  snp_done_t   [             NUM_ID-1:0]            summary_r;
+  snp_done_t   [             NUM_ID-1:0]            summary_nxt;
+  logic        [             NUM_ID-1:0][BEATS-1:0] beat_full_r;
+  logic        [             NUM_ID-1:0][BEATS-1:0] beat_full_nxt;
+  id_mask_t                                         has_data_r;
+  id_mask_t                                         has_data_nxt;
+  id_mask_t                                         complete;
+  logic                                             done_pick;
+  id_t                                              done_pick_id;
+
+  // ------------------------------------------------------------------
+  // Job intake
+  // ------------------------------------------------------------------
+
+  job_source_e                                      source_pointer_r;
+  job_source_e                                      source;
+  logic                                             job_push;
+  snp_job_t                                         job_in;
+  logic                                             job_pop;
+  snp_job_t                                         job_head;
+  logic                                             job_empty;
+  logic                                             job_full;
+  logic        [$clog2(JOB_DEPTH+1)-1:0]            job_count;
+
+  always_comb begin
+    if (i_trk_job_valid && i_binv_job_valid) begin
+      source = source_pointer_r;
+    end else if (i_binv_job_valid) begin
+      source = SRC_BINV;
+    end else begin
+      source = SRC_TRACKER;
+    end
+  end
+
+  assign o_trk_job_ready = i_trk_job_valid && (source == SRC_TRACKER) && !job_full;
+  assign o_binv_job_ready = i_binv_job_valid && (source == SRC_BINV) && !job_full;
+  assign job_push = o_trk_job_ready || o_binv_job_ready;
+  assign job_in = (source == SRC_BINV) ? i_binv_job : i_trk_job;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      source_pointer_r <= SRC_TRACKER;
+    end else if (job_push) begin
+      source_pointer_r <= (source == SRC_TRACKER) ? SRC_BINV : SRC_TRACKER;
+    end
+  end
+
+  ahn_fifo #(
+      .WIDTH($bits(snp_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (job_push),
+      .i_data (job_in),
+      .i_pop  (job_pop),
+      .o_data (job_head),
+      .o_empty(job_empty),
+      .o_full (job_full),
+      .o_count(job_count)
+  );
+
+  // ------------------------------------------------------------------
+  // Snoop issue
+  // ------------------------------------------------------------------
+
+  logic     issue_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // targets and fwd_valid live on in issue_left_r and issue_fwd_r
+  snp_job_t issue_job_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rn_mask_t issue_left_r;
+  logic     issue_fwd_r;
+  rn_mask_t issue_lowest;
+  rn_t      issue_rn;
+  logic     issue_fire;
+  logic     issue_last;
+  rn_mask_t head_plain;
+
+  assign issue_lowest = issue_left_r & (~issue_left_r + 1'b1);
+
+  always_comb begin
+    issue_rn = '0;
+    for (int rn = 0; rn < NUM_RN; rn++) begin
+      if (issue_lowest[rn]) begin
+        issue_rn = rn_t'(rn);
+      end
+    end
+    if (issue_fwd_r) begin
+      issue_rn = issue_job_r.fwd_rn;
+    end
+  end
+
+  assign issue_fire = issue_valid_r && i_snp_ready;
+  assign issue_last = issue_fwd_r ? (issue_left_r == '0) : (issue_left_r == issue_lowest);
+
+  // The next job loads as the last snoop of the current one leaves. A job
+  // with no target sends nothing and passes straight through.
+  assign job_pop = !job_empty && (!issue_valid_r || (issue_fire && issue_last));
+  assign head_plain = job_head.targets & ~(job_head.fwd_valid ? rn_onehot(job_head.fwd_rn) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+    end else if (job_pop) begin
+      issue_valid_r <= (send_set(job_head.targets, job_head.fwd_valid, job_head.fwd_rn) != '0);
+    end else if (issue_fire && issue_last) begin
+      issue_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_pop) begin
+      issue_job_r  <= job_head;
+      issue_left_r <= head_plain;
+      issue_fwd_r  <= job_head.fwd_valid;
+    end else if (issue_fire) begin
+      if (issue_fwd_r) begin
+        issue_fwd_r <= 1'b0;
+      end else begin
+        issue_left_r <= issue_left_r & ~issue_lowest;
+      end
+    end
+  end
+
+  assign o_snp_valid = issue_valid_r;
+
+  always_comb begin
+    o_snp.qos = issue_job_r.qos;
+    o_snp.tgt_id = i_rn_base + node_t'(issue_rn);
+    o_snp.src_id = i_home_nid;
+    o_snp.txn_id = txn_t'(issue_job_r.id);
+    o_snp.addr = issue_job_r.line;
+    o_snp.do_not_go_to_sd = issue_job_r.do_not_go_to_sd;
+    o_snp.ret_to_src = issue_job_r.ret_to_src;
+    if (issue_fwd_r) begin
+      o_snp.opcode = issue_job_r.fwd_opcode;
+      o_snp.fwd_nid = issue_job_r.fwd_nid;
+      o_snp.fwd_txn_id = issue_job_r.fwd_txn_id;
+    end else begin
+      o_snp.opcode = issue_job_r.opcode;
+      o_snp.fwd_nid = '0;
+      o_snp.fwd_txn_id = '0;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Response capture
+  // ------------------------------------------------------------------
+
+  snoop_rsp_t rsp_r;
+  snoop_rsp_t dat_r;
+  node_t      rsp_offset;
+  node_t      dat_offset;
+  logic       rsp_take;
+  logic       dat_take;
+
+  assign rsp_offset = i_rxrsp.src_id - i_rn_base;
+  assign dat_offset = i_rxdat.src_id - i_rn_base;
+  assign rsp_take = i_rxrsp_valid &&
+                    ((i_rxrsp.opcode == RSP_SNP_RESP) || (i_rxrsp.opcode == RSP_SNP_RESP_FWDED));
+  assign dat_take = i_rxdat_valid &&
+                    ((i_rxdat.opcode == DAT_SNP_RESP_DATA) ||
+                     (i_rxdat.opcode == DAT_SNP_RESP_DATA_PTL) ||
+                     (i_rxdat.opcode == DAT_SNP_RESP_DATA_FWDED));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r.valid <= 1'b0;
+      dat_r.valid <= 1'b0;
+    end else begin
+      rsp_r.valid <= rsp_take;
+      dat_r.valid <= dat_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_take) begin
+      rsp_r.id_ok <= (i_rxrsp.txn_id < TXN_W'(NUM_ID));
+      rsp_r.id <= i_rxrsp.txn_id[ID_W-1:0];
+      rsp_r.rn_ok <= (rsp_offset < node_t'(NUM_RN));
+      rsp_r.rn <= rsp_offset[RN_W-1:0];
+      rsp_r.txn_id <= i_rxrsp.txn_id;
+      rsp_r.src_id <= i_rxrsp.src_id;
+      rsp_r.resp <= i_rxrsp.resp;
+      rsp_r.fwd_state <= i_rxrsp.fwd_state;
+      rsp_r.resp_err <= i_rxrsp.resp_err;
+      rsp_r.fwded <= (i_rxrsp.opcode == RSP_SNP_RESP_FWDED);
+      rsp_r.data_pull <= i_rxrsp.data_pull;
+      rsp_r.beat <= 1'b0;
+      rsp_r.beat_full <= 1'b0;
+    end
+    if (dat_take) begin
+      dat_r.id_ok <= (i_rxdat.txn_id < TXN_W'(NUM_ID));
+      dat_r.id <= i_rxdat.txn_id[ID_W-1:0];
+      dat_r.rn_ok <= (dat_offset < node_t'(NUM_RN));
+      dat_r.rn <= dat_offset[RN_W-1:0];
+      dat_r.txn_id <= i_rxdat.txn_id;
+      dat_r.src_id <= i_rxdat.src_id;
+      dat_r.resp <= i_rxdat.resp;
+      dat_r.fwd_state <= i_rxdat.fwd_state;
+      dat_r.resp_err <= i_rxdat.resp_err;
+      dat_r.fwded <= (i_rxdat.opcode == DAT_SNP_RESP_DATA_FWDED);
+      dat_r.data_pull <= 1'b0;
+      dat_r.beat <= i_rxdat.data_id[0];
+      dat_r.beat_full <= (i_rxdat.be == '1);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Collection
+  // ------------------------------------------------------------------
+
+  logic rsp_match;
+  logic dat_first;
+  logic dat_second;
+  logic dat_match;
+
+  assign rsp_match = rsp_r.valid && rsp_r.id_ok && rsp_r.rn_ok && active_r[rsp_r.id] &&
+                     pending_r[rsp_r.id][rsp_r.rn];
+  assign dat_first = dat_r.valid && dat_r.id_ok && dat_r.rn_ok && active_r[dat_r.id] &&
+                     pending_r[dat_r.id][dat_r.rn];
+  assign dat_second = dat_r.valid && dat_r.id_ok && dat_r.rn_ok && active_r[dat_r.id] &&
+                      owing_r[dat_r.id][dat_r.rn];
+  assign dat_match = dat_first || dat_second;
+
+  // Fold one response into a summary. The state a target keeps is the low two
+  // bits of Resp, and bit 2 says it passed dirty data.
+  /* verilator lint_off UNUSEDSIGNAL */  // the matching fields of a response are used before the fold
+  function automatic snp_done_t fold(input snp_done_t summary, input snoop_rsp_t rsp,
+                                     input logic first);
+    fold = summary;
+    if (first) begin
+      if (rsp.resp[1:0] != STATE_I) begin
+        fold.holders[rsp.rn] = 1'b1;
+      end
+      if (rsp.resp[1:0] == STATE_SD) begin
+        fold.dirty_owner_valid = 1'b1;
+        fold.dirty_owner = rsp.rn;
+      end
+      if (rsp.fwded) begin
+        fold.fwded = 1'b1;
+        fold.fwd_state = rsp.fwd_state;
+      end
+      fold.data_pull |= rsp.data_pull;
+    end
+    fold.err |= rsp.resp_err[1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Job open, responses folded in, done closes
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      active_nxt[id] = active_r[id];
+      pending_nxt[id] = pending_r[id];
+      owing_nxt[id] = owing_r[id];
+      summary_nxt[id] = summary_r[id];
+      beat_full_nxt[id] = beat_full_r[id];
+      has_data_nxt[id] = has_data_r[id];
+
+      if (done_pick && (done_pick_id == id_t'(id))) begin
+        active_nxt[id] = 1'b0;
+      end
+
+      if (rsp_match && (rsp_r.id == id_t'(id))) begin
+        pending_nxt[id][rsp_r.rn] = 1'b0;
+        summary_nxt[id] = fold(summary_nxt[id], rsp_r, 1'b1);
+      end
+
+      if (dat_match && (dat_r.id == id_t'(id))) begin
+        if (dat_first) begin
+          pending_nxt[id][dat_r.rn] = 1'b0;
+          owing_nxt[id][dat_r.rn]   = 1'b1;
+        end else begin
+          owing_nxt[id][dat_r.rn] = 1'b0;
+        end
+        summary_nxt[id] = fold(summary_nxt[id], dat_r, dat_first);
+        if (has_data_r[id]) begin
+          summary_nxt[id].data_valid = 1'b1;
+          summary_nxt[id].data_dirty |= dat_r.resp[2];
+          beat_full_nxt[id][dat_r.beat] |= dat_r.beat_full;
+        end
+      end
+
+      if (job_push && (job_in.id == id_t'(id))) begin
+        active_nxt[id] = 1'b1;
+        pending_nxt[id] = send_set(job_in.targets, job_in.fwd_valid, job_in.fwd_rn);
+        owing_nxt[id] = '0;
+        summary_nxt[id] = '0;
+        summary_nxt[id].id = id_t'(id);
+        summary_nxt[id].fwd_state = RESP_I;
+        beat_full_nxt[id] = '0;
+        has_data_nxt[id] = opcode_has_data(job_in.opcode) || job_in.fwd_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r  <= '0;
+      pending_r <= '0;
+      owing_r   <= '0;
+    end else begin
+      active_r  <= active_nxt;
+      pending_r <= pending_nxt;
+      owing_r   <= owing_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    summary_r   <= summary_nxt;
+    beat_full_r <= beat_full_nxt;
+    has_data_r  <= has_data_nxt;
+  end
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      complete[id] = active_r[id] && (pending_r[id] == '0) && (owing_r[id] == '0);
+    end
+  end
+
+  assign o_expect_snp_data = active_r & ~complete & has_data_r;
+
+  // ------------------------------------------------------------------
+  // Done
+  // ------------------------------------------------------------------
+
+  always_comb begin
+    done_pick_id = '0;
+    for (int id = NUM_ID - 1; id >= 0; id--) begin
+      if (complete[id]) begin
+        done_pick_id = id_t'(id);
+      end
+    end
+  end
+
+  assign done_pick = (complete != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid <= 1'b0;
+    end else begin
+      o_done_valid <= done_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_pick) begin
+      o_done <= summary_r[done_pick_id];
+      o_done.data_full <= (beat_full_r[done_pick_id] == '1);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Errors
+  // ------------------------------------------------------------------
+
+  // One event per cycle. An unexpected response wins over an unexpected data
+  // beat, which wins over a response error, because the log keeps only the
+  // first error anyway.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err <= '0;
+    end else begin
+      o_err.valid <= 1'b1;
+      o_err.addr  <= '0;
+      if (rsp_r.valid && !rsp_match) begin
+        o_err.code   <= ERR_UNEXPECTED_RSP;
+        o_err.src_id <= rsp_r.src_id;
+        o_err.txn_id <= rsp_r.txn_id;
+      end else if (dat_r.valid && !dat_match) begin
+        o_err.code   <= ERR_UNEXPECTED_DAT;
+        o_err.src_id <= dat_r.src_id;
+        o_err.txn_id <= dat_r.txn_id;
+      end else if (rsp_match && rsp_r.resp_err[1]) begin
+        o_err.code   <= ERR_SNOOP;
+        o_err.src_id <= rsp_r.src_id;
+        o_err.txn_id <= rsp_r.txn_id;
+      end else if (dat_match && dat_r.resp_err[1]) begin
+        o_err.code   <= ERR_SNOOP;
+        o_err.src_id <= dat_r.src_id;
+        o_err.txn_id <= dat_r.txn_id;
+      end else begin
+        o_err.valid <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_trk_job_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trk_job_valid && !o_trk_job_ready |=> i_trk_job_valid && $stable(
+      i_trk_job
+  ));
+  a_binv_job_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_binv_job_valid && !o_binv_job_ready |=> i_binv_job_valid && $stable(
+      i_binv_job
+  ));
+  a_one_job_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_job_ready && o_binv_job_ready));
+  a_job_id_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> !active_r[job_in.id]);
+  a_job_id_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> (job_in.id < id_t'(NUM_ID)));
+  a_job_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(job_count) <= JOB_DEPTH);
+  a_snp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_snp_valid && !i_snp_ready |=> o_snp_valid && $stable(
+      o_snp
+  ));
+  a_lowest_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_lowest));
+  a_owing_was_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & owing_r) == '0);
+  a_done_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_pick |-> active_r[done_pick_id] && complete[done_pick_id]);
+`endif
+
+endmodule
