@@ -1,0 +1,1399 @@
+/* Transaction-level reference model of the Angler-HN home, called over DPI */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <stdarg.h>
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Encodings, as in the shared package */
+enum {
+  REQ_PCRD_RETURN = 0x00, REQ_READ_SHARED = 0x01, REQ_READ_CLEAN = 0x02, REQ_READ_ONCE = 0x03,
+  REQ_READ_NO_SNP = 0x04, REQ_READ_UNIQUE = 0x05, REQ_READ_NOT_SHARED_DIRTY = 0x06,
+  REQ_CLEAN_SHARED = 0x08, REQ_CLEAN_INVALID = 0x09, REQ_MAKE_INVALID = 0x0a,
+  REQ_CLEAN_UNIQUE = 0x0b, REQ_MAKE_UNIQUE = 0x0c, REQ_EVICT = 0x0d,
+  REQ_WRITE_CLEAN_FULL = 0x11, REQ_WRITE_UNIQUE_PTL = 0x12, REQ_WRITE_UNIQUE_FULL = 0x13,
+  REQ_WRITE_BACK_PTL = 0x14, REQ_WRITE_BACK_FULL = 0x15, REQ_WRITE_NO_SNP_PTL = 0x16,
+  REQ_WRITE_NO_SNP_FULL = 0x17, REQ_WRITE_UNIQUE_FULL_STASH = 0x18,
+  REQ_STASH_ONCE_UNIQUE = 0x19, REQ_STASH_ONCE_SHARED = 0x1a,
+  REQ_ATOMIC_FIRST = 0x20, REQ_ATOMIC_STORE_LAST = 0x27, REQ_ATOMIC_LOAD_LAST = 0x2f,
+  REQ_ATOMIC_SWAP = 0x30, REQ_ATOMIC_COMPARE = 0x31
+};
+enum {
+  RSP_SNP_RESP = 0x01, RSP_COMP_ACK = 0x02, RSP_RETRY_ACK = 0x03, RSP_COMP = 0x04,
+  RSP_COMP_DBID_RESP = 0x05, RSP_DBID_RESP = 0x06, RSP_PCRD_GRANT = 0x07,
+  RSP_READ_RECEIPT = 0x08, RSP_SNP_RESP_FWDED = 0x09
+};
+enum {
+  SNP_SHARED = 0x01, SNP_CLEAN = 0x02, SNP_ONCE = 0x03, SNP_NOT_SHARED_DIRTY = 0x04,
+  SNP_UNIQUE = 0x07, SNP_CLEAN_SHARED = 0x08, SNP_CLEAN_INVALID = 0x09, SNP_MAKE_INVALID = 0x0a,
+  SNP_SHARED_FWD = 0x11, SNP_CLEAN_FWD = 0x12, SNP_ONCE_FWD = 0x13,
+  SNP_NOT_SHARED_DIRTY_FWD = 0x14, SNP_UNIQUE_FWD = 0x17
+};
+enum {
+  DAT_SNP_RESP_DATA = 0x1, DAT_COPY_BACK_WR_DATA = 0x2, DAT_NON_COPY_BACK_WR_DATA = 0x3,
+  DAT_COMP_DATA = 0x4, DAT_SNP_RESP_DATA_PTL = 0x5, DAT_SNP_RESP_DATA_FWDED = 0x6
+};
+enum { RESP_I = 0, RESP_SC = 1, RESP_UC = 2, RESP_SD = 3, RESP_I_PD = 4, RESP_SC_PD = 5,
+       RESP_UD_PD = 6, RESP_SD_PD = 7 };
+enum { RESPERR_OK = 0, RESPERR_EXOK = 1, RESPERR_DERR = 2, RESPERR_NDERR = 3 };
+enum { SF_I = 0, SF_S = 1, SF_O = 2, SF_U = 3 };
+
+/* Requester cache states */
+enum { ST_I = 0, ST_UC, ST_UD, ST_SC, ST_SD, ST_UDP, ST_UCE };
+static const char *st_name[] = {"I", "UC", "UD", "SC", "SD", "UDP", "UCE"};
+static const char *sf_name[] = {"I", "S", "O", "U"};
+
+#define NUM_RN 32
+#define NUM_ID 96
+#define NUM_REQ_ID 88
+#define NUM_CLASS 4
+#define NUM_PART 16
+#define RETRY_DEPTH 8
+#define SINK_DBID 0xfff
+#define FULL_MASK 0xffffffffffffffffULL
+#define MAX_EXP 48
+#define MAX_REC 80
+
+/* Line record: golden memory, coherent value, filter view, requester states */
+typedef struct line_rec {
+  uint64_t line;
+  uint8_t mem[64];
+  uint8_t gold[64];
+  uint8_t sf_state, sf_owner;
+  uint32_t sf_pres;
+  uint32_t lookup_pres;
+  uint8_t rn_state[NUM_RN];
+  uint64_t rn_mask[NUM_RN];
+  int active;
+  struct line_rec *next;
+} line_rec;
+
+/* A request that reached the home and is not serialized yet */
+typedef struct pend_req {
+  int used;
+  int rn, src, txn, opcode, size, qos, part, allow_retry, excl;
+  uint64_t addr, line;
+  long seq;
+  int error;      /* malformed: expect an error response */
+  int err_stage, err_beats;
+} pend_req;
+
+/* One message the home still owes for a transaction */
+enum { X_SNP, X_DMT, X_HREAD, X_MEMWR, X_NCB, X_RSP, X_CDATA };
+typedef struct exp_msg {
+  int kind;
+  int tgt;          /* requester index for X_SNP, X_RSP, X_CDATA */
+  int opcode, resp, resp_err, beat;
+  int fwd;          /* forwarding snoop */
+} exp_msg;
+
+/* Recorded event of a transaction seen before its requester was known */
+enum { EV_SNP, EV_RSP, EV_DAT, EV_HREAD, EV_SUBDAT };
+typedef struct rec_ev {
+  int kind, src, opcode, resp, fwd_state, resp_err, data_id, fwd_nid, fwd_txn;
+  uint32_t be;
+  uint8_t data[32];
+} rec_ev;
+
+typedef struct txn_rec {
+  int active, id, binv, bound;
+  uint64_t line;
+  line_rec *L;
+  pend_req req;
+  int e_state, e_owner;
+  uint32_t e_pres;
+  int q;
+  int snp_op;
+  uint32_t snp_targets, snp_sent, snp_resp, snp_allowed;
+  int snp_fwd;
+  int resp_code[NUM_RN];
+  int resp_state[NUM_RN];
+  int resp_fwd_state[NUM_RN];
+  int resp_beats[NUM_RN];
+  int resp_kind[NUM_RN];    /* 0 none, 1 SnpResp, 2 SnpRespFwded, 3 data, 4 data ptl, 5 data fwded */
+  uint8_t snp_data[64];
+  uint64_t snp_mask;
+  int snp_dirty;
+  int decided;
+  exp_msg exp[MAX_EXP];
+  int nexp;
+  int owe_compack, owe_cbwd, owe_sub_dbid, owe_sub_comp, owe_hread;
+  int cbwd_beats, cbwd_resp;
+  uint8_t cbwd_data[64];
+  uint64_t cbwd_mask;
+  uint8_t wr_data[64];
+  uint64_t wr_mask;
+  int sub_dbid, wr_issued;
+  int hread_beats;
+  int r_resp, r_err;
+  int r_from_mem;
+  uint8_t r_mem[64];
+  int after_hread;        /* what the home does once memory data is in the buffer */
+  int upd_pending;
+  rec_ev rec[MAX_REC];
+  int nrec;
+  long start_seq;
+} txn_rec;
+
+/* Model state */
+static int g_home, g_sn, g_base, g_slice;
+static uint32_t g_pattern_seed;
+static char g_err[2048];
+static long g_checks;
+static long g_seq;
+static line_rec *g_hash[1 << 16];
+static pend_req g_pend[4096];
+static txn_rec g_txn[NUM_ID];
+static int g_credit[NUM_RN][NUM_CLASS][NUM_PART];
+typedef struct { int part; long stamp; } retry_ent;
+static retry_ent g_retry[NUM_RN][NUM_CLASS][64];
+static int g_nretry[NUM_RN][NUM_CLASS];
+static long g_grants[NUM_CLASS];
+static long g_wait_worst[NUM_CLASS];
+static long g_wait_count[NUM_CLASS];
+static long g_retry_overflow;
+enum { ERR_BAD_OPCODE = 1, ERR_BAD_SIZE = 2, ERR_BAD_SLICE = 3, ERR_BAD_SOURCE = 4, ERR_NO_CREDIT = 0xa };
+static int g_log_valid, g_log_code, g_log_src, g_log_txn, g_log_overflow;
+static unsigned g_log_status;
+static uint64_t g_log_addr;
+static int g_err_resperr_read = RESPERR_NDERR;
+static int g_err_resperr_other = RESPERR_NDERR;
+
+static int fail(const char *fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(g_err, sizeof(g_err), fmt, ap);
+  va_end(ap);
+  return 1;
+}
+
+static int rn_unique(int s);
+
+static void log_error(int code, int src, uint64_t addr, int txn) {
+  g_log_status |= 1u << code;
+  if (g_log_valid) { g_log_overflow = 1; return; }
+  g_log_valid = 1;
+  g_log_code = code;
+  g_log_src = src;
+  g_log_addr = addr;
+  g_log_txn = txn;
+}
+
+void cm_log_clear(void) { g_log_valid = 0; g_log_overflow = 0; g_log_status = 0; }
+
+int cm_log_status(void) { return (int)g_log_status; }
+
+int cm_log_view(int *code, int *src, long long *addr, int *txn, int *overflow) {
+  *code = g_log_code; *src = g_log_src; *addr = (long long)g_log_addr; *txn = g_log_txn;
+  *overflow = g_log_overflow;
+  return g_log_valid;
+}
+
+/* Initial memory contents: a hash of the line address and the byte */
+static uint8_t pattern_byte(uint64_t line, int b) {
+  uint64_t x = line * 0x9e3779b97f4a7c15ULL + (uint64_t)b * 0xbf58476d1ce4e5b9ULL + g_pattern_seed;
+  x ^= x >> 31;
+  x *= 0x94d049bb133111ebULL;
+  x ^= x >> 29;
+  return (uint8_t)x;
+}
+
+static line_rec *get_line(uint64_t line) {
+  unsigned h = (unsigned)((line ^ (line >> 16) ^ (line >> 32)) & 0xffff);
+  for (line_rec *p = g_hash[h]; p; p = p->next) if (p->line == line) return p;
+  line_rec *p = (line_rec *)calloc(1, sizeof(line_rec));
+  p->line = line;
+  for (int b = 0; b < 64; b++) p->mem[b] = p->gold[b] = pattern_byte(line, b);
+  p->active = -1;
+  p->next = g_hash[h];
+  g_hash[h] = p;
+  return p;
+}
+
+static void free_lines(void) {
+  for (int h = 0; h < (1 << 16); h++) {
+    line_rec *p = g_hash[h];
+    while (p) { line_rec *n = p->next; free(p); p = n; }
+    g_hash[h] = 0;
+  }
+}
+
+static void bits_to_bytes(const svBitVecVal *v, uint8_t *out) {
+  for (int w = 0; w < 8; w++)
+    for (int b = 0; b < 4; b++) out[w * 4 + b] = (uint8_t)(v[w] >> (8 * b));
+}
+
+static void bytes_to_bits(const uint8_t *in, svBitVecVal *v) {
+  for (int w = 0; w < 8; w++)
+    v[w] = (uint32_t)in[w * 4] | ((uint32_t)in[w * 4 + 1] << 8) |
+           ((uint32_t)in[w * 4 + 2] << 16) | ((uint32_t)in[w * 4 + 3] << 24);
+}
+
+static int rn_of(int node) {
+  int r = node - g_base;
+  return (r >= 0 && r < NUM_RN) ? r : -1;
+}
+
+static int resp_dirty(int resp) { return (resp & 4) != 0; }
+
+static int req_class(int qos) { return (qos >> 2) & 3; }
+
+static int is_read(int op) {
+  return op == REQ_READ_SHARED || op == REQ_READ_CLEAN || op == REQ_READ_ONCE ||
+         op == REQ_READ_NO_SNP || op == REQ_READ_UNIQUE || op == REQ_READ_NOT_SHARED_DIRTY;
+}
+static int is_shared_read(int op) {
+  return op == REQ_READ_SHARED || op == REQ_READ_CLEAN || op == REQ_READ_NOT_SHARED_DIRTY;
+}
+static int is_copyback(int op) {
+  return op == REQ_WRITE_BACK_FULL || op == REQ_WRITE_BACK_PTL || op == REQ_WRITE_CLEAN_FULL;
+}
+static int is_write_shape(int op) {
+  return is_copyback(op) || op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_UNIQUE_FULL ||
+         op == REQ_WRITE_NO_SNP_PTL || op == REQ_WRITE_NO_SNP_FULL ||
+         op == REQ_WRITE_UNIQUE_FULL_STASH || (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE);
+}
+static int atomic_with_data(int op) { return op > REQ_ATOMIC_STORE_LAST && op <= REQ_ATOMIC_COMPARE; }
+static int known_opcode(int op) {
+  switch (op) {
+    case REQ_PCRD_RETURN: case REQ_READ_SHARED: case REQ_READ_CLEAN: case REQ_READ_ONCE:
+    case REQ_READ_NO_SNP: case REQ_READ_UNIQUE: case REQ_READ_NOT_SHARED_DIRTY:
+    case REQ_CLEAN_SHARED: case REQ_CLEAN_INVALID: case REQ_MAKE_INVALID: case REQ_CLEAN_UNIQUE:
+    case REQ_MAKE_UNIQUE: case REQ_EVICT: case REQ_WRITE_CLEAN_FULL: case REQ_WRITE_UNIQUE_PTL:
+    case REQ_WRITE_UNIQUE_FULL: case REQ_WRITE_BACK_PTL: case REQ_WRITE_BACK_FULL:
+    case REQ_WRITE_NO_SNP_PTL: case REQ_WRITE_NO_SNP_FULL: case REQ_WRITE_UNIQUE_FULL_STASH:
+    case REQ_STASH_ONCE_UNIQUE: case REQ_STASH_ONCE_SHARED:
+      return 1;
+    default:
+      return op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE;
+  }
+}
+static int supported_opcode(int op) {
+  return is_read(op) || op == REQ_EVICT || is_copyback(op) || op == REQ_PCRD_RETURN;
+}
+
+/* Size and alignment rules of the request shapes */
+static int size_legal(int op, int size, uint64_t addr) {
+  if (size > 6) return 0;
+  uint64_t bytes = 1ULL << size;
+  int ptl_ok = op == REQ_READ_NO_SNP || op == REQ_READ_ONCE || op == REQ_WRITE_NO_SNP_PTL ||
+               op == REQ_WRITE_UNIQUE_PTL;
+  int atomic_small = (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_SWAP);
+  if (atomic_small) return size <= 3 && (addr % bytes) == 0;
+  if (op == REQ_ATOMIC_COMPARE) return size >= 1 && size <= 5 && (addr % bytes) == 0;
+  if (ptl_ok) return (addr % bytes) == 0;
+  return size == 6 && (addr % 64) == 0;
+}
+
+static const char *op_name(int op) {
+  static char buf[16];
+  switch (op) {
+    case REQ_READ_SHARED: return "ReadShared";
+    case REQ_READ_CLEAN: return "ReadClean";
+    case REQ_READ_ONCE: return "ReadOnce";
+    case REQ_READ_NO_SNP: return "ReadNoSnp";
+    case REQ_READ_UNIQUE: return "ReadUnique";
+    case REQ_READ_NOT_SHARED_DIRTY: return "ReadNotSharedDirty";
+    case REQ_EVICT: return "Evict";
+    case REQ_WRITE_BACK_FULL: return "WriteBackFull";
+    case REQ_WRITE_BACK_PTL: return "WriteBackPtl";
+    case REQ_WRITE_CLEAN_FULL: return "WriteCleanFull";
+    default: snprintf(buf, sizeof(buf), "op%02x", op); return buf;
+  }
+}
+
+/* ------------------------------------------------------------------ */
+/* Setup */
+
+void cm_setup(int home_nid, int sn_nid, int rn_base, int slice, int pattern_seed) {
+  g_home = home_nid;
+  g_sn = sn_nid;
+  g_base = rn_base;
+  g_slice = slice;
+  g_pattern_seed = (uint32_t)pattern_seed;
+}
+
+void cm_reset(void) {
+  free_lines();
+  memset(g_pend, 0, sizeof(g_pend));
+  memset(g_txn, 0, sizeof(g_txn));
+  memset(g_credit, 0, sizeof(g_credit));
+  memset(g_nretry, 0, sizeof(g_nretry));
+  memset(g_grants, 0, sizeof(g_grants));
+  g_seq = 0;
+  cm_log_clear();
+}
+
+const char *cm_error(void) { return g_err; }
+
+long long cm_checks(void) { return g_checks; }
+
+void cm_mem_pattern(long long line, svBitVecVal *d0, svBitVecVal *d1) {
+  uint8_t b[64];
+  for (int i = 0; i < 64; i++) b[i] = pattern_byte((uint64_t)line, i);
+  bytes_to_bits(b, d0);
+  bytes_to_bits(b + 32, d1);
+}
+
+long long cm_starvation_worst(int cls) { return g_wait_worst[cls & 3]; }
+long long cm_starvation_count(int cls) { return g_wait_count[cls & 3]; }
+void cm_starvation_clear(void) {
+  memset(g_wait_worst, 0, sizeof(g_wait_worst));
+  memset(g_wait_count, 0, sizeof(g_wait_count));
+}
+long long cm_retry_overflows(void) { return g_retry_overflow; }
+
+/* ------------------------------------------------------------------ */
+/* Pending requests */
+
+static pend_req *find_pend(int src, int txn) {
+  for (int i = 0; i < 4096; i++)
+    if (g_pend[i].used && g_pend[i].src == src && g_pend[i].txn == txn) return &g_pend[i];
+  return 0;
+}
+
+static pend_req *new_pend(void) {
+  for (int i = 0; i < 4096; i++)
+    if (!g_pend[i].used) { memset(&g_pend[i], 0, sizeof(pend_req)); g_pend[i].used = 1; return &g_pend[i]; }
+  return 0;
+}
+
+/* A request flit entered RXREQ */
+int cm_rxreq(int src, int txn, int opcode, int size, long long addr, int qos, int part,
+             int allow_retry, int pcrd_type, int excl) {
+  int r = rn_of(src);
+  int cls = req_class(qos);
+  int error = 0;
+
+  if (opcode == REQ_PCRD_RETURN) {
+    if (r < 0) {
+      log_error(ERR_BAD_SOURCE, src, (uint64_t)addr, txn);
+      return 0;
+    }
+    if (g_credit[r][pcrd_type & 3][part & 15] > 0) g_credit[r][pcrd_type & 3][part & 15]--;
+    else log_error(ERR_NO_CREDIT, src, (uint64_t)addr, txn);
+    return 0;
+  }
+
+  if (!allow_retry) {
+    if (r >= 0 && g_credit[r][cls][part & 15] > 0) {
+      g_credit[r][cls][part & 15]--;
+    } else {
+      error = 1;
+    }
+  }
+  if (r < 0) error = ERR_BAD_SOURCE;
+  else if (!known_opcode(opcode) || !supported_opcode(opcode)) error = ERR_BAD_OPCODE;
+  else if (!size_legal(opcode, size, (uint64_t)addr)) error = ERR_BAD_SIZE;
+  else if ((((uint64_t)addr >> 6) & 0xf) != (uint64_t)g_slice) error = ERR_BAD_SLICE;
+  else if (error) error = ERR_NO_CREDIT;
+  if (error) log_error(error, src, (uint64_t)addr, txn);
+
+  if (find_pend(src, txn)) return fail("requester node 0x%02x reused TxnID 0x%03x while outstanding", src, txn);
+  pend_req *p = new_pend();
+  if (!p) return fail("model pending-request table full");
+  p->rn = r;
+  p->src = src;
+  p->txn = txn;
+  p->opcode = opcode;
+  p->size = size;
+  p->qos = qos;
+  p->part = part;
+  p->allow_retry = allow_retry;
+  p->excl = excl;
+  p->addr = (uint64_t)addr;
+  p->line = (uint64_t)addr >> 6;
+  p->seq = g_seq++;
+  p->error = error;
+  return 0;
+}
+
+/* ------------------------------------------------------------------ */
+/* Transactions */
+
+static void add_exp(txn_rec *t, int kind, int tgt, int opcode, int resp, int resp_err, int beat, int fwd) {
+  if (t->nexp >= MAX_EXP) {
+    fprintf(stderr, "model expectation table overflow on ID %d\n", t->id);
+    abort();
+  }
+  exp_msg *e = &t->exp[t->nexp++];
+  e->kind = kind;
+  e->tgt = tgt;
+  e->opcode = opcode;
+  e->resp = resp;
+  e->resp_err = resp_err;
+  e->beat = beat;
+  e->fwd = fwd;
+}
+
+static void del_exp(txn_rec *t, int i) {
+  for (int j = i; j + 1 < t->nexp; j++) t->exp[j] = t->exp[j + 1];
+  t->nexp--;
+}
+
+static int find_exp(txn_rec *t, int kind, int tgt, int beat) {
+  for (int i = 0; i < t->nexp; i++)
+    if (t->exp[i].kind == kind && (tgt < 0 || t->exp[i].tgt == tgt) && (beat < 0 || t->exp[i].beat == beat))
+      return i;
+  return -1;
+}
+
+static const char *exp_name[] = {"snoop", "DMT ReadNoSnp", "home ReadNoSnp", "memory write", "write data beat",
+                                  "response", "CompData beat"};
+
+static void describe_owed(txn_rec *t, char *buf, int len) {
+  int n = snprintf(buf, len, "%d messages", t->nexp);
+  for (int i = 0; i < t->nexp && n < len - 40; i++)
+    n += snprintf(buf + n, len - n, "%s%s", i ? ", " : " (", exp_name[t->exp[i].kind]);
+  if (t->nexp) n += snprintf(buf + n, len - n, ")");
+  if (t->owe_compack) n += snprintf(buf + n, len - n, ", CompAck");
+  if (t->snp_resp != t->snp_targets) n += snprintf(buf + n, len - n, ", snoop responses 0x%08x", t->snp_targets & ~t->snp_resp);
+  if (t->owe_cbwd) n += snprintf(buf + n, len - n, ", copyback data");
+  if (t->owe_sub_dbid) n += snprintf(buf + n, len - n, ", subordinate DBIDResp");
+  if (t->owe_sub_comp) n += snprintf(buf + n, len - n, ", subordinate Comp");
+  if (t->owe_hread) n += snprintf(buf + n, len - n, ", memory read data");
+}
+
+/* Set the requester's future filter view from the lookup write of the request */
+static void lookup_write(txn_rec *t) {
+  line_rec *L = t->L;
+  int r = t->req.rn;
+  uint32_t rb = 1u << r;
+  uint32_t P = L->sf_pres & ~rb;
+  int op = t->req.opcode;
+  int owner_is_r = (L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner == r;
+
+  if (is_shared_read(op)) {
+    if (L->sf_state == SF_I || P == 0) { L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = rb; }
+    else if (L->sf_state == SF_S || owner_is_r) { L->sf_state = SF_S; L->sf_pres = P | rb; }
+    else { L->sf_state = SF_O; L->sf_pres = P | rb; }
+  } else if (op == REQ_READ_UNIQUE) {
+    L->sf_pres = (L->sf_state == SF_I) ? rb : (P | rb);
+    L->sf_state = SF_U; L->sf_owner = r;
+  } else if (op == REQ_EVICT || op == REQ_WRITE_BACK_FULL || op == REQ_WRITE_BACK_PTL) {
+    L->sf_pres = P;
+    if (owner_is_r) L->sf_state = P ? SF_S : SF_I;
+    else if (P == 0) L->sf_state = SF_I;
+  } else if (op == REQ_WRITE_CLEAN_FULL) {
+    if (owner_is_r && L->sf_state == SF_O) L->sf_state = SF_S;
+  }
+  if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
+  L->lookup_pres = L->sf_pres;
+}
+
+/* What the requester gets when memory serves the read */
+static int dmt_resp(txn_rec *t) {
+  int op = t->req.opcode;
+  if (op == REQ_READ_NO_SNP || op == REQ_READ_ONCE) return RESP_I;
+  if (op == REQ_READ_UNIQUE) return RESP_UC;
+  uint32_t P = t->e_pres & ~(1u << t->req.rn);
+  if (t->e_state == SF_I || P == 0) return RESP_UC;
+  return RESP_SC;
+}
+
+static void serialize(txn_rec *t) {
+  line_rec *L = t->L;
+  int op = t->req.opcode;
+  int r = t->req.rn;
+  uint32_t P = L->sf_pres & ~(1u << r);
+
+  t->e_state = L->sf_state;
+  t->e_owner = L->sf_owner;
+  t->e_pres = L->sf_pres;
+  t->q = -1;
+  if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r) t->q = L->sf_owner;
+  t->r_err = RESPERR_OK;
+
+  if (op == REQ_READ_NO_SNP) {
+    t->r_resp = RESP_I;
+    t->r_from_mem = 1;
+    memcpy(t->r_mem, L->mem, 64);
+    add_exp(t, X_DMT, r, 0, RESP_I, 0, 0, 0);
+    t->owe_compack = 1;
+    t->decided = 1;
+  } else if (op == REQ_READ_ONCE) {
+    t->r_resp = RESP_I;
+    t->owe_compack = 1;
+    if (t->q >= 0) {
+      t->snp_op = SNP_ONCE_FWD;
+      t->snp_fwd = 1;
+      t->snp_targets = 1u << t->q;
+      add_exp(t, X_SNP, t->q, SNP_ONCE_FWD, 0, 0, 0, 1);
+    } else {
+      add_exp(t, X_DMT, r, 0, RESP_I, 0, 0, 0);
+      t->decided = 1;
+    }
+  } else if (is_shared_read(op)) {
+    t->owe_compack = 1;
+    if (L->sf_state == SF_I || P == 0) {
+      t->r_resp = RESP_UC;
+      add_exp(t, X_DMT, r, 0, RESP_UC, 0, 0, 0);
+      t->decided = 1;
+    } else if (L->sf_state == SF_S || t->q < 0) {
+      t->r_resp = RESP_SC;
+      add_exp(t, X_DMT, r, 0, RESP_SC, 0, 0, 0);
+      t->decided = 1;
+    } else {
+      t->r_resp = RESP_SC;
+      t->snp_op = op == REQ_READ_SHARED ? SNP_SHARED_FWD :
+                  op == REQ_READ_CLEAN ? SNP_CLEAN_FWD : SNP_NOT_SHARED_DIRTY_FWD;
+      t->snp_fwd = 1;
+      t->snp_targets = 1u << t->q;
+      add_exp(t, X_SNP, t->q, t->snp_op, 0, 0, 0, 1);
+    }
+  } else if (op == REQ_READ_UNIQUE) {
+    t->owe_compack = 1;
+    if (L->sf_state == SF_I || P == 0) {
+      t->r_resp = RESP_UC;
+      add_exp(t, X_DMT, r, 0, RESP_UC, 0, 0, 0);
+      t->decided = 1;
+    } else {
+      t->snp_op = SNP_UNIQUE;
+      t->snp_targets = P;
+      for (int i = 0; i < NUM_RN; i++)
+        if (P & (1u << i)) add_exp(t, X_SNP, i, SNP_UNIQUE, 0, 0, 0, 0);
+    }
+  } else if (is_copyback(op)) {
+    add_exp(t, X_RSP, r, RSP_COMP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+    t->owe_cbwd = 1;
+    t->decided = 1;
+  } else if (op == REQ_EVICT) {
+    add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+    t->decided = 1;
+  }
+  lookup_write(t);
+  g_checks++;
+}
+
+/* Filter update after the snoop responses */
+static void final_update(txn_rec *t) {
+  line_rec *L = t->L;
+  int op = t->req.opcode;
+  int r = t->req.rn;
+  if (t->binv || !t->bound) return;
+  if (op == REQ_READ_UNIQUE && t->snp_targets) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (is_shared_read(op) && t->q >= 0) {
+    int q = t->q;
+    int qs = t->resp_state[q];
+    if (qs == RESP_SC || qs == RESP_SC_PD) { L->sf_state = SF_S; }
+    else if (qs == RESP_I || qs == RESP_I_PD) { L->sf_state = SF_S; L->sf_pres &= ~(1u << q); }
+  } else if (op == REQ_READ_ONCE && t->q >= 0) {
+    int q = t->q;
+    int qs = t->resp_state[q];
+    if (qs == RESP_I || qs == RESP_I_PD) {
+      L->sf_pres &= ~(1u << q);
+      L->sf_state = L->sf_pres ? SF_S : SF_I;
+    }
+  }
+  if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
+}
+
+static int try_complete(txn_rec *t) {
+  if (!t->active || !t->bound) return 0;
+  if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread)
+    return 0;
+  if (t->binv) {
+    if (t->snp_resp != t->snp_sent || (t->snp_sent & t->snp_targets) != t->snp_targets) return 0;
+  } else if (t->snp_resp != t->snp_targets) {
+    return 0;
+  }
+  if (!t->decided) return 0;
+  final_update(t);
+  t->L->active = -1;
+  t->active = 0;
+  g_checks++;
+  return 0;
+}
+
+static txn_rec *start_txn(int id, uint64_t line, int *status) {
+  *status = 0;
+  if (id >= NUM_ID) { *status = fail("home used TxnID %d outside the ID space", id); return 0; }
+  txn_rec *t = &g_txn[id];
+  if (t->active) {
+    char buf[512];
+    describe_owed(t, buf, sizeof(buf));
+    *status = fail("home reused ID %d for line 0x%llx while its transaction on line 0x%llx still owes %s",
+                   id, (unsigned long long)line, (unsigned long long)t->line, buf);
+    return 0;
+  }
+  line_rec *L = get_line(line);
+  if (L->active >= 0) {
+    txn_rec *o = &g_txn[L->active];
+    char buf[512];
+    describe_owed(o, buf, sizeof(buf));
+    *status = fail("home started ID %d on line 0x%llx while ID %d on that line still owes %s",
+                   id, (unsigned long long)line, L->active, buf);
+    return 0;
+  }
+  memset(t, 0, sizeof(txn_rec));
+  t->active = 1;
+  t->id = id;
+  t->line = line;
+  t->L = L;
+  t->q = -1;
+  t->binv = id >= NUM_REQ_ID;
+  t->start_seq = g_seq++;
+  L->active = id;
+  return t;
+}
+
+static int handle_snp(txn_rec *t, int tgt_rn, int opcode, int fwd_nid, int fwd_txn,
+                      int *e_opcode, int *e_fwd_nid, int *e_fwd_txn);
+static int sub_data(txn_rec *t, int data_id);
+static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err);
+static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err,
+                      int data_id, uint32_t be, const uint8_t *data);
+
+static int bind_txn(txn_rec *t, int src, int txn) {
+  pend_req *p = find_pend(src, txn);
+  if (!p) return fail("home ID %d answers node 0x%02x TxnID 0x%03x, which has no request waiting at the home",
+                      t->id, src, txn);
+  if (p->error) return fail("home ID %d serves node 0x%02x TxnID 0x%03x, a request that must get an error response",
+                            t->id, src, txn);
+  if (p->line != t->line)
+    return fail("home ID %d works on line 0x%llx for node 0x%02x TxnID 0x%03x, whose request is for line 0x%llx",
+                t->id, (unsigned long long)t->line, src, txn, (unsigned long long)p->line);
+  t->req = *p;
+  p->used = 0;
+  t->bound = 1;
+  serialize(t);
+
+  /* replay what was seen before the requester was known */
+  int nrec = t->nrec;
+  t->nrec = 0;
+  for (int i = 0; i < nrec; i++) {
+    rec_ev *e = &t->rec[i];
+    int st = 0, a, b, c;
+    if (e->kind == EV_SNP) {
+      st = handle_snp(t, e->src, e->opcode, e->fwd_nid, e->fwd_txn, &a, &b, &c);
+      if (!st && a != e->opcode)
+        st = fail("home ID %d sent snoop opcode 0x%02x to requester %d on line 0x%llx, expected 0x%02x",
+                  t->id, e->opcode, e->src, (unsigned long long)t->line, a);
+    } else if (e->kind == EV_RSP) {
+      st = handle_rsp(t, e->src, e->opcode, e->resp, e->fwd_state, e->resp_err);
+    } else if (e->kind == EV_HREAD) {
+      int h = find_exp(t, X_HREAD, -1, -1);
+      if (h < 0) st = fail("home read on ID %d (line 0x%llx) not expected for %s from requester %d", t->id,
+                           (unsigned long long)t->line, op_name(t->req.opcode), t->req.rn);
+      else { del_exp(t, h); t->owe_hread = 1; t->hread_beats = 0; }
+    } else if (e->kind == EV_SUBDAT) {
+      st = sub_data(t, e->data_id);
+    } else {
+      st = handle_dat(t, e->src, e->opcode, e->resp, e->fwd_state, e->resp_err, e->data_id, e->be, e->data);
+    }
+    if (st) return st;
+  }
+  return 0;
+}
+
+/* Decide the rest of a read once every snoop response is in */
+static void decide_read(txn_rec *t) {
+  int op = t->req.opcode;
+  int r = t->req.rn;
+  if (t->decided || t->snp_resp != t->snp_targets) return;
+  for (int i = 0; i < NUM_RN; i++)
+    if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
+  t->decided = 1;
+
+  if (op == REQ_READ_UNIQUE) {
+    if (t->snp_mask == FULL_MASK) {
+      t->r_resp = t->snp_dirty ? RESP_UD_PD : RESP_UC;
+      add_exp(t, X_CDATA, r, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 0, 0);
+      add_exp(t, X_CDATA, r, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 1, 0);
+    } else if (t->snp_dirty) {
+      t->r_resp = RESP_UD_PD;
+      t->after_hread = 1;
+      add_exp(t, X_HREAD, -1, 0, 0, 0, 0, 0);
+    } else {
+      t->r_resp = RESP_UC;
+      add_exp(t, X_DMT, r, 0, RESP_UC, 0, 0, 0);
+    }
+    return;
+  }
+
+  int q = t->q;
+  int kind = t->resp_kind[q];
+  int fwd_resp = is_shared_read(op) ? RESP_SC : RESP_I;
+  t->r_resp = fwd_resp;
+  if (kind == 2 || kind == 5) {
+    /* forwarded; dirty data passed to the home goes to memory */
+    if (kind == 5 && resp_dirty(t->resp_state[q])) {
+      memcpy(t->wr_data, t->snp_data, 64);
+      t->wr_mask = FULL_MASK;
+      add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+    }
+  } else if (kind == 1) {
+    add_exp(t, X_DMT, r, 0, fwd_resp, 0, 0, 0);
+  } else if (kind == 4 || (kind == 3 && t->snp_mask != FULL_MASK)) {
+    t->after_hread = 2;
+    add_exp(t, X_HREAD, -1, 0, 0, 0, 0, 0);
+  } else if (kind == 3) {
+    add_exp(t, X_CDATA, r, DAT_COMP_DATA, fwd_resp, RESPERR_OK, 0, 0);
+    add_exp(t, X_CDATA, r, DAT_COMP_DATA, fwd_resp, RESPERR_OK, 1, 0);
+    if (t->snp_dirty) {
+      memcpy(t->wr_data, t->snp_data, 64);
+      t->wr_mask = FULL_MASK;
+      add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+    }
+  }
+}
+
+static void decide_binv(txn_rec *t) {
+  if (t->decided || t->snp_resp != t->snp_sent) return;
+  uint32_t need = t->snp_targets;
+  if ((t->snp_sent & need) != need) return;
+  for (int i = 0; i < NUM_RN; i++)
+    if ((t->snp_sent & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
+  t->decided = 1;
+  if (t->snp_dirty) {
+    memcpy(t->wr_data, t->snp_data, 64);
+    t->wr_mask = t->snp_mask;
+    add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+  }
+}
+
+static int handle_snp(txn_rec *t, int r, int opcode, int fwd_nid, int fwd_txn,
+                      int *e_opcode, int *e_fwd_nid, int *e_fwd_txn) {
+  *e_opcode = opcode;
+  *e_fwd_nid = fwd_nid;
+  *e_fwd_txn = fwd_txn;
+  uint32_t rb = 1u << r;
+  if (t->binv) {
+    if (t->snp_sent & rb) return fail("back-invalidation ID %d snooped requester %d twice", t->id, r);
+    if (!(t->snp_allowed & rb))
+      return fail("back-invalidation ID %d snooped requester %d, which the filter never recorded for line 0x%llx (recorded 0x%08x)",
+                  t->id, r, (unsigned long long)t->line, t->snp_allowed);
+    *e_opcode = SNP_CLEAN_INVALID;
+    t->snp_sent |= rb;
+    g_checks++;
+    return 0;
+  }
+  if (!t->bound) {
+    if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_SNP; e->src = r; e->opcode = opcode; e->fwd_nid = fwd_nid; e->fwd_txn = fwd_txn;
+    return 0;
+  }
+  int i = find_exp(t, X_SNP, r, -1);
+  if (i < 0)
+    return fail("home ID %d sent snoop 0x%02x to requester %d on line 0x%llx, but the expected targets are 0x%08x (already sent 0x%08x, filter entry %s owner %d presence 0x%08x, request %s from requester %d)",
+                t->id, opcode, r, (unsigned long long)t->line, t->snp_targets, t->snp_sent,
+                sf_name[t->e_state], t->e_owner, t->e_pres, op_name(t->req.opcode), t->req.rn);
+  *e_opcode = t->exp[i].opcode;
+  if (t->exp[i].fwd) {
+    *e_fwd_nid = t->req.src;
+    *e_fwd_txn = t->req.txn;
+  }
+  del_exp(t, i);
+  t->snp_sent |= rb;
+  g_checks++;
+  return 0;
+}
+
+/* Requester's snoop response state must match its cache, and its data the coherent value */
+static int check_snoop_data(txn_rec *t, int r, uint32_t be, int beat, const uint8_t *data) {
+  line_rec *L = t->L;
+  for (int b = 0; b < 32; b++)
+    if ((be >> b) & 1) {
+      int idx = beat * 32 + b;
+      if (data[b] != L->gold[idx])
+        return fail("requester %d returned byte %d of line 0x%llx as 0x%02x, coherent value 0x%02x",
+                    r, idx, (unsigned long long)t->line, data[b], L->gold[idx]);
+    }
+  return 0;
+}
+
+static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err) {
+  uint32_t rb = 1u << r;
+  if (!t->bound && !t->binv) {
+    if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_RSP; e->src = r; e->opcode = opcode; e->resp = resp; e->fwd_state = fwd_state;
+    e->resp_err = resp_err;
+    return 0;
+  }
+  if (!(t->snp_sent & rb) || (t->snp_resp & rb))
+    return fail("snoop response from requester %d on ID %d, which has no snoop outstanding to it", r, t->id);
+  t->snp_resp |= rb;
+  t->resp_state[r] = resp;
+  t->resp_fwd_state[r] = fwd_state;
+  t->resp_kind[r] = opcode == RSP_SNP_RESP_FWDED ? 2 : 1;
+  if (t->binv) decide_binv(t); else decide_read(t);
+  return try_complete(t);
+}
+
+static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err,
+                      int data_id, uint32_t be, const uint8_t *data) {
+  uint32_t rb = 1u << r;
+  if (!t->bound && !t->binv) {
+    if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_DAT; e->src = r; e->opcode = opcode; e->resp = resp; e->fwd_state = fwd_state;
+    e->resp_err = resp_err; e->data_id = data_id; e->be = be;
+    memcpy(e->data, data, 32);
+    return 0;
+  }
+  if (!(t->snp_sent & rb) || (t->resp_beats[r] & (1 << data_id)))
+    return fail("snoop data beat %d from requester %d on ID %d, which has no snoop data outstanding from it",
+                data_id, r, t->id);
+  if (check_snoop_data(t, r, be, data_id, data)) return 1;
+  t->resp_beats[r] |= 1 << data_id;
+  t->resp_state[r] = resp;
+  t->resp_fwd_state[r] = fwd_state;
+  t->resp_kind[r] = opcode == DAT_SNP_RESP_DATA_PTL ? 4 : opcode == DAT_SNP_RESP_DATA_FWDED ? 5 : 3;
+  for (int b = 0; b < 32; b++)
+    if ((be >> b) & 1) {
+      t->snp_data[data_id * 32 + b] = data[b];
+      t->snp_mask |= 1ULL << (data_id * 32 + b);
+    }
+  if (resp_dirty(resp)) t->snp_dirty = 1;
+  if (t->resp_beats[r] == 3) {
+    t->snp_resp |= rb;
+    if (t->binv) decide_binv(t); else decide_read(t);
+  }
+  return try_complete(t);
+}
+
+/* ------------------------------------------------------------------ */
+/* Home outputs */
+
+int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_txn,
+             int *e_opcode, int *e_fwd_nid, int *e_fwd_txn) {
+  int r = rn_of(tgt);
+  int st;
+  *e_opcode = opcode; *e_fwd_nid = fwd_nid; *e_fwd_txn = fwd_txn;
+  if (r < 0) return fail("snoop to node 0x%02x, which is not a requester", tgt);
+  if (txn >= NUM_ID) return fail("snoop with TxnID %d outside the ID space", txn);
+  txn_rec *t = &g_txn[txn];
+  if (!t->active) {
+    t = start_txn(txn, (uint64_t)line, &st);
+    if (!t) return st;
+    if (t->binv) {
+      line_rec *L = t->L;
+      if (L->sf_state == SF_I)
+        return fail("back-invalidation ID %d of line 0x%llx, which the filter does not hold", txn,
+                    (unsigned long long)line);
+      t->bound = 1;
+      t->snp_targets = L->sf_pres;
+      t->snp_allowed = L->sf_pres | L->lookup_pres;
+      L->sf_state = SF_I; L->sf_pres = 0; L->sf_owner = 0; L->lookup_pres = 0;
+    } else if (opcode == SNP_SHARED_FWD || opcode == SNP_CLEAN_FWD || opcode == SNP_ONCE_FWD ||
+               opcode == SNP_NOT_SHARED_DIRTY_FWD || opcode == SNP_UNIQUE_FWD) {
+      if (bind_txn(t, fwd_nid, fwd_txn)) return 1;
+    }
+  } else if (t->line != (uint64_t)line) {
+    return fail("home ID %d snooped line 0x%llx while working on line 0x%llx", txn,
+                (unsigned long long)line, (unsigned long long)t->line);
+  }
+  st = handle_snp(t, r, opcode, fwd_nid, fwd_txn, e_opcode, e_fwd_nid, e_fwd_txn);
+  if (st) return st;
+  return try_complete(t);
+}
+
+int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int return_txn, int return_resp,
+             int *e_return_nid, int *e_return_txn, int *e_return_resp) {
+  int st;
+  *e_return_nid = return_nid; *e_return_txn = return_txn; *e_return_resp = return_resp;
+  if (tgt != g_sn) return fail("TXREQ to node 0x%02x, expected the subordinate 0x%02x", tgt, g_sn);
+  if (txn >= NUM_ID) return fail("TXREQ with TxnID %d outside the ID space", txn);
+  uint64_t line = (uint64_t)addr >> 6;
+  txn_rec *t = &g_txn[txn];
+  if (opcode == REQ_READ_NO_SNP) {
+    if (!t->active) {
+      if (return_nid == g_home)
+        return fail("home read to the buffer on ID %d with no transaction in progress", txn);
+      t = start_txn(txn, line, &st);
+      if (!t) return st;
+      if (bind_txn(t, return_nid, return_txn)) return 1;
+    } else if (!t->bound) {
+      if (return_nid == g_home) {
+        if (t->line != line)
+          return fail("home read on ID %d for line 0x%llx, transaction is on line 0x%llx", txn,
+                      (unsigned long long)line, (unsigned long long)t->line);
+        if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+        rec_ev *e = &t->rec[t->nrec++];
+        memset(e, 0, sizeof(*e));
+        e->kind = EV_HREAD;
+        *e_return_txn = txn;
+        return 0;
+      }
+      if (bind_txn(t, return_nid, return_txn)) return 1;
+    }
+    if (t->line != line)
+      return fail("ReadNoSnp on ID %d for line 0x%llx, transaction is on line 0x%llx", txn,
+                  (unsigned long long)line, (unsigned long long)t->line);
+    int i = find_exp(t, X_DMT, -1, -1);
+    int h = find_exp(t, X_HREAD, -1, -1);
+    if (return_nid == g_home && h >= 0) {
+      *e_return_txn = txn;
+      del_exp(t, h);
+      t->owe_hread = 1;
+      t->hread_beats = 0;
+    } else if (return_nid != g_home && i >= 0) {
+      *e_return_nid = t->req.src;
+      *e_return_txn = t->req.txn;
+      *e_return_resp = t->exp[i].resp;
+      del_exp(t, i);
+    } else {
+      return fail("ReadNoSnp on ID %d (line 0x%llx, return node 0x%02x) not expected: request %s from requester %d, filter entry %s owner %d presence 0x%08x",
+                  txn, (unsigned long long)line, return_nid, op_name(t->req.opcode), t->req.rn,
+                  sf_name[t->e_state], t->e_owner, t->e_pres);
+    }
+    g_checks++;
+    return try_complete(t);
+  }
+  if (opcode == REQ_WRITE_NO_SNP_FULL || opcode == REQ_WRITE_NO_SNP_PTL) {
+    if (!t->active) return fail("memory write on ID %d with no transaction in progress", txn);
+    if (t->line != line)
+      return fail("memory write on ID %d for line 0x%llx, transaction is on line 0x%llx", txn,
+                  (unsigned long long)line, (unsigned long long)t->line);
+    int i = find_exp(t, X_MEMWR, -1, -1);
+    if (i < 0) return fail("memory write on ID %d (line 0x%llx) not expected", txn, (unsigned long long)line);
+    int want = t->wr_mask == FULL_MASK ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+    if (opcode != want)
+      return fail("memory write opcode on ID %d: expected 0x%02x seen 0x%02x (byte mask 0x%016llx)", txn,
+                  want, opcode, (unsigned long long)t->wr_mask);
+    del_exp(t, i);
+    t->owe_sub_dbid = 1;
+    t->wr_issued = 1;
+    g_checks++;
+    return 0;
+  }
+  return fail("TXREQ opcode 0x%02x on ID %d is not one the home sends", opcode, txn);
+}
+
+/* Error responses and retry traffic from the ingress */
+static int ingress_rsp(int r, int tgt, int txn, int opcode, int resp_err, int dbid, int pcrd_type, int part,
+                       int *e_opcode, int *e_resp_err, int *e_resp, int *e_dbid, int *e_pcrd, int *e_part) {
+  if (opcode == RSP_PCRD_GRANT) {
+    if (r < 0) return fail("PCrdGrant to node 0x%02x, which is not a requester", tgt);
+    int c = pcrd_type & 3;
+    int n = g_nretry[r][c];
+    int k = -1;
+    for (int i = 0; i < n; i++) if (g_retry[r][c][i].part == part) { k = i; break; }
+    if (k < 0) return fail("PCrdGrant to requester %d for class %d partition %d, with no retry of it waiting", r, c, part);
+    long wait = g_grants[c] - g_retry[r][c][k].stamp;
+    if (wait > g_wait_worst[c]) g_wait_worst[c] = wait;
+    g_wait_count[c]++;
+    for (int i = k; i + 1 < n; i++) g_retry[r][c][i] = g_retry[r][c][i + 1];
+    g_nretry[r][c]--;
+    g_grants[c]++;
+    g_credit[r][c][part & 15]++;
+    g_checks++;
+    return 0;
+  }
+  pend_req *p = find_pend(tgt, txn);
+  if (opcode == RSP_RETRY_ACK) {
+    if (!p) return fail("RetryAck to node 0x%02x TxnID 0x%03x with no request waiting", tgt, txn);
+    if (p->error) return fail("RetryAck to node 0x%02x TxnID 0x%03x, a malformed request that must get an error response", tgt, txn);
+    if (!p->allow_retry) return fail("RetryAck to node 0x%02x TxnID 0x%03x, a credited request that must be accepted", tgt, txn);
+    int c = req_class(p->qos);
+    *e_pcrd = c;
+    *e_part = p->part;
+    if (g_nretry[r][c] < RETRY_DEPTH) {
+      retry_ent *e = &g_retry[r][c][g_nretry[r][c]++];
+      e->part = p->part;
+      e->stamp = g_grants[c];
+    } else {
+      g_retry_overflow++;
+    }
+    p->used = 0;
+    g_checks++;
+    return 0;
+  }
+  /* error response on the sink DBID */
+  if (!p) return fail("error response 0x%02x to node 0x%02x TxnID 0x%03x with no request waiting", opcode, tgt, txn);
+  if (!p->error)
+    return fail("error response 0x%02x to node 0x%02x TxnID 0x%03x (%s, size %d, addr 0x%llx), a legal request",
+                opcode, tgt, txn, op_name(p->opcode), p->size, (unsigned long long)p->addr);
+  *e_dbid = SINK_DBID;
+  *e_resp_err = g_err_resperr_other;
+  if (is_read(p->opcode)) return fail("error response for read node 0x%02x TxnID 0x%03x must be CompData, seen RSP opcode 0x%02x", tgt, txn, opcode);
+  if (atomic_with_data(p->opcode)) {
+    if (p->err_stage != 0) return fail("second error RSP 0x%02x to node 0x%02x TxnID 0x%03x for an atomic", opcode, tgt, txn);
+    *e_opcode = RSP_DBID_RESP;
+    *e_resp_err = resp_err;
+    p->err_stage = 1;
+    g_checks++;
+    return 0;
+  }
+  *e_opcode = is_write_shape(p->opcode) ? RSP_COMP_DBID_RESP : RSP_COMP;
+  if (*e_opcode == RSP_COMP) *e_resp = RESP_I;
+  if (*e_opcode != opcode)
+    return fail("error response to node 0x%02x TxnID 0x%03x for opcode 0x%02x (error code %d): expected RSP opcode 0x%02x seen 0x%02x",
+                tgt, txn, p->opcode, p->error, *e_opcode, opcode);
+  p->used = 0;
+  g_checks++;
+  return 0;
+}
+
+int cm_txrsp(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int pcrd_type, int part,
+             int *e_opcode, int *e_resp_err, int *e_resp, int *e_dbid, int *e_pcrd, int *e_part) {
+  int st;
+  int r = rn_of(tgt);
+  *e_opcode = opcode; *e_resp_err = resp_err; *e_resp = resp; *e_dbid = dbid;
+  *e_pcrd = pcrd_type; *e_part = part;
+  if (opcode == RSP_RETRY_ACK || opcode == RSP_PCRD_GRANT || dbid == SINK_DBID)
+    return ingress_rsp(r, tgt, txn, opcode, resp_err, dbid, pcrd_type, part,
+                       e_opcode, e_resp_err, e_resp, e_dbid, e_pcrd, e_part);
+  if (r < 0) return fail("TXRSP opcode 0x%02x to node 0x%02x, which is not a requester", opcode, tgt);
+  if (dbid >= NUM_REQ_ID) return fail("TXRSP opcode 0x%02x to requester %d carries DBID %d outside the request IDs", opcode, r, dbid);
+  txn_rec *t = &g_txn[dbid];
+  if (!t->active || (t->bound && (t->req.src != tgt || t->req.txn != txn))) {
+    pend_req *p = find_pend(tgt, txn);
+    if (!p) return fail("TXRSP opcode 0x%02x to node 0x%02x TxnID 0x%03x with no request waiting", opcode, tgt, txn);
+    t = start_txn(dbid, p->line, &st);
+    if (!t) return st;
+    if (bind_txn(t, tgt, txn)) return 1;
+  } else if (!t->bound) {
+    if (bind_txn(t, tgt, txn)) return 1;
+  }
+  int i = find_exp(t, X_RSP, r, -1);
+  if (i < 0)
+    return fail("TXRSP opcode 0x%02x to requester %d on ID %d not expected (request %s, line 0x%llx)", opcode, r,
+                dbid, op_name(t->req.opcode), (unsigned long long)t->line);
+  *e_opcode = t->exp[i].opcode;
+  if (t->exp[i].resp >= 0) *e_resp = t->exp[i].resp;
+  *e_resp_err = t->exp[i].resp_err;
+  del_exp(t, i);
+  g_checks++;
+  return try_complete(t);
+}
+
+int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int data_id, int home_nid,
+             const svBitVecVal *be, const svBitVecVal *data,
+             int *e_opcode, int *e_resp_err, int *e_resp, int *e_dbid, int *e_home_nid,
+             svBitVecVal *e_be, svBitVecVal *e_data) {
+  int st;
+  int r = rn_of(tgt);
+  uint8_t d[32], ed[32];
+  bits_to_bytes(data, d);
+  memcpy(ed, d, 32);
+  *e_opcode = opcode; *e_resp_err = resp_err; *e_resp = resp; *e_dbid = dbid; *e_home_nid = g_home;
+  e_be[0] = be[0];
+  bytes_to_bits(ed, e_data);
+  if (data_id > 1) return fail("TXDAT DataID %d", data_id);
+
+  if (tgt == g_sn) {
+    /* memory write data: TxnID is the subordinate's DBID */
+    txn_rec *t = 0;
+    for (int i = 0; i < NUM_ID; i++)
+      if (g_txn[i].active && g_txn[i].wr_issued && g_txn[i].sub_dbid == txn && !g_txn[i].owe_sub_dbid &&
+          find_exp(&g_txn[i], X_NCB, -1, data_id) >= 0) { t = &g_txn[i]; break; }
+    if (!t) return fail("write data beat %d to the subordinate on its DBID 0x%03x, which no memory write expects", data_id, txn);
+    int i = find_exp(t, X_NCB, -1, data_id);
+    del_exp(t, i);
+    *e_opcode = DAT_NON_COPY_BACK_WR_DATA;
+    uint32_t ebe = (uint32_t)(t->wr_mask >> (32 * data_id));
+    e_be[0] = ebe;
+    for (int b = 0; b < 32; b++) {
+      ed[b] = ((ebe >> b) & 1) ? t->wr_data[data_id * 32 + b] : d[b];
+      if ((ebe >> b) & 1) t->L->mem[data_id * 32 + b] = t->wr_data[data_id * 32 + b];
+    }
+    bytes_to_bits(ed, e_data);
+    g_checks++;
+    return 0;
+  }
+
+  if (r < 0 && dbid != SINK_DBID)
+    return fail("TXDAT opcode 0x%x to node 0x%02x, which is neither a requester nor the subordinate", opcode, tgt);
+  if (dbid == SINK_DBID) {
+    pend_req *p = find_pend(tgt, txn);
+    if (!p) return fail("error CompData to node 0x%02x TxnID 0x%03x with no request waiting", tgt, txn);
+    if (!p->error) return fail("error CompData to node 0x%02x TxnID 0x%03x (%s), a legal request", tgt, txn, op_name(p->opcode));
+    int atomic = atomic_with_data(p->opcode);
+    if (!is_read(p->opcode) && !(atomic && p->err_stage == 1))
+      return fail("CompData error response to node 0x%02x TxnID 0x%03x for opcode 0x%02x", tgt, txn, p->opcode);
+    if (p->err_beats & (1 << data_id)) return fail("error CompData beat %d repeated to node 0x%02x TxnID 0x%03x", data_id, tgt, txn);
+    p->err_beats |= 1 << data_id;
+    *e_opcode = DAT_COMP_DATA;
+    *e_resp_err = atomic ? g_err_resperr_other : g_err_resperr_read;
+    *e_resp = RESP_I;
+    *e_dbid = SINK_DBID;
+    if (!atomic) e_be[0] = 0xffffffffu;
+    memset(ed, 0, 32);
+    bytes_to_bits(ed, e_data);
+    g_checks++;
+    if (p->err_beats == 3) p->used = 0;
+    return 0;
+  }
+  if (dbid >= NUM_REQ_ID) return fail("CompData to requester %d carries DBID %d outside the request IDs", r, dbid);
+  txn_rec *t = &g_txn[dbid];
+  if (!t->active) {
+    pend_req *p = find_pend(tgt, txn);
+    if (!p) return fail("CompData to node 0x%02x TxnID 0x%03x with no request waiting", tgt, txn);
+    t = start_txn(dbid, p->line, &st);
+    if (!t) return st;
+    if (bind_txn(t, tgt, txn)) return 1;
+  } else if (!t->bound) {
+    if (bind_txn(t, tgt, txn)) return 1;
+  }
+  int i = find_exp(t, X_CDATA, r, data_id);
+  if (i < 0)
+    return fail("CompData beat %d to requester %d on ID %d not expected (request %s, line 0x%llx)", data_id, r,
+                dbid, op_name(t->req.opcode), (unsigned long long)t->line);
+  *e_opcode = DAT_COMP_DATA;
+  *e_resp = t->exp[i].resp;
+  *e_resp_err = t->exp[i].resp_err;
+  e_be[0] = 0xffffffffu;
+  memcpy(ed, t->L->gold + 32 * data_id, 32);
+  bytes_to_bits(ed, e_data);
+  del_exp(t, i);
+  g_checks++;
+  return try_complete(t);
+}
+
+/* Memory data of a home read reached the buffer */
+static int sub_data(txn_rec *t, int data_id) {
+  if (!t->owe_hread || (t->hread_beats & (1 << data_id)))
+    return fail("memory data beat %d on ID %d, which has no home read outstanding", data_id, t->id);
+  t->hread_beats |= 1 << data_id;
+  if (t->hread_beats == 3) {
+    t->owe_hread = 0;
+    int rr = t->req.rn;
+    add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 0, 0);
+    add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 1, 0);
+    if (t->after_hread == 2) {
+      memcpy(t->wr_data, t->L->gold, 64);
+      t->wr_mask = FULL_MASK;
+      add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+    }
+  }
+  return 0;
+}
+
+/* ------------------------------------------------------------------ */
+/* Home inputs */
+
+int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state, int dbid) {
+  int r = rn_of(src);
+  if (txn == SINK_DBID) return 0;
+  if (src == g_sn) {
+    if (txn >= NUM_ID || !g_txn[txn].active) return 0;
+    txn_rec *t = &g_txn[txn];
+    if (opcode == RSP_DBID_RESP && t->owe_sub_dbid) {
+      t->owe_sub_dbid = 0;
+      t->owe_sub_comp = 1;
+      t->sub_dbid = dbid;
+      add_exp(t, X_NCB, -1, DAT_NON_COPY_BACK_WR_DATA, 0, 0, 0, 0);
+      add_exp(t, X_NCB, -1, DAT_NON_COPY_BACK_WR_DATA, 0, 0, 1, 0);
+      return 0;
+    }
+    if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0) {
+      t->owe_sub_comp = 0;
+      t->wr_issued = 0;
+      return try_complete(t);
+    }
+    return 0;
+  }
+  if (r < 0 || txn >= NUM_ID) return 0;
+  txn_rec *t = &g_txn[txn];
+  if (!t->active) return 0;
+  if (opcode == RSP_COMP_ACK) {
+    if (t->bound && t->req.rn == r && t->owe_compack) {
+      t->owe_compack = 0;
+      return try_complete(t);
+    }
+    return 0;
+  }
+  if (opcode == RSP_SNP_RESP || opcode == RSP_SNP_RESP_FWDED)
+    return handle_rsp(t, r, opcode, resp, fwd_state, resp_err);
+  return 0;
+}
+
+int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state, int dbid, int data_id,
+             const svBitVecVal *be, const svBitVecVal *data) {
+  int r = rn_of(src);
+  uint8_t d[32];
+  bits_to_bytes(data, d);
+  if (txn == SINK_DBID || txn >= NUM_ID || data_id > 1) return 0;
+  txn_rec *t = &g_txn[txn];
+  if (!t->active) return 0;
+
+  if (src == g_sn) {
+    if (opcode != DAT_COMP_DATA) return 0;
+    if (!t->bound) {
+      if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+      rec_ev *e = &t->rec[t->nrec++];
+      memset(e, 0, sizeof(*e));
+      e->kind = EV_SUBDAT; e->data_id = data_id;
+      return 0;
+    }
+    if (sub_data(t, data_id)) return 1;
+    return try_complete(t);
+  }
+  if (r < 0) return 0;
+  if (opcode == DAT_COPY_BACK_WR_DATA) {
+    if (!t->bound || t->req.rn != r || !t->owe_cbwd) return 0;
+    uint32_t b32 = be[0];
+    if (t->cbwd_beats & (1 << data_id)) return fail("copyback beat %d repeated on ID %d", data_id, txn);
+    t->cbwd_beats |= 1 << data_id;
+    t->cbwd_resp = resp;
+    for (int b = 0; b < 32; b++)
+      if ((b32 >> b) & 1) {
+        t->cbwd_data[data_id * 32 + b] = d[b];
+        t->cbwd_mask |= 1ULL << (data_id * 32 + b);
+      }
+    if (resp_dirty(resp))
+      for (int b = 0; b < 32; b++)
+        if (((b32 >> b) & 1) && d[b] != t->L->gold[data_id * 32 + b])
+          return fail("requester %d copyback byte %d of line 0x%llx is 0x%02x, coherent value 0x%02x", r,
+                      data_id * 32 + b, (unsigned long long)t->line, d[b], t->L->gold[data_id * 32 + b]);
+    if (t->cbwd_beats == 3) {
+      t->owe_cbwd = 0;
+      if (resp_dirty(t->cbwd_resp) && t->cbwd_mask) {
+        memcpy(t->wr_data, t->cbwd_data, 64);
+        t->wr_mask = t->cbwd_mask;
+        add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+      }
+    }
+    return try_complete(t);
+  }
+  if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_PTL || opcode == DAT_SNP_RESP_DATA_FWDED)
+    return handle_dat(t, r, opcode, resp, fwd_state, resp_err, data_id, be[0], d);
+  return 0;
+}
+
+/* ------------------------------------------------------------------ */
+/* Requester side: states, stores, read results */
+
+static int rn_valid(int s) { return s != ST_I; }
+static int rn_unique(int s) { return s == ST_UC || s == ST_UD || s == ST_UDP || s == ST_UCE; }
+
+int cm_rn_state(int r, long long line, int state, long long mask) {
+  line_rec *L = get_line((uint64_t)line);
+  L->rn_state[r] = (uint8_t)state;
+  L->rn_mask[r] = (uint64_t)mask;
+  if (!rn_valid(state)) return 0;
+
+  /* single writer */
+  for (int i = 0; i < NUM_RN; i++) {
+    if (i == r || !rn_valid(L->rn_state[i])) continue;
+    if (rn_unique(state) || rn_unique(L->rn_state[i]))
+      return fail("single writer broken on line 0x%llx: requester %d entered %s while requester %d holds %s",
+                  (unsigned long long)line, r, st_name[state], i, st_name[L->rn_state[i]]);
+  }
+  /* inclusion */
+  int held = (L->sf_pres >> r) & 1;
+  for (int i = 0; i < NUM_ID && !held; i++)
+    if (g_txn[i].active && g_txn[i].binv && g_txn[i].line == (uint64_t)line && ((g_txn[i].snp_allowed >> r) & 1))
+      held = 1;
+  if (!held)
+    return fail("filter inclusion broken on line 0x%llx: requester %d entered %s but is not in the presence set 0x%08x (state %s)",
+                (unsigned long long)line, r, st_name[state], L->sf_pres, sf_name[L->sf_state]);
+  g_checks += 2;
+  return 0;
+}
+
+int cm_rn_store(int r, long long line, const svBitVecVal *d0, const svBitVecVal *d1, long long mask) {
+  line_rec *L = get_line((uint64_t)line);
+  uint8_t b[64];
+  int s = L->rn_state[r];
+  if (!(s == ST_UC || s == ST_UD || s == ST_UDP || s == ST_UCE))
+    return fail("requester %d stored to line 0x%llx in state %s", r, (unsigned long long)line, st_name[s]);
+  bits_to_bytes(d0, b);
+  bits_to_bytes(d1, b + 32);
+  for (int i = 0; i < 64; i++)
+    if (((uint64_t)mask >> i) & 1) L->gold[i] = b[i];
+  return 0;
+}
+
+/* A forwarder sent its line to the requester. An owner that keeps the line unique after
+   SnpOnceFwd may store again before the data arrives, so the expected data is taken now. */
+int cm_rn_forwarded(int r, long long line) {
+  line_rec *L = get_line((uint64_t)line);
+  if (L->active < 0) return fail("requester %d forwarded line 0x%llx with no transaction in progress", r, (unsigned long long)line);
+  txn_rec *t = &g_txn[L->active];
+  if (!t->bound || t->q != r)
+    return fail("requester %d forwarded line 0x%llx, but ID %d expects no forward from it", r, (unsigned long long)line, t->id);
+  t->r_from_mem = 1;
+  memcpy(t->r_mem, L->gold, 64);
+  return 0;
+}
+
+/* Expected result of a requester's read, asked when its last data beat arrives */
+int cm_rn_read(int r, int txn, int *e_resp, int *e_err, svBitVecVal *e_d0, svBitVecVal *e_d1) {
+  int src = g_base + r;
+  for (int i = 0; i < NUM_REQ_ID; i++) {
+    txn_rec *t = &g_txn[i];
+    if (!t->active || !t->bound || t->req.src != src || t->req.txn != txn) continue;
+    if (!is_read(t->req.opcode)) return fail("requester %d got read data on TxnID 0x%03x for %s", r, txn, op_name(t->req.opcode));
+    if (t->r_resp < 0) return fail("model has no read result for requester %d TxnID 0x%03x", r, txn);
+    *e_resp = t->r_resp;
+    *e_err = t->r_err;
+    const uint8_t *src_data = t->r_from_mem ? t->r_mem : t->L->gold;
+    bytes_to_bits(src_data, e_d0);
+    bytes_to_bits(src_data + 32, e_d1);
+    g_checks++;
+    return 0;
+  }
+  pend_req *p = find_pend(src, txn);
+  if (p && p->error) return fail("requester %d got CompData for malformed TxnID 0x%03x without the error response", r, txn);
+  return fail("requester %d got read data on TxnID 0x%03x, which the home never serialized", r, txn);
+}
+
+/* Quiescent checkpoint: every valid copy is in its line's presence set, one writer at most */
+int cm_checkpoint(void) {
+  for (int h = 0; h < (1 << 16); h++)
+    for (line_rec *L = g_hash[h]; L; L = L->next) {
+      int unique = -1, valid = 0;
+      for (int r = 0; r < NUM_RN; r++) {
+        int s = L->rn_state[r];
+        if (s == ST_I) continue;
+        valid++;
+        if (rn_unique(s)) unique = r;
+        if (!((L->sf_pres >> r) & 1))
+          return fail("checkpoint: requester %d holds line 0x%llx in %s outside the presence set 0x%08x",
+                      r, (unsigned long long)L->line, st_name[s], L->sf_pres);
+      }
+      if (unique >= 0 && valid > 1)
+        return fail("checkpoint: requester %d holds line 0x%llx unique beside %d other copies", unique,
+                    (unsigned long long)L->line, valid - 1);
+      if (L->sf_state == SF_I && L->sf_pres)
+        return fail("checkpoint: line 0x%llx has presence 0x%08x in state I", (unsigned long long)L->line, L->sf_pres);
+      g_checks++;
+    }
+  return 0;
+}
+
+/* QoS and partition of the transaction on a home ID, -1 while unknown */
+int cm_txn_qos(int id) {
+  if (id < 0 || id >= NUM_ID || !g_txn[id].active) return -1;
+  if (g_txn[id].binv) return 0xc;
+  return g_txn[id].bound ? g_txn[id].req.qos : -1;
+}
+
+int cm_txn_part(int id) {
+  if (id < 0 || id >= NUM_REQ_ID || !g_txn[id].active || !g_txn[id].bound) return -1;
+  return g_txn[id].req.part;
+}
+
+/* Everything serialized has finished and nothing waits at the home */
+int cm_quiet(void) {
+  for (int i = 0; i < NUM_ID; i++)
+    if (g_txn[i].active) {
+      char buf[512];
+      describe_owed(&g_txn[i], buf, sizeof(buf));
+      return fail("ID %d on line 0x%llx (%s from node 0x%02x) never finished, it still owes %s", i,
+                  (unsigned long long)g_txn[i].line, g_txn[i].bound ? op_name(g_txn[i].req.opcode) : "unbound",
+                  g_txn[i].req.src, buf);
+    }
+  for (int i = 0; i < 4096; i++)
+    if (g_pend[i].used)
+      return fail("request from node 0x%02x TxnID 0x%03x (%s, line 0x%llx) never answered", g_pend[i].src,
+                  g_pend[i].txn, op_name(g_pend[i].opcode), (unsigned long long)g_pend[i].line);
+  return 0;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,6 @@
+-F rtl/ahn.f
++incdir+dv/tb
+dv/tb/tb_if.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv
+dv/cmodel/ahn_cmodel.c

@@ -1,0 +1,733 @@
+// Requester with a seven-state cache
+class tb_rn;
+  int idx;
+  node_t nid;
+  tb_mesh mesh;
+  tb_traffic tr;
+  tb_env env;
+
+  typedef struct packed {
+    int st;
+    line_data_t data;
+    logic [63:0] mask;
+  } cline_t;
+  cline_t cache[line_t];
+
+  // Phases of an outstanding request
+  localparam int PH_SENT = 0;
+  localparam int PH_RETRIED = 1;
+
+  typedef struct packed {
+    req_flit_t req;
+    int phase;
+    int beats;
+    line_data_t data;
+    resp_e resp;
+    resperr_e err;
+    txn_t dbid;
+    node_t home;
+    bit raw;
+    bit got_dbid;
+  } ot_t;
+  ot_t ot[int];
+  int busy[line_t];
+  int retry_queue[$];
+  int next_txn;
+  int out_per_class[NUM_CLASS];
+
+  // Directed work
+  localparam int CMD_REQ = 0;
+  localparam int CMD_STORE = 1;
+  localparam int CMD_DROP = 2;
+  localparam int CMD_TO_UCE = 3;
+  localparam int CMD_RAW = 4;
+  localparam int CMD_WAIT = 5;
+  localparam int CMD_DELAY = 6;
+
+  typedef struct packed {
+    int kind;
+    req_op_e op;
+    line_t line;
+    pa_t addr;
+    int size;
+    int cls;
+    int part;
+    logic [63:0] mask;
+    req_flit_t raw;
+    int cycles;
+  } cmd_t;
+  cmd_t cmds[$];
+  longint delay_until;
+
+  // Malformed requests to send on the next grants, carrying their credit
+  req_flit_t hijack[$];
+
+  // Statistics
+  longint done_count;
+  longint done_part[NUM_PART];
+  longint reads_done;
+  longint grants_returned;
+  bit count_enable = 1;
+
+  function new(int idx, tb_mesh mesh, tb_env env);
+    this.idx = idx;
+    this.nid = RN_BASE + node_t'(idx);
+    this.mesh = mesh;
+    this.env = env;
+    tr = new();
+  endfunction
+
+  function void reset();
+    cache.delete();
+    ot.delete();
+    busy.delete();
+    retry_queue.delete();
+    cmds.delete();
+    hijack.delete();
+    for (int c = 0; c < NUM_CLASS; c++) out_per_class[c] = 0;
+    next_txn = idx * 64;
+    delay_until = 0;
+  endfunction
+
+  function void clear_stats();
+    done_count = 0;
+    reads_done = 0;
+    grants_returned = 0;
+    for (int p = 0; p < NUM_PART; p++) done_part[p] = 0;
+  endfunction
+
+  function bit idle();
+    return ot.size() == 0 && cmds.size() == 0 && (!tr.enable || tr.budget == 0);
+  endfunction
+
+  function int state(line_t line);
+    if (!cache.exists(line)) return ST_I;
+    return cache[line].st;
+  endfunction
+
+  // Change a line's state and tell the model, which checks single writer and inclusion
+  function void set_state(line_t line, int st, line_data_t data, logic [63:0] mask);
+    if (st == ST_I) begin
+      if (cache.exists(line)) cache.delete(line);
+    end else begin
+      cline_t c;
+      c.st = st;
+      c.data = data;
+      c.mask = mask;
+      cache[line] = c;
+    end
+    tb_ctx::model(cm_rn_state(idx, longint'(line), st, longint'(mask)));
+  endfunction
+
+  function int alloc_txn();
+    do begin
+      next_txn = (next_txn + 1) % 4095;
+    end while (ot.exists(next_txn));
+    return next_txn;
+  endfunction
+
+  function req_flit_t make_req(req_op_e op, pa_t addr, int size, int cls, int part);
+    req_flit_t f;
+    f = '0;
+    f.qos = qos_t'({cls[1:0], 2'(tb_rng::below(4))});
+    f.tgt_id = HOME_NID;
+    f.src_id = nid;
+    f.txn_id = txn_t'(alloc_txn());
+    f.opcode = op;
+    f.size = size_t'(size);
+    f.addr = addr;
+    f.part_id = part_t'(part);
+    f.allow_retry = 1'b1;
+    f.pcrd_type = '0;
+    f.exp_comp_ack = req_kind(op) == KIND_READ;
+    f.return_resp = RESP_I;
+    return f;
+  endfunction
+
+  function void send(ot_t o);
+    mesh.send_req(o.req);
+  endfunction
+
+  function void issue(req_op_e op, pa_t addr, int size, int cls, int part);
+    ot_t o;
+    line_t line = pa_line(addr);
+    o = '0;
+    o.req = make_req(op, addr, size, cls, part);
+    o.phase = PH_SENT;
+    ot[int'(o.req.txn_id)] = o;
+    busy[line] = int'(o.req.txn_id);
+    out_per_class[cls]++;
+    if (op == REQ_EVICT) set_state(line, ST_I, '0, '0);
+    send(o);
+  endfunction
+
+  function void issue_raw(req_flit_t f);
+    ot_t o;
+    o = '0;
+    f.txn_id = txn_t'(alloc_txn());
+    f.src_id = nid;
+    o.req = f;
+    o.raw = 1;
+    ot[int'(f.txn_id)] = o;
+    send(o);
+  endfunction
+
+  function void finish(int txn);
+    ot_t o = ot[txn];
+    int cls = qos_class(o.req.qos);
+    if (!o.raw) begin
+      busy.delete(pa_line(o.req.addr));
+      out_per_class[cls]--;
+      if (count_enable) begin
+        done_count++;
+        done_part[o.req.part_id]++;
+        if (req_kind(o.req.opcode) == KIND_READ) reads_done++;
+      end
+      if (tr.budget > 0 && cmds.size() == 0) tr.budget--;
+    end
+    ot.delete(txn);
+  endfunction
+
+  // Local stores: full lines in UC or UD, partial bytes in UCE or UDP
+  function void store(line_t line, logic [63:0] mask);
+    cline_t c = cache[line];
+    line_data_t d;
+    int next;
+    d = {tb_rng::data256(), tb_rng::data256()};
+    if (c.st == ST_UC || c.st == ST_UD) begin
+      for (int b = 0; b < 64; b++) if (mask[b]) c.data[b*8+:8] = d[b*8+:8];
+      c.mask = '1;
+      next = ST_UD;
+    end else begin
+      for (int b = 0; b < 64; b++) if (mask[b]) c.data[b*8+:8] = d[b*8+:8];
+      c.mask |= mask;
+      next = (c.mask == '1) ? ST_UD : ST_UDP;
+    end
+    tb_ctx::model(cm_rn_store(idx, longint'(line), d[255:0], d[511:256], longint'(mask)));
+    set_state(line, next, c.data, c.mask);
+  endfunction
+
+  function logic [63:0] random_mask();
+    logic [63:0] m;
+    m = tb_rng::next();
+    if (m == 0) m = 64'h1;
+    return m;
+  endfunction
+
+  // Pick and issue one request or local action for a random line
+  function void random_action();
+    longint unsigned k;
+    line_t line;
+    int st, cls, part, total, pick;
+    int w[14];
+    if (tr.budget == 0) return;
+    if (ot.size() >= tr.max_out) return;
+    if (tr.issue_percent < 100 && !tb_rng::chance(tr.issue_percent)) return;
+    cls = tr.pick_class();
+    part = tr.pick_part();
+    if (out_per_class[cls] >= tr.max_per_class) return;
+
+    if (tr.fresh) begin
+      k = env.fresh_k();
+      line = k_line(k);
+      w = '{default: 0};
+      w[0] = tr.w_read_no_snp;
+      w[1] = tr.w_read_once;
+      w[2] = tr.w_read_clean;
+      w[3] = tr.w_read_not_shared_dirty;
+      w[4] = tr.w_read_shared;
+      w[5] = tr.w_read_unique;
+    end else begin
+      k = tr.pick_k();
+      line = k_line(k);
+      if (busy.exists(line)) return;
+      st = state(line);
+      w = '{default: 0};
+      case (st)
+        ST_I: begin
+          w[0] = tr.w_read_no_snp;
+          w[1] = tr.w_read_once;
+          w[2] = tr.w_read_clean;
+          w[3] = tr.w_read_not_shared_dirty;
+          w[4] = tr.w_read_shared;
+          w[5] = tr.w_read_unique;
+        end
+        ST_SC: begin
+          w[6] = tr.w_upgrade;
+          w[7] = tr.w_evict;
+          w[11] = tr.w_drop;
+        end
+        ST_UC: begin
+          w[7] = tr.w_evict;
+          w[10] = tr.w_store;
+          w[11] = tr.w_drop;
+          w[12] = tr.w_to_uce;
+        end
+        ST_UD: begin
+          w[8] = tr.w_write_back;
+          w[9] = tr.w_write_clean;
+          w[10] = tr.w_store;
+        end
+        ST_SD: begin
+          w[8] = tr.w_write_back;
+          w[9] = tr.w_write_clean;
+        end
+        ST_UCE: begin
+          w[7] = tr.w_evict;
+          w[10] = tr.w_store;
+          w[11] = tr.w_drop;
+        end
+        ST_UDP: begin
+          w[8] = tr.w_write_back;
+          w[10] = tr.w_store;
+        end
+        default: ;
+      endcase
+    end
+
+    total = 0;
+    foreach (w[i]) total += w[i];
+    if (total == 0) return;
+    pick = tb_rng::below(total);
+    for (int i = 0; i < 14; i++) begin
+      if (pick < w[i]) begin
+        act(i, line, cls, part);
+        return;
+      end
+      pick -= w[i];
+    end
+  endfunction
+
+  function void act(int action, line_t line, int cls, int part);
+    pa_t pa = {line, 6'b0};
+    int st = state(line);
+    int size;
+    case (action)
+      0, 1: begin
+        size = 6;
+        if (tb_rng::chance(tr.small_read_percent)) begin
+          size = tb_rng::below(7);
+          pa = pa | pa_t'(tb_rng::below(64) & ~((1 << size) - 1));
+        end
+        issue(action == 0 ? REQ_READ_NO_SNP : REQ_READ_ONCE, pa, size, cls, part);
+      end
+      2: issue(REQ_READ_CLEAN, pa, 6, cls, part);
+      3: issue(REQ_READ_NOT_SHARED_DIRTY, pa, 6, cls, part);
+      4: issue(REQ_READ_SHARED, pa, 6, cls, part);
+      5, 6: issue(REQ_READ_UNIQUE, pa, 6, cls, part);
+      7: issue(REQ_EVICT, pa, 6, cls, part);
+      8: issue(st == ST_UDP ? REQ_WRITE_BACK_PTL : REQ_WRITE_BACK_FULL, pa, 6, cls, part);
+      9: issue(REQ_WRITE_CLEAN_FULL, pa, 6, cls, part);
+      10: store(line, (st == ST_UCE || st == ST_UDP || tb_rng::chance(50)) ? random_mask() : '1);
+      11: set_state(line, ST_I, '0, '0);
+      12: set_state(line, ST_UCE, '0, '0);
+      default: ;
+    endcase
+  endfunction
+
+  // Directed work runs in order; a request waits for its line and a class slot
+  function void run_cmd();
+    cmd_t c = cmds[0];
+    int st;
+    case (c.kind)
+      CMD_REQ: begin
+        if (busy.exists(c.line)) return;
+        if (out_per_class[c.cls] >= tr.max_per_class) return;
+        issue(c.op, c.addr, c.size, c.cls, c.part);
+      end
+      CMD_STORE: begin
+        if (busy.exists(c.line)) return;
+        st = state(c.line);
+        if (st == ST_I || st == ST_SC || st == ST_SD)
+          tb_ctx::fail($sformatf("directed store by requester %0d to line %h in state %s", idx, c.line,
+                                 state_name(st)));
+        store(c.line, c.mask);
+      end
+      CMD_DROP: begin
+        if (busy.exists(c.line)) return;
+        set_state(c.line, ST_I, '0, '0);
+      end
+      CMD_TO_UCE: begin
+        if (busy.exists(c.line)) return;
+        `TB_ASSERT($sformatf("requester %0d holds line %h in UC before UCE", idx, c.line),
+                   state(c.line) == ST_UC)
+        set_state(c.line, ST_UCE, '0, '0);
+      end
+      CMD_RAW: issue_raw(c.raw);
+      CMD_WAIT: if (ot.size() != 0) return;
+      CMD_DELAY: begin
+        if (delay_until == 0) begin
+          delay_until = tb_ctx::cycle + c.cycles;
+          return;
+        end
+        if (tb_ctx::cycle < delay_until) return;
+        delay_until = 0;
+      end
+      default: ;
+    endcase
+    void'(cmds.pop_front());
+  endfunction
+
+  function void step();
+    if (cmds.size() != 0) run_cmd();
+    else if (tr.enable) random_action();
+  endfunction
+
+  // Directed helpers
+  function void cmd_req(req_op_e op, longint unsigned k, int cls = 0, int part = 0, int size = 6, int offset = 0);
+    cmd_t c;
+    c = '0;
+    c.kind = CMD_REQ;
+    c.op = op;
+    c.line = k_line(k);
+    c.addr = line_pa(k) | pa_t'(offset);
+    c.size = size;
+    c.cls = cls;
+    c.part = part;
+    cmds.push_back(c);
+  endfunction
+
+  function void cmd_simple(int kind, longint unsigned k, logic [63:0] mask = '1, int cycles = 0);
+    cmd_t c;
+    c = '0;
+    c.kind = kind;
+    c.line = k_line(k);
+    c.mask = mask;
+    c.cycles = cycles;
+    cmds.push_back(c);
+  endfunction
+
+  function void cmd_raw(req_flit_t f);
+    cmd_t c;
+    c = '0;
+    c.kind = CMD_RAW;
+    c.raw = f;
+    cmds.push_back(c);
+  endfunction
+
+  // Home messages
+  function void recv_rsp(rsp_flit_t f);
+    int txn = int'(f.txn_id);
+    case (f.opcode)
+      RSP_PCRD_GRANT: grant(int'(f.pcrd_type), int'(f.part_id));
+      RSP_RETRY_ACK: begin
+        if (!ot.exists(txn) || ot[txn].phase != PH_SENT)
+          tb_ctx::fail($sformatf("requester %0d got RetryAck for TxnID 0x%03h with no request in flight", idx, txn));
+        ot[txn].phase = PH_RETRIED;
+        retry_queue.push_back(txn);
+      end
+      RSP_DBID_RESP: begin
+        if (!ot.exists(txn) || !ot[txn].raw)
+          tb_ctx::fail($sformatf("requester %0d got DBIDResp for TxnID 0x%03h", idx, txn));
+        raw_write_data(txn, f);
+      end
+      RSP_COMP_DBID_RESP: begin
+        if (!ot.exists(txn))
+          tb_ctx::fail($sformatf("requester %0d got CompDBIDResp for unknown TxnID 0x%03h", idx, txn));
+        copyback_data(txn, f);
+      end
+      RSP_COMP: begin
+        if (!ot.exists(txn))
+          tb_ctx::fail($sformatf("requester %0d got Comp for unknown TxnID 0x%03h", idx, txn));
+        if (!ot[txn].raw)
+          `TB_ASSERT($sformatf("requester %0d Comp for TxnID 0x%03h answers an Evict", idx, txn),
+                     ot[txn].req.opcode == REQ_EVICT)
+        finish(txn);
+      end
+      default:
+        tb_ctx::fail($sformatf("requester %0d got RSP opcode 0x%02h", idx, f.opcode));
+    endcase
+  endfunction
+
+  // Spend a credit on the oldest retried request of its class and partition
+  function void grant(int cls, int part);
+    int pos = -1;
+    foreach (retry_queue[i]) begin
+      ot_t o = ot[retry_queue[i]];
+      if (qos_class(o.req.qos) == cls && o.req.part_id == part) begin
+        pos = i;
+        break;
+      end
+    end
+    if (pos < 0) begin
+      req_flit_t r = make_req(REQ_PCRD_RETURN, '0, 0, cls, part);
+      r.allow_retry = 0;
+      r.pcrd_type = class_t'(cls);
+      r.exp_comp_ack = 0;
+      grants_returned++;
+      mesh.send_req(r);
+      return;
+    end
+
+    begin
+      int txn = retry_queue[pos];
+      retry_queue.delete(pos);
+      ot[txn].phase = PH_SENT;
+      if (hijack.size() != 0) begin
+        req_flit_t h = hijack.pop_front();
+        h.allow_retry = 0;
+        h.pcrd_type = class_t'(cls);
+        h.part_id = part_t'(part);
+        h.qos = qos_t'({2'(cls), 2'b00});
+        issue_raw(h);
+        send(ot[txn]);
+      end else if (tr.pcrd_return_percent > 0 && tb_rng::chance(tr.pcrd_return_percent)) begin
+        req_flit_t r = make_req(REQ_PCRD_RETURN, '0, 0, cls, part);
+        r.allow_retry = 0;
+        r.pcrd_type = class_t'(cls);
+        r.exp_comp_ack = 0;
+        grants_returned++;
+        mesh.send_req(r);
+        send(ot[txn]);
+      end else begin
+        ot[txn].req.allow_retry = 0;
+        ot[txn].req.pcrd_type = class_t'(cls);
+        send(ot[txn]);
+      end
+    end
+  endfunction
+
+  // Operand of an atomic answered with an error goes to the sink DBID
+  function void raw_write_data(int txn, rsp_flit_t f);
+    dat_flit_t d = '0;
+    d.qos = ot[txn].req.qos;
+    d.tgt_id = f.src_id;
+    d.src_id = nid;
+    d.txn_id = f.dbid;
+    d.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    for (int b = 0; b < 2; b++) begin
+      d.data_id = dataid_t'(b);
+      d.be = b == 0 ? 32'h0000_00ff : '0;
+      d.data = tb_rng::data256();
+      mesh.send_dat(d);
+    end
+  endfunction
+
+  function void copyback_data(int txn, rsp_flit_t f);
+    ot_t o = ot[txn];
+    line_t line = pa_line(o.req.addr);
+    int st = state(line);
+    resp_e resp;
+    logic [63:0] mask;
+    line_data_t data;
+    dat_flit_t d;
+    int next;
+
+    if (o.raw) begin
+      resp = RESP_I;
+      mask = '0;
+      data = '0;
+    end else begin
+      data = cache.exists(line) ? cache[line].data : '0;
+      case (st)
+        ST_UD: begin resp = RESP_UD_PD; mask = '1; end
+        ST_SD: begin resp = RESP_SD_PD; mask = '1; end
+        ST_UDP: begin resp = RESP_UD_PD; mask = cache[line].mask; end
+        ST_UC: begin resp = RESP_UC; mask = '1; end
+        ST_SC: begin resp = RESP_SC; mask = '1; end
+        default: begin resp = RESP_I; mask = '0; end
+      endcase
+    end
+
+    d = '0;
+    d.qos = o.req.qos;
+    d.tgt_id = f.src_id;
+    d.src_id = nid;
+    d.txn_id = f.dbid;
+    d.home_nid = f.src_id;
+    d.opcode = (o.raw && req_kind(o.req.opcode) != KIND_COPYBACK) ? DAT_NON_COPY_BACK_WR_DATA : DAT_COPY_BACK_WR_DATA;
+    d.resp = resp;
+    for (int b = 0; b < 2; b++) begin
+      d.data_id = dataid_t'(b);
+      d.be = mask[b*32+:32];
+      d.data = data[b*256+:256];
+      mesh.send_dat(d);
+    end
+
+    if (!o.raw) begin
+      if (o.req.opcode == REQ_WRITE_CLEAN_FULL) begin
+        next = st == ST_UD ? ST_UC : st == ST_SD ? ST_SC : st;
+        if (next != st) set_state(line, next, data, '1);
+      end else if (st != ST_I) begin
+        set_state(line, ST_I, '0, '0);
+      end
+    end
+    finish(txn);
+  endfunction
+
+  function void recv_dat(dat_flit_t f);
+    int txn = int'(f.txn_id);
+    if (f.opcode != DAT_COMP_DATA)
+      tb_ctx::fail($sformatf("requester %0d got DAT opcode 0x%0h", idx, f.opcode));
+    if (!ot.exists(txn))
+      tb_ctx::fail($sformatf("requester %0d got CompData for TxnID 0x%03h with no request outstanding", idx, txn));
+    if (f.data_id > 1 || ot[txn].beats[f.data_id])
+      tb_ctx::fail($sformatf("requester %0d got CompData beat %0d twice on TxnID 0x%03h", idx, f.data_id, txn));
+    if (!ot[txn].raw || req_kind(ot[txn].req.opcode) != KIND_ATOMIC)
+      `TB_CHECK($sformatf("requester %0d CompData byte enables", idx), 32'hffffffff, f.be)
+    ot[txn].beats[f.data_id] = 1'b1;
+    ot[txn].data[f.data_id*256+:256] = f.data;
+    if (f.data_id == 0 || ot[txn].beats == 2'b10) begin
+      ot[txn].resp = f.resp;
+      ot[txn].dbid = f.dbid;
+      ot[txn].home = f.home_nid;
+    end
+    if (f.resp_err != RESPERR_OK) ot[txn].err = f.resp_err;
+    if (ot[txn].beats == 2'b11) begin
+      if (ot[txn].raw && req_kind(ot[txn].req.opcode) == KIND_ATOMIC) finish(txn);
+      else read_done(txn);
+    end
+  endfunction
+
+  function void read_done(int txn);
+    ot_t o = ot[txn];
+    line_t line = pa_line(o.req.addr);
+    int e_resp, e_err, next;
+    bit [255:0] d0, d1;
+    rsp_flit_t ack;
+
+    `TB_CHECK($sformatf("requester %0d CompData HomeNID", idx), HOME_NID, o.home)
+    if (!o.raw) begin
+      tb_ctx::model(cm_rn_read(idx, txn, e_resp, e_err, d0, d1));
+      `TB_CHECK($sformatf("requester %0d %s line %h resp", idx, o.req.opcode.name(), line), e_resp, o.resp)
+      `TB_CHECK($sformatf("requester %0d %s line %h resp_err", idx, o.req.opcode.name(), line), e_err, o.err)
+      `TB_CHECK_DATA($sformatf("requester %0d %s line %h data beat 0", idx, o.req.opcode.name(), line), d0,
+                     o.data[255:0])
+      `TB_CHECK_DATA($sformatf("requester %0d %s line %h data beat 1", idx, o.req.opcode.name(), line), d1,
+                     o.data[511:256])
+      case (o.resp)
+        RESP_SC: next = ST_SC;
+        RESP_UC: next = ST_UC;
+        RESP_UD_PD: next = ST_UD;
+        RESP_SD_PD: next = ST_SD;
+        default: next = ST_I;
+      endcase
+      if (next != ST_I) set_state(line, next, o.data, '1);
+    end
+
+    ack = '0;
+    ack.qos = o.req.qos;
+    ack.tgt_id = HOME_NID;
+    ack.src_id = nid;
+    ack.txn_id = o.dbid;
+    ack.opcode = RSP_COMP_ACK;
+    mesh.send_rsp(ack);
+    finish(txn);
+  endfunction
+
+  // Snoops are answered at once, even with our own request outstanding
+  function void recv_snp(snp_flit_t f);
+    line_t line = f.addr;
+    int st = state(line);
+    bit copyback_pending = 0;
+    bit dirty = st == ST_UD || st == ST_SD || st == ST_UDP;
+    bit full = st == ST_UC || st == ST_UD || st == ST_SC || st == ST_SD;
+    line_data_t data = cache.exists(line) ? cache[line].data : '0;
+    logic [63:0] mask = cache.exists(line) ? cache[line].mask : '0;
+    int next = st;
+    resp_e resp = RESP_I;
+    resp_e fwd_state = RESP_I;
+    bit forward = 0;
+    int kind = 0;   // 0 SnpResp, 1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded
+
+    if (busy.exists(line)) begin
+      ot_t o = ot[busy[line]];
+      copyback_pending = req_kind(o.req.opcode) == KIND_COPYBACK;
+    end
+    `TB_ASSERT($sformatf("snoop to requester %0d comes from the home", idx), f.src_id == HOME_NID)
+
+    case (f.opcode)
+      SNP_MAKE_INVALID: next = ST_I;
+      SNP_UNIQUE, SNP_CLEAN_INVALID: begin
+        next = ST_I;
+        if (st == ST_UDP) begin kind = 3; resp = RESP_I_PD; end
+        else if (dirty) begin kind = 2; resp = RESP_I_PD; end
+      end
+      SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_ONCE_FWD: begin
+        fwd_state = f.opcode == SNP_ONCE_FWD ? RESP_I : RESP_SC;
+        if (full) begin
+          forward = 1;
+          if (copyback_pending) begin
+            next = ST_I;
+            if (dirty) begin kind = 4; resp = RESP_I_PD; end
+            else begin kind = 1; resp = RESP_I; end
+          end else if (f.opcode == SNP_ONCE_FWD) begin
+            kind = 1;
+            resp = (st == ST_SD) ? RESP_SD : (st == ST_SC) ? RESP_SC : RESP_UC;
+          end else begin
+            kind = 1;
+            next = dirty ? ST_SD : ST_SC;
+            resp = dirty ? RESP_SD : RESP_SC;
+          end
+        end else if (st == ST_UDP) begin
+          kind = 3;
+          resp = RESP_I_PD;
+          next = ST_I;
+        end else if (st == ST_UCE && f.opcode == SNP_ONCE_FWD) begin
+          resp = RESP_UC;
+        end else begin
+          next = ST_I;
+        end
+      end
+      SNP_SHARED, SNP_CLEAN, SNP_NOT_SHARED_DIRTY, SNP_ONCE: begin
+        if (st == ST_UDP) begin kind = 3; resp = RESP_I_PD; next = ST_I; end
+        else if (dirty) begin kind = 2; resp = RESP_SC_PD; next = ST_SC; end
+        else if (full) begin resp = RESP_SC; next = ST_SC; end
+        else next = ST_I;
+      end
+      default: tb_ctx::fail($sformatf("requester %0d got snoop opcode 0x%02h", idx, f.opcode));
+    endcase
+
+    if (next != st) begin
+      if (next == ST_I) set_state(line, ST_I, '0, '0);
+      else set_state(line, next, data, mask);
+    end
+
+    if (forward) begin
+      dat_flit_t d = '0;
+      tb_ctx::model(cm_rn_forwarded(idx, longint'(line)));
+      d.qos = f.qos;
+      d.tgt_id = f.fwd_nid;
+      d.src_id = nid;
+      d.txn_id = f.fwd_txn_id;
+      d.home_nid = f.src_id;
+      d.opcode = DAT_COMP_DATA;
+      d.resp = fwd_state;
+      d.dbid = f.txn_id;
+      d.be = '1;
+      for (int b = 0; b < 2; b++) begin
+        d.data_id = dataid_t'(b);
+        d.data = data[b*256+:256];
+        mesh.send_node_dat(d);
+      end
+    end
+
+    if (kind <= 1) begin
+      rsp_flit_t r = '0;
+      r.qos = f.qos;
+      r.tgt_id = f.src_id;
+      r.src_id = nid;
+      r.txn_id = f.txn_id;
+      r.opcode = kind == 1 ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
+      r.resp = resp;
+      r.fwd_state = kind == 1 ? fwd_state : RESP_I;
+      mesh.send_rsp(r);
+    end else begin
+      dat_flit_t d = '0;
+      d.qos = f.qos;
+      d.tgt_id = f.src_id;
+      d.src_id = nid;
+      d.txn_id = f.txn_id;
+      d.home_nid = f.src_id;
+      d.opcode = kind == 2 ? DAT_SNP_RESP_DATA : kind == 3 ? DAT_SNP_RESP_DATA_PTL : DAT_SNP_RESP_DATA_FWDED;
+      d.resp = resp;
+      d.fwd_state = kind == 4 ? fwd_state : RESP_I;
+      for (int b = 0; b < 2; b++) begin
+        d.data_id = dataid_t'(b);
+        d.be = (kind == 3) ? mask[b*32+:32] : '1;
+        d.data = data[b*256+:256];
+        mesh.send_dat(d);
+      end
+    end
+  endfunction
+endclass

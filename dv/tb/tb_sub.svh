@@ -1,0 +1,178 @@
+// Subordinate memory node on the fabric
+class tb_sub;
+  tb_mesh mesh;
+  line_data_t mem[line_t];
+
+  int read_lat_min = 150;
+  int read_lat_max = 150;
+  int dbid_lat_min = 2;
+  int dbid_lat_max = 8;
+  int write_lat_min = 20;
+  int write_lat_max = 60;
+
+  // Bandwidth cap in lines per cycle; zero means none
+  real bw_cap = 0.0;
+  real next_slot;
+
+  // Error injection, percent per beat of home reads and per write
+  int read_err_percent = 0;
+  int write_err_percent = 0;
+
+  localparam int OP_DATA = 0;
+  localparam int OP_DBID = 1;
+  localparam int OP_COMP = 2;
+
+  typedef struct packed {
+    longint t;
+    int kind;
+    req_flit_t req;
+    int dbid;
+  } op_t;
+  op_t ops[$];
+
+  typedef struct packed {
+    req_flit_t req;
+    int beats;
+    line_data_t data;
+    logic [63:0] be;
+  } wbuf_t;
+  wbuf_t wbuf[int];
+  int next_dbid;
+
+  function new(tb_mesh mesh);
+    this.mesh = mesh;
+  endfunction
+
+  function void reset();
+    mem.delete();
+    ops.delete();
+    wbuf.delete();
+    next_slot = 0;
+    next_dbid = 0;
+  endfunction
+
+  function bit idle();
+    return ops.size() == 0 && wbuf.size() == 0;
+  endfunction
+
+  function line_data_t read_line(line_t line);
+    bit [255:0] d0, d1;
+    if (mem.exists(line)) return mem[line];
+    cm_mem_pattern(longint'(line), d0, d1);
+    return {d1, d0};
+  endfunction
+
+  function void schedule(op_t o);
+    int i = ops.size();
+    while (i > 0 && ops[i-1].t > o.t) i--;
+    ops.insert(i, o);
+  endfunction
+
+  // Start of service under the bandwidth cap
+  function longint slot();
+    real now = real'(tb_ctx::cycle);
+    real start;
+    if (bw_cap <= 0.0) return tb_ctx::cycle;
+    start = next_slot > now ? next_slot : now;
+    next_slot = start + 1.0 / bw_cap;
+    return longint'(start);
+  endfunction
+
+  function void recv_req(req_flit_t f);
+    op_t o;
+    o = '0;
+    o.req = f;
+    `TB_ASSERT($sformatf("TXREQ address 0x%0h is in slice %0d", f.addr, SLICE_ID),
+               f.addr[SLICE_LSB+:SLICE_W] == SLICE_ID)
+    case (f.opcode)
+      REQ_READ_NO_SNP: begin
+        `TB_ASSERT($sformatf("ReadNoSnp return node 0x%02h is the home or a requester", f.return_nid),
+                   f.return_nid == HOME_NID || is_rn(f.return_nid))
+        o.kind = OP_DATA;
+        o.t = slot() + tb_rng::range(read_lat_min, read_lat_max);
+        schedule(o);
+      end
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: begin
+        wbuf_t w;
+        do next_dbid = (next_dbid + 1) % 4095; while (wbuf.exists(next_dbid));
+        w = '0;
+        w.req = f;
+        wbuf[next_dbid] = w;
+        o.kind = OP_DBID;
+        o.dbid = next_dbid;
+        o.t = tb_ctx::cycle + tb_rng::range(dbid_lat_min, dbid_lat_max);
+        schedule(o);
+      end
+      default: tb_ctx::fail($sformatf("subordinate got TXREQ opcode 0x%02h", f.opcode));
+    endcase
+  endfunction
+
+  function void recv_dat(dat_flit_t f);
+    int dbid = int'(f.txn_id);
+    if (f.opcode != DAT_NON_COPY_BACK_WR_DATA)
+      tb_ctx::fail($sformatf("subordinate got DAT opcode 0x%0h", f.opcode));
+    if (!wbuf.exists(dbid) || wbuf[dbid].beats[f.data_id])
+      tb_ctx::fail($sformatf("subordinate got write data beat %0d on DBID 0x%03h it did not expect", f.data_id, dbid));
+    wbuf[dbid].beats[f.data_id] = 1'b1;
+    wbuf[dbid].data[f.data_id*256+:256] = f.data;
+    wbuf[dbid].be[f.data_id*32+:32] = f.be;
+    if (wbuf[dbid].beats == 2'b11) begin
+      wbuf_t w = wbuf[dbid];
+      line_t line = pa_line(w.req.addr);
+      line_data_t d = read_line(line);
+      op_t o;
+      if (w.req.opcode == REQ_WRITE_NO_SNP_FULL)
+        `TB_CHECK("WriteNoSnpFull byte enables", 64'hffffffffffffffff, w.be)
+      for (int b = 0; b < 64; b++) if (w.be[b]) d[b*8+:8] = w.data[b*8+:8];
+      mem[line] = d;
+      o = '0;
+      o.kind = OP_COMP;
+      o.req = w.req;
+      o.t = slot() + tb_rng::range(write_lat_min, write_lat_max);
+      schedule(o);
+      wbuf.delete(dbid);
+    end
+  endfunction
+
+  function void step();
+    while (ops.size() && ops[0].t <= tb_ctx::cycle) begin
+      op_t o = ops.pop_front();
+      case (o.kind)
+        OP_DATA: begin
+          dat_flit_t d = '0;
+          line_data_t line_data = read_line(pa_line(o.req.addr));
+          d.qos = o.req.qos;
+          d.tgt_id = o.req.return_nid;
+          d.src_id = SN_NID;
+          d.txn_id = o.req.return_txn_id;
+          d.home_nid = o.req.src_id;
+          d.opcode = DAT_COMP_DATA;
+          d.resp = o.req.return_resp;
+          d.dbid = o.req.txn_id;
+          d.be = '1;
+          for (int b = 0; b < 2; b++) begin
+            d.data_id = dataid_t'(b);
+            d.data = line_data[b*256+:256];
+            d.resp_err = (o.req.return_nid == HOME_NID && read_err_percent > 0 &&
+                          tb_rng::chance(read_err_percent)) ? RESPERR_DERR : RESPERR_OK;
+            if (o.req.return_nid == HOME_NID) mesh.send_dat(d);
+            else mesh.send_node_dat(d);
+          end
+        end
+        OP_DBID, OP_COMP: begin
+          rsp_flit_t r = '0;
+          r.qos = o.req.qos;
+          r.tgt_id = o.req.src_id;
+          r.src_id = SN_NID;
+          r.txn_id = o.req.txn_id;
+          r.opcode = o.kind == OP_DBID ? RSP_DBID_RESP : RSP_COMP;
+          r.dbid = txn_t'(o.dbid);
+          if (o.kind == OP_COMP && write_err_percent > 0 && tb_rng::chance(write_err_percent))
+            r.resp_err = RESPERR_NDERR;
+          mesh.send_rsp(r);
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+endclass
