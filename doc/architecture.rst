@@ -635,7 +635,9 @@ every cycle it is valid.
 The data buffer writes every RXDAT beat into line TxnID at the rank its
 opcode implies, but only if the line's owner has raised the expect bit for
 that rank. Data for an ID that expects nothing of that rank is dropped and
-logged as ERR_UNEXPECTED_DAT.
+logged once as ERR_UNEXPECTED_DAT. The tracker logs dropped requester data,
+the snoop engine logs dropped snoop data, and the data buffer logs the
+rest.
 
 Verification
 ============

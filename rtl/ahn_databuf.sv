@@ -118,6 +118,7 @@ module ahn_databuf
   logic                    head_in_range;
   logic                    head_sink;
   logic                    head_expected;
+  logic                    head_owned;
   logic                    head_accept;
   logic                    head_unexpected;
   logic                    head_beat;
@@ -142,8 +143,13 @@ module ahn_databuf
     endcase
   end
 
+  // The tracker logs stray write data and the snoop engine stray snoop data,
+  // because they also see the source of each beat. We log only the beats that
+  // no other unit takes, so one bad beat makes one log entry.
+  assign head_owned = (i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) ||
+                      (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA) || (head_rank == RANK_SNP);
   assign head_accept = i_rxdat_valid && head_expected;
-  assign head_unexpected = i_rxdat_valid && !head_expected && !head_sink;
+  assign head_unexpected = i_rxdat_valid && !head_expected && !head_sink && !head_owned;
 
   // Old word needed unless the beat rewrites all of it. The masks do not yet
   // hold a beat of the same word in write stage 1, so such a beat counts as
@@ -395,7 +401,7 @@ module ahn_databuf
   logic                         issue_room;
   logic                         issue;
   be_t                          issue_be;
-  line_mask_t                   issue_union;
+  line_mask_t                   issue_line_be;
   logic       [OUT_COUNT_W-1:0] out_count;
 
   logic                         s2_valid_r;
@@ -410,9 +416,18 @@ module ahn_databuf
   assign issue = !job_empty && issue_room && (job_head.send.zero_data || issue_bank_free);
   assign job_pop = issue && issue_beat_r;
 
-  assign issue_union = req_mask_r[job_head.send.id] | snp_mask_r[job_head.send.id] |
-                       mem_mask_r[job_head.send.id];
-  assign issue_be = job_head.send.use_mask ? issue_union[issue_beat_r*BE_W+:BE_W] : '1;
+  // Byte enables
+  always_comb begin
+    unique case (job_head.send.be_sel)
+      DAT_BE_WRITTEN:
+      issue_line_be = req_mask_r[job_head.send.id] | snp_mask_r[job_head.send.id] |
+          mem_mask_r[job_head.send.id];
+      DAT_BE_NO_MEMORY: issue_line_be = req_mask_r[job_head.send.id] | snp_mask_r[job_head.send.id];
+      default: issue_line_be = '1;
+    endcase
+  end
+
+  assign issue_be = issue_line_be[issue_beat_r*BE_W+:BE_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -568,6 +583,10 @@ module ahn_databuf
     a_send_id_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       client_valid[client] |-> (client_send[client].id < id_t'(NUM_ID)));
+    a_send_be_sel_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      client_valid[client] |-> (client_send[client].be_sel inside {DAT_BE_ALL, DAT_BE_WRITTEN,
+                                                                    DAT_BE_NO_MEMORY}));
   end
 
   a_job_count :

@@ -645,6 +645,16 @@ package ahn_pkg;
   localparam int unsigned DB_CLIENT_INGRESS = 2;
   localparam int unsigned DB_CLIENTS = 3;
 
+  // Byte enables of a buffer send. WRITTEN marks every byte the line holds and
+  // NO_MEMORY leaves out the bytes that came only from memory. A partial memory
+  // write uses NO_MEMORY, since memory bytes either match memory already or are
+  // bad after a failed home read.
+  typedef enum logic [1:0] {
+    DAT_BE_ALL       = 2'd0,
+    DAT_BE_WRITTEN   = 2'd1,
+    DAT_BE_NO_MEMORY = 2'd2
+  } dat_be_e;
+
   // client -> databuf (ready): send both beats of a line on TXDAT
   typedef struct packed {
     id_t      id;
@@ -655,7 +665,7 @@ package ahn_pkg;
     resperr_e resp_err;
     txn_t     dbid;
     qos_t     qos;
-    logic     use_mask;
+    dat_be_e  be_sel;
     logic     zero_data;
   } dat_send_t;
 

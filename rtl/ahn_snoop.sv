@@ -70,6 +70,7 @@ module ahn_snoop
     logic     data_pull;
     logic     beat;
     logic     beat_full;
+    logic     buffered;
   } snoop_rsp_t;
 
   function automatic logic opcode_has_data(input snp_op_e opcode);
@@ -287,6 +288,7 @@ module ahn_snoop
       rsp_r.data_pull <= i_rxrsp.data_pull;
       rsp_r.beat <= 1'b0;
       rsp_r.beat_full <= 1'b0;
+      rsp_r.buffered <= 1'b0;
     end
     if (dat_take) begin
       dat_r.id_ok <= (i_rxdat.txn_id < TXN_W'(NUM_ID));
@@ -302,6 +304,8 @@ module ahn_snoop
       dat_r.data_pull <= 1'b0;
       dat_r.beat <= i_rxdat.data_id[0];
       dat_r.beat_full <= (i_rxdat.be == '1);
+      dat_r.buffered <= (i_rxdat.txn_id < TXN_W'(NUM_ID)) &&
+          o_expect_snp_data[i_rxdat.txn_id[ID_W-1:0]];
     end
   end
 
@@ -456,17 +460,27 @@ module ahn_snoop
   // One event per cycle. An unexpected response wins over an unexpected data
   // beat, which wins over a response error, because the log keeps only the
   // first error anyway.
+  //
+  // The data buffer leaves snoop data to us, so a beat is logged here when it
+  // matches no target or when the buffer dropped it (data to a dataless snoop).
+  // Anything on the sink DBID is dropped quietly.
+  logic rsp_stray;
+  logic dat_stray;
+
+  assign rsp_stray = rsp_r.valid && !rsp_match && (rsp_r.txn_id != SINK_DBID);
+  assign dat_stray = dat_r.valid && !(dat_match && dat_r.buffered) && (dat_r.txn_id != SINK_DBID);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err <= '0;
     end else begin
       o_err.valid <= 1'b1;
       o_err.addr  <= '0;
-      if (rsp_r.valid && !rsp_match) begin
+      if (rsp_stray) begin
         o_err.code   <= ERR_UNEXPECTED_RSP;
         o_err.src_id <= rsp_r.src_id;
         o_err.txn_id <= rsp_r.txn_id;
-      end else if (dat_r.valid && !dat_match) begin
+      end else if (dat_stray) begin
         o_err.code   <= ERR_UNEXPECTED_DAT;
         o_err.src_id <= dat_r.src_id;
         o_err.txn_id <= dat_r.txn_id;

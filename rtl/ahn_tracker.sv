@@ -119,7 +119,7 @@ module ahn_tracker
   logic [ENTRIES-1:0] ack_ready;
   logic rsp_unexpected;
   logic dat_is_write;
-  logic dat_not_ours;
+  logic dat_sink;
   logic [ENTRIES-1:0] dat_onehot;
   logic [ENTRIES-1:0] beat_ready;
   logic dat_unexpected;
@@ -269,11 +269,11 @@ module ahn_tracker
   assign ack_hit = rsp_onehot & ack_ready;
   assign rsp_unexpected = rsp_is_ack && !rsp_not_ours && (ack_hit == '0);
 
-  // Write data beats
+  // Write data beats. We log every stray beat, on a back-invalidation ID too,
+  // because the data buffer leaves write data to us and no other unit expects it.
   assign dat_is_write = i_rxdat_valid && ((i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) ||
                                           (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA));
-  assign dat_not_ours = (i_rxdat.txn_id == SINK_DBID) ||
-      ((i_rxdat.txn_id >= txn_t'(BINV_ID_BASE)) && (i_rxdat.txn_id < txn_t'(NUM_ID)));
+  assign dat_sink = (i_rxdat.txn_id == SINK_DBID);
   assign dat_onehot = id_onehot(
       dat_is_write && (i_rxdat.data_id < dataid_t'(BEATS)), i_rxdat.txn_id
   );
@@ -290,7 +290,7 @@ module ahn_tracker
   end
 
   assign beat_hit = dat_onehot & beat_ready;
-  assign dat_unexpected = dat_is_write && !dat_not_ours && (beat_hit == '0);
+  assign dat_unexpected = dat_is_write && !dat_sink && (beat_hit == '0);
 
   // Entries
   for (genvar n = 0; n < ENTRIES; n++) begin : g_entry

@@ -339,7 +339,9 @@ package ahn_trk_pkg;
         end else if (result.snp_data || result.snp_err) begin
           // Partial snooped data or a snoop error is never served by DMT. The
           // line is read into the buffer, merged under the snooped bytes, and
-          // only then sent and written back.
+          // only then sent and written back. After a failed home read the
+          // write-back is partial, which sends the snooped bytes alone because
+          // a partial write never carries bytes that came from memory.
           if (!result.mem_read_done) begin
             step = with_mem(step, MEM_READ_HOME, RESP_I);
           end else begin

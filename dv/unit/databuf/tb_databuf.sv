@@ -5,7 +5,8 @@
 // snapshots its line when it is accepted, and the TXDAT beats must come out
 // in acceptance order with the snapshot's bytes. A line with a send pending is
 // never written or cleared, and a send is raised at least one cycle after the
-// last beat to its line.
+// last beat to its line. Stray write data and snoop data are logged by the
+// tracker and the snoop engine, so the buffer must log only the other ranks.
 module tb_databuf;
   import ahn_pkg::*;
 
@@ -202,6 +203,12 @@ module tb_databuf;
     end
   endtask
 
+  // Beats whose drops another unit logs
+  function automatic bit logged_elsewhere(input dat_flit_t flit);
+    return flit.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA} ||
+        rank_of(flit.opcode) == RANK_SNP;
+  endfunction
+
   function automatic bit expected_now(input dat_flit_t flit);
     int line;
     if (flit.txn_id >= TXN_W'(NUM_ID)) return 1'b0;
@@ -213,6 +220,16 @@ module tb_databuf;
       RANK_SNP: return model_expect_snp[line];
       RANK_MEM: return model_expect_mem[line];
       default:  return 1'b0;
+    endcase
+  endfunction
+
+  // Byte enable of one line byte under a send's mask selector
+  function automatic bit model_be(input int line, input dat_be_e be_sel, input int position);
+    case (be_sel)
+      DAT_BE_WRITTEN:
+      return model_req[line][position] || model_snp[line][position] || model_mem[line][position];
+      DAT_BE_NO_MEMORY: return model_req[line][position] || model_snp[line][position];
+      default: return 1'b1;
     endcase
   endfunction
 
@@ -241,7 +258,7 @@ module tb_databuf;
         bit valid;
         position = index * BE_W + byte_index;
         valid = model_req[line][position] || model_snp[line][position] || model_mem[line][position];
-        beat.flit.be[byte_index] = request.use_mask ? valid : 1'b1;
+        beat.flit.be[byte_index] = model_be(line, request.be_sel, position);
         beat.flit.data[byte_index*8+:8] = request.zero_data ? 8'h00 : model_value[line][position];
         beat.care_line[position] = request.zero_data ? 1'b1 : valid;
       end
@@ -358,6 +375,16 @@ module tb_databuf;
     return 1'b0;
   endfunction
 
+  function automatic dat_be_e random_be_sel();
+    case ($urandom_range(
+        0, 2
+    ))
+      0: return DAT_BE_ALL;
+      1: return DAT_BE_WRITTEN;
+      default: return DAT_BE_NO_MEMORY;
+    endcase
+  endfunction
+
   function automatic dat_send_t random_send(input int line);
     dat_send_t request;
     request = '0;
@@ -369,7 +396,7 @@ module tb_databuf;
     request.resp_err = resperr_e'($urandom_range(0, 3));
     request.dbid = txn_t'($urandom_range(0, 4095));
     request.qos = qos_t'($urandom_range(0, 15));
-    request.use_mask = 1'($urandom_range(0, 1));
+    request.be_sel = random_be_sel();
     request.zero_data = ($urandom_range(0, 15) == 0);
     return request;
   endfunction
@@ -419,7 +446,7 @@ module tb_databuf;
     end
     if (expected_now(flit)) begin
       model_write(flit);
-    end else if (flit.txn_id != SINK_DBID) begin
+    end else if (flit.txn_id != SINK_DBID && !logged_elsewhere(flit)) begin
       expect_err.push_back('{src_id: flit.src_id, txn_id: flit.txn_id});
     end
   endtask
@@ -602,7 +629,7 @@ module tb_databuf;
     return {BE_W{value}};
   endfunction
 
-  function automatic dat_send_t line_send(input int line, input bit use_mask);
+  function automatic dat_send_t line_send(input int line, input dat_be_e be_sel);
     dat_send_t request;
     request = '0;
     request.id = id_t'(line);
@@ -610,7 +637,7 @@ module tb_databuf;
     request.txn_id = txn_t'(32'h100 + line);
     request.opcode = DAT_COMP_DATA;
     request.resp = RESP_UC;
-    request.use_mask = use_mask;
+    request.be_sel = be_sel;
     return request;
   endfunction
 
@@ -647,7 +674,7 @@ module tb_databuf;
       want_valid[index] = 1'b1;
     end
     check_line(5, want, want_valid);
-    client_queue[0].push_back(line_send(5, 1'b1));
+    client_queue[0].push_back(line_send(5, DAT_BE_WRITTEN));
     drain();
 
     // A full snoop line, then requester bytes 8-11 in the very next cycles
@@ -661,7 +688,7 @@ module tb_databuf;
       want[index] = ((index >= 8 && index < 12) || index == 63) ? 8'hD4 : 8'hC3;
     end
     check_line(6, want, want_valid);
-    client_queue[1].push_back(line_send(6, 1'b1));
+    client_queue[1].push_back(line_send(6, DAT_BE_WRITTEN));
     drain();
 
     // Partial requester and snoop data, then memory fills the holes
@@ -679,7 +706,7 @@ module tb_databuf;
       else want[index] = 8'h33;
     end
     check_line(7, want, want_valid);
-    client_queue[2].push_back(line_send(7, 1'b0));
+    client_queue[2].push_back(line_send(7, DAT_BE_ALL));
     drain();
 
     // Memory first, snoop over it, requester over both
@@ -697,7 +724,7 @@ module tb_databuf;
       else want[index] = 8'h77;
     end
     check_line(8, want, want_valid);
-    client_queue[0].push_back(line_send(8, 1'b1));
+    client_queue[0].push_back(line_send(8, DAT_BE_WRITTEN));
     drain();
 
     // One word written byte by byte in consecutive cycles, sent the cycle after
@@ -707,7 +734,7 @@ module tb_databuf;
           make_beat(9, DAT_NON_COPY_BACK_WR_DATA, 1, be_t'(1) << index, fill(byte'(32'h80 + index))
           ));
     end
-    client_queue[0].push_back(line_send(9, 1'b1));
+    client_queue[0].push_back(line_send(9, DAT_BE_WRITTEN));
     drain();
     for (int index = 0; index < LINE_BYTES; index++) begin
       want_valid[index] = (index >= 32 && index < 38);
@@ -721,7 +748,7 @@ module tb_databuf;
     beat_queue.push_back(make_beat(12, DAT_COMP_DATA, 1, '1, fill(8'h5A)));
     beat_queue.push_back(make_beat(12, DAT_COMP_DATA, 0, '1, fill(8'h5A)));
     beat_queue.push_back(make_beat(12, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_ff00, fill(8'hA5)));
-    client_queue[2].push_back(line_send(12, 1'b1));
+    client_queue[2].push_back(line_send(12, DAT_BE_WRITTEN));
     drain();
     for (int index = 0; index < LINE_BYTES; index++) begin
       want_valid[index] = 1'b1;
@@ -741,7 +768,7 @@ module tb_databuf;
       want[index] = 8'h99;
     end
     check_line(6, want, want_valid);
-    client_queue[1].push_back(line_send(6, 1'b1));
+    client_queue[1].push_back(line_send(6, DAT_BE_WRITTEN));
     drain();
   endtask
 
@@ -766,10 +793,63 @@ module tb_databuf;
     end
     beat_queue.push_back(make_beat(10, DAT_COPY_BACK_WR_DATA, 0, 32'h0000_00f0, fill(8'h12)));
     wait_cycles(10);
-    client_queue[2].push_back(line_send(10, 1'b1));
+    client_queue[2].push_back(line_send(10, DAT_BE_WRITTEN));
     drain();
     model_expect_snp = '1;
     model_expect_mem = '1;
+  endtask
+
+  // Byte enables the model gives a line, against values written out by hand
+  task automatic check_line_be(input int line, input dat_be_e be_sel, input line_mask_t want);
+    line_mask_t seen;
+    for (int position = 0; position < LINE_BYTES; position++) begin
+      seen[position] = model_be(line, be_sel, position);
+    end
+    if (seen != want) begin
+      $fatal(1, "%s: model line %0d %s byte enables expected %h, has %h", phase, line,
+             be_sel.name(), want, seen);
+    end
+    passed++;
+  endtask
+
+  // A write-back after a failed home read leaves out the memory bytes. Memory
+  // fills every byte here, and a snooped byte under a requester byte still
+  // counts once.
+  task automatic directed_no_memory();
+    byte unsigned want[LINE_BYTES];
+    bit want_valid[LINE_BYTES];
+    phase = "no_memory_bytes";
+    model_expect_req = '1;
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+    beat_queue.push_back(make_beat(14, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00ff, fill(8'h11)));
+    beat_queue.push_back(make_beat(14, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_fff0, fill(8'h22)));
+    beat_queue.push_back(make_beat(14, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_000f, fill(8'h22)));
+    beat_queue.push_back(make_beat(14, DAT_COMP_DATA, 0, '1, fill(8'h33)));
+    beat_queue.push_back(make_beat(14, DAT_COMP_DATA, 1, '1, fill(8'h33)));
+    wait_cycles(8);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = 1'b1;
+      if (index < 8) want[index] = 8'h11;
+      else if (index < 16 || (index >= 32 && index < 36)) want[index] = 8'h22;
+      else want[index] = 8'h33;
+    end
+    check_line(14, want, want_valid);
+    check_line_be(14, DAT_BE_NO_MEMORY, 64'h0000_000f_0000_ffff);
+    check_line_be(14, DAT_BE_WRITTEN, '1);
+    client_queue[1].push_back(line_send(14, DAT_BE_NO_MEMORY));
+    client_queue[0].push_back(line_send(14, DAT_BE_WRITTEN));
+    client_queue[2].push_back(line_send(14, DAT_BE_ALL));
+    drain();
+
+    // Only memory data, so nothing may be written
+    phase = "no_memory_bytes_memory_only";
+    beat_queue.push_back(make_beat(15, DAT_COMP_DATA, 1, '1, fill(8'h44)));
+    beat_queue.push_back(make_beat(15, DAT_COMP_DATA, 0, '1, fill(8'h44)));
+    wait_cycles(6);
+    check_line_be(15, DAT_BE_NO_MEMORY, '0);
+    client_queue[1].push_back(line_send(15, DAT_BE_NO_MEMORY));
+    drain();
   endtask
 
   // Two lines on two clients at once, with TXDAT always ready
@@ -778,8 +858,8 @@ module tb_databuf;
     phase = "full_rate_two_clients";
     wait_cycles(4);
     dat_cycles.delete();
-    client_queue[0].push_back(line_send(20, 1'b1));
-    client_queue[1].push_back(line_send(21, 1'b0));
+    client_queue[0].push_back(line_send(20, DAT_BE_WRITTEN));
+    client_queue[1].push_back(line_send(21, DAT_BE_ALL));
     drain();
     if (dat_cycles.size() != 4) $fatal(1, "%s: %0d beats, expected 4", phase, dat_cycles.size());
     first = dat_cycles[0];
@@ -807,7 +887,7 @@ module tb_databuf;
     wait_cycles(4);
     dat_cycles.delete();
     for (int index = 0; index < STREAM_SENDS; index++) begin
-      client_queue[index%DB_CLIENTS].push_back(line_send(30 + index, 1'($urandom_range(0, 1))));
+      client_queue[index%DB_CLIENTS].push_back(line_send(30 + index, random_be_sel()));
     end
     if (mode != 0) begin
       random_on = 1'b1;
@@ -892,6 +972,7 @@ module tb_databuf;
 
     directed_merge();
     directed_drops();
+    directed_no_memory();
     directed_full_rate();
     stream(0);
     stream(1);

@@ -423,6 +423,27 @@ module tb_snoop;
     check_err(ERR_UNEXPECTED_RSP, 13, RN_BASE + 8'd4, 4);
     check_quiet();
 
+    // Data to a dataless snoop is dropped by the buffer, so we log each beat,
+    // and the summary claims no data
+    phase = "data_to_dataless_snoop";
+    job   = make_job(24, SNP_MAKE_INVALID, 32'h0000_0100);
+    send_job(1'b0, job);
+    check_snoop(job, 8, 1'b0, first);
+    expect_true(!expect_snp[24], "no snoop data expected for SnpMakeInvalid");
+    snoop_beat(24, 8, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 24, RN_BASE + 8'd8, 4);
+    snoop_beat(24, 8, DAT_SNP_RESP_DATA, RESP_I_PD, 1, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 24, RN_BASE + 8'd8, 4);
+    check_done(empty_done(24), 5);
+    check_quiet();
+
+    // Anything on the sink DBID is dropped without a log entry
+    phase = "sink_dbid";
+    snoop_rsp(int'(SINK_DBID), 3, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    snoop_beat(int'(SINK_DBID), 3, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+    snoop_beat(int'(SINK_DBID), 3, DAT_SNP_RESP_DATA, RESP_I_PD, 1, '1, RESPERR_OK);
+    check_quiet();
+
     // A response error is carried in the summary and logged
     phase = "response_error";
     job   = make_job(14, SNP_CLEAN_INVALID, 32'h0000_0001);
