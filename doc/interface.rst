@@ -1642,7 +1642,7 @@ partition's retry never blocks a later retry of another partition from the
 same requester.
 
 When a freed ID and a new arrival could both take the last free ID in one
-cycle, the grant takes it and the arrival is judged on what remains.
+cycle, the arrival takes it and the grant waits (see Admission).
 
 Starvation
 ----------
@@ -1660,37 +1660,41 @@ Partitions
 Admission
 ---------
 
-Admission charges every ID in use (IDs 0 to 87, for a transaction or a held
-credit) to a partition and to one of three kinds. It keeps, per partition
-p, the count m[p] of IDs charged to its minimum, the count u[p] of every ID
-charged to it, and globally the count s of shared IDs and the count t of
-top-class IDs. The shared pool is 84 minus the sum of the minimum quotas.
-A request or grant of partition p and class c is admitted only if a free ID
-exists, and then charged by the first rule that holds:
+Admission counts, per partition p, the IDs in use u[p] (IDs 0 to 87 held
+by a transaction or by a granted credit). The shared entries in use are the
+sum over partitions of the usage above each minimum, e = sum of
+max(0, u[p] - min[p]). The shared pool is 84 minus the sum of the minimum
+quotas. A request or grant of partition p and class c is admitted when all
+of these hold:
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 60 30
+   :widths: 10 90
 
    * - Rule
      - Condition
-     - Charged to
    * - 1
-     - m[p] < min[p]
-     - minimum of p
+     - a free ID exists
    * - 2
-     - u[p] < max[p] and s < shared pool
-     - shared pool
+     - u[p] < max[p] (the maximum applies to every admission, class 3
+       included)
    * - 3
-     - c = 3 and t < 4
-     - held top-class entries
+     - u[p] < min[p], or e < shared pool for classes 0 to 2, or
+       e < shared pool + 4 for class 3
 
-If no rule holds, the request is retried. An ID returns to the kind it was
-charged to when it retires or its credit is returned. The arithmetic
-saturates, and since every admission needs a free ID, quotas rewritten
-under traffic never promise an ID that does not exist. Usage above a lowered
-quota drains as transactions retire. A partition at its maximum is still
-admitted in class 3 while a held top-class entry is free.
+The four entries above the pool are therefore usable by class 3 alone.
+The arithmetic saturates, and since every admission needs a free ID, quotas
+rewritten under traffic never promise an ID that does not exist. Usage
+above a lowered quota drains as transactions retire. A new maximum applies
+from the cycle after its write. A new minimum applies from the cycle after
+its write, and admission through the shared pool pauses for the two cycles
+after a minimum changes while the shared count is recomputed.
+
+A new request takes the lowest free ID and a grant takes the highest. When
+a grant and a new arrival compete for the last free ID in one cycle, the
+arrival wins: the head request is decided first and the grant sees its
+allocation. A credited request or a PCrdReturn uses the lowest ID among the
+matching held credits.
 
 .. list-table::
    :header-rows: 1
@@ -1847,7 +1851,8 @@ Where requests meet
        them in that order. A read and a write of one line are never
        outstanding together.
    * - A freed ID, a waiting retry and a new arrival
-     - The grant takes the ID first.
+     - An admissible arrival takes the ID first, because the head request
+       is decided before the grant. The grant waits for the next free ID.
    * - A new arrival and waiting retries of its partition and class
      - The arrival is retried.
    * - A retry beyond 8 for one requester and class

@@ -468,6 +468,10 @@ package ahn_pkg;
 
   // Field extractors take a whole field and use one slice of it
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic atomic_store(input req_op_e op);
+    atomic_store = (op >= REQ_ATOMIC_STORE_ADD) && (op <= REQ_ATOMIC_STORE_UMIN);
+  endfunction
+
   function automatic class_t qos_class(input qos_t qos);
     qos_class = qos[QOS_W-1-:CLASS_W];
   endfunction

@@ -1,0 +1,580 @@
+// Test cases of tb_ingress
+
+// Resume after the cycle's inputs are driven, so that a configuration change
+// belongs to the cycle numbered `cycle`
+task automatic next_cycle();
+  @(negedge clk);
+  #1;
+endtask
+
+task automatic wait_answered();
+  int guard = 0;
+  bit busy;
+  do begin
+    @(negedge clk);
+    busy = send_queue.size() > 0 || pending.size() > 2;
+    for (int rn = 0; rn < NUM_RN; rn++) if (sent[rn].size() > 0) busy = 1;
+    if (++guard > 20000) fail("requests never answered");
+  end while (busy);
+  wait_cycles(4);
+endtask
+
+task automatic random_quotas(output int mins[NUM_PART], output int maxes[NUM_PART],
+                             input int min_high);
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = urange(0, min_high);
+    maxes[p] = mins[p] + urange(1, 40);
+  end
+endtask
+
+task automatic quiet_requesters();
+  for (int rn = 0; rn < NUM_RN; rn++) rn_active[rn] = 0;
+endtask
+
+// Credits after reset, none while the filter initializes
+task automatic test_link_credits();
+  int seen;
+  start_test("ingress_link_credits");
+  if (link_credits != 0) fail("credit returned before credits were enabled");
+  for (int k = 1; k <= 30; k++) begin
+    @(negedge clk);
+    #3;
+    seen = (k <= RXREQ_CREDITS) ? k : RXREQ_CREDITS;
+    if (link_credits != seen) fail($sformatf("%0d credits after %0d cycles", link_credits, k));
+  end
+  issue_budget  = 200;
+  issue_percent = 40;
+  latency_min   = 1;
+  latency_max   = 20;
+  drain();
+  if (issued != issue_budget) fail("not every request was issued");
+  if (link_credits != RXREQ_CREDITS)
+    fail($sformatf("%0d credits held after the drain", link_credits));
+  end_test("");
+endtask
+
+// Transmit channel with two busy sources and sparse, then plentiful, credits
+task automatic test_link_tx();
+  rsp_flit_t f;
+  int guard = 0;
+  start_test("ingress_link_tx");
+  for (int k = 0; k < 2; k++) begin
+    for (int n = 0; n < 400; n++) begin
+      f = '0;
+      f.tgt_id = node_t'(k);
+      f.txn_id = txn_t'(n);
+      f.opcode = RSP_COMP;
+      tx_queue[k].push_back(f);
+    end
+  end
+  wait_cycles(10);
+  if (tx_valid) fail("flit sent before any credit");
+  tx_credit_percent = 20;
+  tx_running = 1;
+  while (tx_received < 400) begin
+    @(negedge clk);
+    if (++guard > 20000) fail("transmit channel stalled");
+  end
+  tx_credit_percent = 100;
+  while (tx_received < 800) begin
+    @(negedge clk);
+    if (++guard > 20000) fail("transmit channel stalled");
+  end
+  wait_cycles(4);
+  if (tx_alternations < 700) fail($sformatf("sources alternated only %0d times", tx_alternations));
+  tx_running = 0;
+  running = 0;
+  $display("%s: passed (%0d flits, %0d source changes)", test_name, tx_received, tx_alternations);
+  passed++;
+endtask
+
+// Accept and retry in every admission case
+task automatic test_quota();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  start_test("ingress_quota");
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  mins[0]  = 8;
+  maxes[0] = 12;
+  maxes[1] = 4;
+  mins[2]  = 16;
+  maxes[2] = 40;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_part[rn]  = rn % 5;
+    rn_limit[rn] = 7;
+  end
+  issue_budget  = 2000;
+  issue_percent = 30;
+  latency_min   = 150;
+  latency_max   = 400;
+  drain();
+
+  // Partition 2 kept below its minimum, so IDs stay free behind the top-class entries
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    if (rn % 5 == 2 && rn != 2) rn_part[rn] = 3;
+  end
+  issue_budget = issued + 1500;
+  drain();
+  require_hit("accept_below_min", 10);
+  require_hit("accept_shared", 10);
+  require_hit("accept_top_held", 1);
+  require_hit("accept_credited", 10);
+  require_hit("retry_at_max", 10);
+  require_hit("retry_pool_full", 10);
+  require_hit("retry_top_held_full", 1);
+  require_hit("retry_no_id", 1);
+  require_hit("retry_behind_waiting", 10);
+  end_test("");
+endtask
+
+// Quotas rewritten under traffic
+task automatic test_quota_rewrite();
+  int mins[NUM_PART];
+  int maxes[NUM_PART];
+  int next_rewrite;
+  start_test("ingress_quota_rewrite");
+  random_quotas(mins, maxes, 4);
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_part[rn]  = rn % 8;
+    rn_limit[rn] = 7;
+  end
+  issue_budget  = 4000;
+  issue_percent = 40;
+  latency_min   = 60;
+  latency_max   = 300;
+  next_rewrite  = cycle + 100;
+  while (issued < issue_budget) begin
+    next_cycle();
+    if (cycle >= next_rewrite) begin
+      random_quotas(mins, maxes, 5);
+      set_quotas(mins, maxes);
+      next_rewrite = cycle + urange(20, 150);
+    end
+  end
+  drain();
+
+  // Every ID in use, then a minimum raised for an idle partition
+  quiet_requesters();
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  next_cycle();
+  set_quotas(mins, maxes);
+  retire_mode = RETIRE_GATED;
+  retire_gate = 0;
+  wait_cycles(8);
+  for (int k = 0; k < NUM_REQ_ID; k++) begin
+    issue_new(k % NUM_RN, 0, (k < MIN_QUOTA_SUM_MAX) ? 0 : TOP_CLASS);
+  end
+  wait_answered();
+  if (model.free_count() != 0) fail("IDs left free after the fill");
+  mins[6] = 20;
+  next_cycle();
+  set_quotas(mins, maxes);
+  wait_cycles(8);
+  for (int rn = 0; rn < 4; rn++) issue_new(rn, 6, 1);
+  wait_answered();
+  retire_gate = 1;
+  retire_gap  = 5;
+  drain();
+  if (model.used[6] != 0) fail("partition 6 still charged");
+
+  require_hit("accept_below_min", 10);
+  require_hit("accept_shared", 10);
+  require_hit("retry_below_min_no_id", 4);
+  require_hit("retry_quota_pause", 1);
+  end_test("");
+endtask
+
+// Oldest retry first within and across partitions
+task automatic test_credit_order();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  start_test("ingress_credit_order");
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[2] = 3;
+  maxes[4] = 6;
+  mins[5]  = 4;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_part[rn]  = rn % 6;
+    rn_class[rn] = 0;
+    rn_limit[rn] = 6;
+  end
+  for (int round = 0; round < 2; round++) begin
+    retire_mode   = RETIRE_GATED;
+    retire_gate   = 0;
+    issue_budget  = issued + 150;
+    issue_percent = 40;
+    while (issued < issue_budget) @(negedge clk);
+    wait_answered();
+    retire_gate = 1;
+    retire_gap = 12;
+    issue_budget = issued + 60;
+    issue_percent = 1;
+    drain();
+  end
+  if (model.strict_grants < 150)
+    fail($sformatf("only %0d grants checked in order", model.strict_grants));
+  // Retires are far apart here, so each grant should follow its retire by two cycles
+  if (grants_two_after_retire * 10 < grants_seen * 9)
+    fail($sformatf(
+         "only %0d of %0d grants two cycles after a retire", grants_two_after_retire, grants_seen));
+  end_test($sformatf(
+           ", %0d of %0d grants two cycles after a retire", grants_two_after_retire, grants_seen));
+endtask
+
+// Class weights, then aging
+task automatic test_class_aging();
+  start_test("ingress_class_aging");
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = rn % NUM_CLASS;
+    rn_part[rn]  = (rn / NUM_CLASS) % 4;
+    rn_limit[rn] = 8;
+  end
+  for (int round = 0; round < 2; round++) begin
+    if (round == 0) set_weights(1, 2, 3, 4, 0);
+    else set_weights(15, 1, 1, 1, 3);
+    retire_mode   = RETIRE_GATED;
+    retire_gate   = 0;
+    issue_budget  = issued + 256;
+    issue_percent = 50;
+    while (issued < issue_budget) @(negedge clk);
+    wait_answered();
+    retire_gate = 1;
+    retire_gap  = 12;
+    drain();
+    if (!model.class_order_known) fail("class order could not be checked");
+  end
+  if (model.strict_grants < 250)
+    fail($sformatf("only %0d grants checked in order", model.strict_grants));
+  end_test($sformatf(
+           ", grants by class %0d %0d %0d %0d",
+           class_grants[0],
+           class_grants[1],
+           class_grants[2],
+           class_grants[3]
+           ));
+endtask
+
+// A capped partition shared by several requesters
+task automatic test_capped_partition();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int low;
+  int high;
+  start_test("ingress_capped_partition");
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[1] = 2;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = 0;
+    rn_part[rn]  = (rn < 8) ? 1 : -1;
+    if (rn >= 8) rn_part[rn] = 2 + (rn % 14);
+    rn_limit[rn] = 4;
+  end
+  issue_budget  = 5000;
+  issue_percent = 50;
+  latency_min   = 20;
+  latency_max   = 60;
+  drain();
+  low  = completed[0];
+  high = completed[0];
+  for (int rn = 1; rn < 8; rn++) begin
+    if (completed[rn] < low) low = completed[rn];
+    if (completed[rn] > high) high = completed[rn];
+  end
+  if (low < 10) fail($sformatf("a requester of the capped partition completed only %0d", low));
+  if (high * 100 > low * 115)
+    fail($sformatf("capped partition completions range from %0d to %0d", low, high));
+  end_test($sformatf(", capped partition completions %0d to %0d", low, high));
+endtask
+
+// Retries of one requester in two partitions
+task automatic test_mixed_partition_retry();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  start_test("ingress_mixed_partition_retry");
+  quiet_requesters();
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[3] = 2;
+  set_quotas(mins, maxes);
+  retire_mode = RETIRE_GATED;
+  retire_gate = 0;
+  wait_cycles(20);
+  issue_new(7, 3, 0);
+  issue_new(7, 3, 0);
+  wait_answered();
+  for (int k = 0; k < MIN_QUOTA_SUM_MAX - 2; k++) issue_new(k / 4, 0, 0);
+  wait_answered();
+  if (model.shared_in_use() != MIN_QUOTA_SUM_MAX) fail("shared entries not all in use");
+  issue_new(7, 3, 0);
+  issue_new(7, 5, 0);
+  issue_new(7, 3, 0);
+  wait_answered();
+  if (retried[7][0][3].size() != 2 || retried[7][0][5].size() != 1) fail("expected three retries");
+
+  retire_part_request = 0;
+  wait_answered();
+  wait_cycles(20);
+  if (grant_log_rn.size() != 1 || grant_log_rn[0] != 7 || grant_log_part[0] != 5)
+    fail("first grant not to requester 7 in partition 5");
+  if (model.used[5] != 1 || model.used[3] != 2)
+    fail("partition 5 retry not charged to partition 5");
+
+  retire_part_request = 3;
+  wait_answered();
+  wait_cycles(20);
+  retire_part_request = 3;
+  wait_answered();
+  wait_cycles(20);
+  if (grant_log_rn.size() != 3 || grant_log_part[1] != 3 || grant_log_part[2] != 3)
+    fail("partition 3 retries not granted after its trackers retired");
+  drain();
+  end_test("");
+endtask
+
+// One partition with many retries against fifteen with few
+task automatic test_starvation_partitions();
+  start_test("ingress_starvation_partitions");
+  enforce_wait_limit = 1;
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = 0;
+    rn_part[rn]  = (rn <= 16) ? 0 : rn - 16;
+    rn_limit[rn] = 4;
+  end
+  issue_budget  = 8000;
+  issue_percent = 60;
+  latency_min   = 40;
+  latency_max   = 120;
+  drain();
+  if (model.grants < 1000) fail($sformatf("only %0d grants", model.grants));
+  $display("ingress_starvation_partitions: worst wait %0d grants in class (limit %0d)",
+           model.worst_wait, WAIT_LIMIT);
+  end_test("");
+endtask
+
+// Credits handed back, with and without a credit to hand back
+task automatic test_pcrd_return();
+  int next_bogus;
+  start_test("ingress_pcrd_return");
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = rn % 2;
+    rn_part[rn]  = rn % 3;
+    rn_limit[rn] = 5;
+  end
+  return_percent = 30;
+  issue_budget = 3000;
+  issue_percent = 40;
+  latency_min = 40;
+  latency_max = 160;
+  next_bogus = cycle + 50;
+  while (issued < issue_budget) begin
+    next_cycle();
+    if (cycle >= next_bogus) begin
+      req_flit_t r = '0;
+      int rn = urange(0, NUM_RN + 8);
+      r.tgt_id = HOME_NID;
+      r.src_id = RN_BASE + node_t'(rn);
+      r.opcode = REQ_PCRD_RETURN;
+      r.pcrd_type = class_t'(urange(2, 3));
+      r.part_id = part_t'(urange(0, NUM_PART - 1));
+      issue(r);
+      next_bogus = cycle + urange(20, 80);
+    end
+  end
+  drain();
+  require_hit("credit_return", 20);
+  require_hit("credit_return_dropped", 5);
+  end_test("");
+endtask
+
+// Malformed requests of every shape, back to back, with and without credits
+task automatic test_malformed();
+  req_flit_t f;
+  req_op_e bad_ops[12] = '{
+      req_op_e'(7'h07),
+      req_op_e'(7'h3f),
+      req_op_e'(7'h7f),
+      REQ_WRITE_UNIQUE_FULL,
+      REQ_WRITE_NO_SNP_PTL,
+      REQ_ATOMIC_STORE_ADD,
+      REQ_ATOMIC_COMPARE,
+      REQ_STASH_ONCE_SHARED,
+      REQ_WRITE_UNIQUE_FULL_STASH,
+      REQ_CLEAN_SHARED,
+      REQ_MAKE_UNIQUE,
+      REQ_CLEAN_UNIQUE
+  };
+  req_op_e good_ops[5] = '{
+      REQ_READ_SHARED,
+      REQ_READ_NO_SNP,
+      REQ_WRITE_BACK_FULL,
+      REQ_EVICT,
+      REQ_WRITE_CLEAN_FULL
+  };
+  start_test("ingress_malformed");
+  quiet_requesters();
+  wait_cycles(20);
+
+  // Without credits
+  for (int round = 0; round < 2; round++) begin
+    foreach (bad_ops[i]) begin
+      f = make_request(i, 0, 1);
+      f.opcode = bad_ops[i];
+      f.allow_retry = 1'(round);
+      issue(f);
+    end
+    foreach (good_ops[i]) begin
+      f = make_request(i + 12, 1, 2);
+      f.opcode = good_ops[i];
+      f.size = 3'd5;
+      f.allow_retry = 1'(round);
+      issue(f);
+      f = make_request(i + 12, 1, 2);
+      f.opcode = good_ops[i];
+      f.addr[5:0] = 6'd32;
+      f.allow_retry = 1'(round);
+      issue(f);
+      f = make_request(i + 12, 1, 2);
+      f.opcode = good_ops[i];
+      f.addr[9:6] = SLICE ^ 4'h3;
+      f.allow_retry = 1'(round);
+      issue(f);
+      f = make_request(i + 12, 1, 2);
+      f.opcode = good_ops[i];
+      f.allow_retry = 1'b0;
+      issue(f);
+      f = make_request(i + 20, 1, 2);
+      f.opcode = good_ops[i];
+      f.src_id = RN_BASE + node_t'(NUM_RN + i);
+      f.allow_retry = 1'(round);
+      issue(f);
+      f.src_id = RN_BASE - node_t'(i + 1);
+      issue(f);
+    end
+    f = make_request(3, 0, 0);
+    f.opcode = REQ_READ_NO_SNP;
+    f.size = 3'd7;
+    issue(f);
+    f = make_request(3, 0, 0);
+    f.opcode = REQ_READ_ONCE;
+    f.size = 3'd3;
+    f.addr[5:0] = 6'd4;
+    issue(f);
+  end
+  drain();
+
+  // With credits, spent on requests with a wrong slice
+  retire_mode = RETIRE_GATED;
+  retire_gate = 0;
+  for (int rn = 0; rn < NUM_RN; rn++) for (int k = 0; k < 3; k++) issue_new(rn, rn % 4, 0);
+  wait_answered();
+  malformed_spend = 1;
+  retire_gate = 1;
+  retire_gap = 6;
+  drain();
+  malformed_spend = 0;
+  if (malformed_spent < 8)
+    fail($sformatf("only %0d credits spent on malformed requests", malformed_spent));
+
+  // More retries than a requester and class may have waiting
+  retire_gate = 0;
+  for (int rn = 0; rn < 22; rn++) for (int k = 0; k < 4; k++) issue_new(rn, 0, 1);
+  wait_answered();
+  for (int k = 0; k < RETRY_DEPTH + 3; k++) issue_new(30, 0, 1);
+  wait_answered();
+  retire_gate = 1;
+  retire_gap  = 2;
+  drain();
+
+  require_hit("error_ERR_BAD_OPCODE", 20);
+  require_hit("error_ERR_BAD_SIZE", 10);
+  require_hit("error_ERR_BAD_SLICE", 10);
+  require_hit("error_ERR_BAD_SOURCE", 10);
+  require_hit("error_ERR_NO_CREDIT", 5);
+  require_hit("malformed_credit_released", 8);
+  require_hit("retry_overflow", 3);
+  if (!rsp_opcodes.exists(int'(RSP_COMP)) || !rsp_opcodes.exists(int'(RSP_COMP_DBID_RESP)))
+    fail("not every response shape was seen");
+  end_test("");
+endtask
+
+// Everything at once, with output backpressure
+task automatic test_random();
+  int mins[NUM_PART];
+  int maxes[NUM_PART];
+  int next_rewrite;
+  int next_odd;
+  start_test("ingress_random");
+  random_quotas(mins, maxes, 5);
+  set_quotas(mins, maxes);
+  set_weights(urange(0, 15), urange(0, 15), urange(0, 15), urange(0, 15), urange(0, 6));
+  for (int rn = 0; rn < NUM_RN; rn++) rn_limit[rn] = urange(2, 8);
+  rsp_ready_percent = 70;
+  dat_ready_percent = 60;
+  return_percent = 10;
+  issue_budget = 6000;
+  issue_percent = 30;
+  latency_min = 1;
+  latency_max = 150;
+  next_rewrite = cycle + 300;
+  next_odd = cycle + 40;
+  while (issued < issue_budget) begin
+    next_cycle();
+    if (cycle >= next_rewrite) begin
+      random_quotas(mins, maxes, 5);
+      set_quotas(mins, maxes);
+      next_rewrite = cycle + urange(100, 600);
+    end
+    if (cycle >= next_odd) begin
+      req_flit_t f = make_request(urange(0, NUM_RN - 1), urange(0, NUM_PART - 1), urange(0, 3));
+      case (urange(
+          0, 3
+      ))
+        0: f.opcode = REQ_MAKE_UNIQUE;
+        1: f.addr[9:6] = SLICE + 4'd2;
+        2: f.allow_retry = 1'b0;
+        default: f.size = 3'd2;
+      endcase
+      issue(f);
+      next_odd = cycle + urange(10, 120);
+    end
+  end
+  drain();
+  end_test("");
+endtask
+
+task automatic run_case(string name);
+  enforce_wait_limit = 0;
+  case (name)
+    "ingress_link_credits": test_link_credits();
+    "ingress_link_tx": test_link_tx();
+    "ingress_quota": test_quota();
+    "ingress_quota_rewrite": test_quota_rewrite();
+    "ingress_credit_order": test_credit_order();
+    "ingress_class_aging": test_class_aging();
+    "ingress_capped_partition": test_capped_partition();
+    "ingress_mixed_partition_retry": test_mixed_partition_retry();
+    "ingress_starvation_partitions": test_starvation_partitions();
+    "ingress_pcrd_return": test_pcrd_return();
+    "ingress_malformed": test_malformed();
+    "ingress_random": test_random();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,369 @@
+// Partition admission. Every request ID is free, held by a granted credit, or
+// in use, and each one not free is charged to a partition. A partition is
+// admitted below its minimum, or below its maximum while the shared entries
+// in use (usage above each minimum, summed) leave room, with four more for the
+// top class. We rebuild that sum every cycle from partial sums two cycles old
+// plus the changes since, so a rewritten minimum pauses shared admission for
+// two cycles and nothing else.
+module ahn_admission
+  import ahn_pkg::*;
+  import ahn_ingress_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_min,
+    input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_max,
+    output part_mask_t                          o_admissible      [NUM_CLASS],
+    output part_mask_t                          o_admissible_after[NUM_CLASS],
+    input  part_t                               i_head_part,
+    output logic                                o_head_below_min,
+    output id_t                                 o_head_id,
+    input  node_t                               i_credit_node,
+    input  class_t                              i_credit_class,
+    input  part_t                               i_credit_part,
+    output logic                                o_credit_hit,
+    output id_t                                 o_credit_id,
+    output logic                                o_credit_below_min,
+    input  logic                                i_head_alloc,
+    input  logic                                i_credit_use,
+    input  logic                                i_credit_release,
+    input  logic                                i_grant,
+    input  node_t                               i_grant_node,
+    input  class_t                              i_grant_class,
+    input  part_t                               i_grant_part,
+    input  logic                                i_retire_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the class of a retired ID plays no part in accounting
+    input  retire_t                             i_retire
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned COUNT_W = ID_W;
+  localparam int unsigned SUM_W = ID_W + 4;
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Admission state
+  logic [NUM_REQ_ID-1:0] free_r;
+  logic [NUM_REQ_ID-1:0] held_r;
+  node_t [NUM_REQ_ID-1:0] held_node_r;
+  class_t [NUM_REQ_ID-1:0] held_class_r;
+  part_t [NUM_REQ_ID-1:0] held_part_r;
+  logic [NUM_REQ_ID-1:0] held_below_min_r;
+  count_t free_count_r;
+  count_t [NUM_PART-1:0] used_r;
+  count_t excess_r;
+
+  // Quota bookkeeping
+  count_t [NUM_PART-1:0] min_r;
+  sum_t [GROUPS-1:0] excess_part_r;
+  sum_t delta_r;
+  sum_t [1:0] min_sum_part_r;
+  count_t pool_r;
+  logic [1:0] freeze_r;
+
+  logic retire;
+  logic [NUM_PART-1:0] below_min;
+  logic [NUM_PART-1:0] below_min_next;
+  logic [NUM_PART-1:0] below_max;
+  logic [NUM_PART-1:0] below_max_next;
+  logic [NUM_PART-1:0] reach_minus2;
+  logic [NUM_PART-1:0] reach_minus1;
+  logic [NUM_PART-1:0] reach_zero;
+  logic [NUM_PART-1:0] reach_plus1;
+  logic any_free;
+  logic two_free;
+  logic room_low;
+  logic room_top;
+  logic room_low_next;
+  logic room_top_next;
+  logic head_shared;
+  logic [NUM_REQ_ID-1:0] credit_match;
+  id_t grant_id;
+  logic grant_below_min;
+  sum_t delta;
+  logic [NUM_REQ_ID-1:0] free_nxt;
+  logic [NUM_REQ_ID-1:0] held_nxt;
+  count_t [NUM_PART-1:0] used_nxt;
+  sum_t excess_sum;
+  sum_t min_sum;
+
+  assign retire = i_retire_valid && (i_retire.id < id_t'(NUM_REQ_ID));
+
+  // Per-partition compares
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      below_min[p] = used_r[p] < min_r[p];
+      below_min_next[p] = (SUM_W'(used_r[p]) + 1) < SUM_W'(min_r[p]);
+      below_max[p] = used_r[p] < i_quota_max[p];
+      below_max_next[p] = (SUM_W'(used_r[p]) + 1) < SUM_W'(i_quota_max[p]);
+      reach_minus2[p] = SUM_W'(used_r[p]) >= (SUM_W'(min_r[p]) + 2);
+      reach_minus1[p] = used_r[p] > min_r[p];
+      reach_zero[p] = used_r[p] >= min_r[p];
+      reach_plus1[p] = (SUM_W'(used_r[p]) + 1) >= SUM_W'(min_r[p]);
+    end
+  end
+
+  assign any_free = free_count_r != '0;
+  assign two_free = free_count_r > count_t'(1);
+  assign room_low = (freeze_r == '0) && (SUM_W'(excess_r) < SUM_W'(pool_r));
+  assign room_top = (freeze_r == '0) && (SUM_W'(excess_r) < SUM_W'(pool_r) + SUM_W'(TOP_CLASS_HELD));
+  assign room_low_next = (freeze_r == '0) && (SUM_W'(excess_r) + 1 < SUM_W'(pool_r));
+  assign room_top_next = (freeze_r == '0) &&
+                         (SUM_W'(excess_r) + 1 < SUM_W'(pool_r) + SUM_W'(TOP_CLASS_HELD));
+  assign head_shared = !below_min[i_head_part];
+
+  // Admissible partitions per class, now and after a head allocation
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        logic room;
+        logic room_after;
+        logic same;
+        room = (c == TOP_CLASS) ? room_top : room_low;
+        room_after = (c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
+                                        (head_shared ? room_low_next : room_low);
+        same = part_t'(p) == i_head_part;
+        o_admissible[c][p] = below_max[p] && any_free && (below_min[p] || room);
+        o_admissible_after[c][p] = (same ? below_max_next[p] : below_max[p]) && two_free &&
+                                   ((same ? below_min_next[p] : below_min[p]) || room_after);
+      end
+    end
+  end
+
+  assign o_head_below_min = below_min[i_head_part];
+
+  // Lowest free ID for the head, highest for a grant
+  always_comb begin
+    o_head_id = '0;
+    grant_id  = '0;
+    for (int i = NUM_REQ_ID - 1; i >= 0; i--) begin
+      if (free_r[i]) begin
+        o_head_id = id_t'(i);
+      end
+    end
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      if (free_r[i]) begin
+        grant_id = id_t'(i);
+      end
+    end
+  end
+
+  // Credit lookup, lowest matching ID
+  always_comb begin
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      credit_match[i] = held_r[i] && (held_node_r[i] == i_credit_node) &&
+                        (held_class_r[i] == i_credit_class) && (held_part_r[i] == i_credit_part);
+    end
+    o_credit_id = '0;
+    for (int i = NUM_REQ_ID - 1; i >= 0; i--) begin
+      if (credit_match[i]) begin
+        o_credit_id = id_t'(i);
+      end
+    end
+  end
+
+  assign o_credit_hit = |credit_match;
+  assign o_credit_below_min = held_below_min_r[o_credit_id];
+
+  // The head goes first within a cycle, so a grant to its partition sees its ID
+  assign grant_below_min = (i_head_alloc && (i_grant_part == i_head_part)) ?
+                           !reach_plus1[i_grant_part] : !reach_zero[i_grant_part];
+
+  // Change of the shared count. The events are taken retire, release, grant,
+  // head, which keeps the late head decision last; the sum does not depend on
+  // the order.
+  always_comb begin
+    int offset;
+    delta = '0;
+
+    if (retire && reach_minus1[i_retire.part_id]) begin
+      delta = delta - 1;
+    end
+
+    offset = (retire && (i_retire.part_id == i_credit_part)) ? -1 : 0;
+    if (i_credit_release) begin
+      if ((offset == 0) ? reach_minus1[i_credit_part] : reach_minus2[i_credit_part]) begin
+        delta = delta - 1;
+      end
+    end
+
+    offset = 0;
+    if (retire && (i_retire.part_id == i_grant_part)) offset--;
+    if (i_credit_release && (i_credit_part == i_grant_part)) offset--;
+    if (i_grant) begin
+      if ((offset == 0) ? reach_zero[i_grant_part] :
+          (offset == -1) ? reach_minus1[i_grant_part] : reach_minus2[i_grant_part]) begin
+        delta = delta + 1;
+      end
+    end
+
+    offset = 0;
+    if (retire && (i_retire.part_id == i_head_part)) offset--;
+    if (i_credit_release && (i_credit_part == i_head_part)) offset--;
+    if (i_grant && (i_grant_part == i_head_part)) offset++;
+    if (i_head_alloc) begin
+      if ((offset == 1) ? reach_plus1[i_head_part] :
+          (offset == 0) ? reach_zero[i_head_part] :
+          (offset == -1) ? reach_minus1[i_head_part] : reach_minus2[i_head_part]) begin
+        delta = delta + 1;
+      end
+    end
+  end
+
+  // Next IDs and usage
+  always_comb begin
+    free_nxt = free_r;
+    held_nxt = held_r;
+    used_nxt = used_r;
+    if (i_head_alloc) begin
+      free_nxt[o_head_id]   = 1'b0;
+      used_nxt[i_head_part] = used_nxt[i_head_part] + 1'b1;
+    end
+    if (i_grant) begin
+      free_nxt[grant_id] = 1'b0;
+      held_nxt[grant_id] = 1'b1;
+      used_nxt[i_grant_part] = used_nxt[i_grant_part] + 1'b1;
+    end
+    if (i_credit_use || i_credit_release) begin
+      held_nxt[o_credit_id] = 1'b0;
+    end
+    if (i_credit_release) begin
+      free_nxt[o_credit_id]   = 1'b1;
+      used_nxt[i_credit_part] = used_nxt[i_credit_part] - 1'b1;
+    end
+    if (retire) begin
+      free_nxt[i_retire.id] = 1'b1;
+      used_nxt[i_retire.part_id] = used_nxt[i_retire.part_id] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '1;
+      held_r <= '0;
+      free_count_r <= count_t'(NUM_REQ_ID);
+      used_r <= '0;
+    end else begin
+      free_r <= free_nxt;
+      held_r <= held_nxt;
+      free_count_r <= free_count_r + count_t'(retire) + count_t'(i_credit_release) -
+                      count_t'(i_head_alloc) - count_t'(i_grant);
+      used_r <= used_nxt;
+    end
+  end
+
+  // Credit records
+  always_ff @(posedge i_clk) begin
+    if (i_grant) begin
+      held_node_r[grant_id] <= i_grant_node;
+      held_class_r[grant_id] <= i_grant_class;
+      held_part_r[grant_id] <= i_grant_part;
+      held_below_min_r[grant_id] <= grant_below_min;
+    end
+  end
+
+  // Recount of the shared entries and the pool
+  always_comb begin
+    excess_sum = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      excess_sum = excess_sum + excess_part_r[g];
+    end
+    min_sum = min_sum_part_r[0] + min_sum_part_r[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      min_r <= '0;
+      excess_part_r <= '0;
+      delta_r <= '0;
+      excess_r <= '0;
+      min_sum_part_r <= '0;
+      pool_r <= '0;
+      freeze_r <= 2'd2;
+    end else begin
+      min_r <= i_quota_min;
+      if (i_quota_min != min_r) begin
+        freeze_r <= 2'd2;
+      end else if (freeze_r != '0) begin
+        freeze_r <= freeze_r - 1'b1;
+      end
+
+      for (int g = 0; g < GROUPS; g++) begin
+        sum_t part_sum;
+        part_sum = '0;
+        for (int k = 0; k < GROUP_SIZE; k++) begin
+          int p;
+          p = g * GROUP_SIZE + k;
+          if (used_r[p] > min_r[p]) begin
+            part_sum = part_sum + SUM_W'(used_r[p] - min_r[p]);
+          end
+        end
+        excess_part_r[g] <= part_sum;
+      end
+      delta_r  <= delta;
+      excess_r <= count_t'(excess_sum + delta_r + delta);
+
+      for (int h = 0; h < 2; h++) begin
+        sum_t part_sum;
+        part_sum = '0;
+        for (int k = 0; k < NUM_PART / 2; k++) begin
+          part_sum = part_sum + SUM_W'(min_r[h*NUM_PART/2+k]);
+        end
+        min_sum_part_r[h] <= part_sum;
+      end
+      pool_r <= (min_sum >= SUM_W'(MIN_QUOTA_SUM_MAX)) ? '0 :
+                count_t'(SUM_W'(MIN_QUOTA_SUM_MAX) - min_sum);
+    end
+  end
+
+`ifndef SYNTHESIS
+  function automatic int used_total();
+    used_total = 0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      used_total += int'(used_r[p]);
+    end
+  endfunction
+
+  a_free_held_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r & held_r) == '0);
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      free_r
+  ) == int'(free_count_r));
+  a_usage_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    used_total() + int'(free_count_r) == NUM_REQ_ID);
+  a_head_id_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_alloc |-> free_r[o_head_id]);
+  a_grant_id_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> free_r[grant_id]);
+  a_two_allocations_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_head_alloc && i_grant |-> o_head_id != grant_id);
+  a_credit_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_credit_use || i_credit_release |-> o_credit_hit);
+  a_credit_single_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_credit_use && i_credit_release));
+  a_retire_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retire |-> !free_r[i_retire.id] && !held_r[i_retire.id] && used_r[i_retire.part_id] != '0);
+  a_retire_request_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire_valid |-> i_retire.id < id_t'(NUM_REQ_ID));
+  a_excess_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    freeze_r == '0 |-> excess_r == count_t'(excess_now()));
+
+  function automatic int excess_now();
+    excess_now = 0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (used_r[p] > min_r[p]) excess_now += int'(used_r[p]) - int'(min_r[p]);
+    end
+  endfunction
+`endif
+
+endmodule

@@ -1,0 +1,191 @@
+// Second stage of the credit arbiter. The retry queues offer the first two
+// admissible retries of every requester and class one cycle ahead. Here we
+// patch the queue granted last cycle, drop retries whose partition stopped
+// being admissible, pick a class by weighted round robin with aging, and
+// grant the oldest retry of that class, ties going round robin over requesters.
+module ahn_credit_arb
+  import ahn_pkg::*;
+  import ahn_ingress_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  retry_cand_t                      i_first          [NUM_CLASS][NUM_RN],
+    input  retry_cand_t                      i_second         [NUM_CLASS][NUM_RN],
+    input  part_mask_t                       i_admissible     [NUM_CLASS],
+    input  logic                             i_enable,
+    input  logic        [NUM_CLASS-1:0][3:0] i_class_weight,
+    input  logic        [          7:0]      i_class_age_limit,
+    output logic                             o_grant_valid,
+    output class_t                           o_grant_class,
+    output rn_t                              o_grant_rn,
+    output retry_idx_t                       o_grant_idx,
+    output part_t                            o_grant_part
+);
+
+  localparam int unsigned TURN_W = 4;
+  localparam int unsigned AGE_W = 8;
+
+  logic last_valid_r;
+  class_t last_class_r;
+  rn_t last_rn_r;
+  retry_idx_t last_idx_r;
+  class_t current_r;
+  logic [TURN_W-1:0] turn_r;
+  logic [NUM_CLASS-1:0][AGE_W-1:0] age_r;
+  rn_t [NUM_CLASS-1:0] next_rn_r;
+
+  retry_cand_t cand[NUM_CLASS][NUM_RN];
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] present;
+  logic [NUM_CLASS-1:0] has;
+  logic [NUM_CLASS-1:0] aged;
+  class_t pick;
+  logic pick_valid;
+  retry_cand_t row[NUM_RN];
+  logic [NUM_RN-1:0] upper;
+  logic [NUM_RN-1:0][NUM_RN-1:0] beats;
+  logic [NUM_RN-1:0] winner;
+  rn_t winner_rn;
+  logic grant;
+
+  function automatic retry_cand_t patch(input retry_cand_t entry, input retry_idx_t removed);
+    patch = entry;
+    if (entry.idx == removed) begin
+      patch.valid = 1'b0;
+    end else if (entry.idx > removed) begin
+      patch.idx = entry.idx - 1'b1;
+    end
+  endfunction
+
+  function automatic logic [TURN_W-1:0] weight(input logic [3:0] value);
+    weight = (value == '0) ? TURN_W'(1) : value;
+  endfunction
+
+  // Patch, then filter by admission
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int r = 0; r < NUM_RN; r++) begin
+        retry_cand_t first;
+        retry_cand_t second;
+        first  = i_first[c][r];
+        second = i_second[c][r];
+        if (last_valid_r && (last_class_r == class_t'(c)) && (last_rn_r == rn_t'(r))) begin
+          first  = patch(first, last_idx_r);
+          second = patch(second, last_idx_r);
+        end
+        present[c][r] = first.valid || second.valid;
+        if (first.valid && i_admissible[c][first.part_id]) begin
+          cand[c][r] = first;
+        end else if (second.valid && i_admissible[c][second.part_id]) begin
+          cand[c][r] = second;
+        end else begin
+          cand[c][r] = '0;
+        end
+      end
+      has[c] = |present[c];
+    end
+  end
+
+  // Class by weighted round robin, aged classes first
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      aged[c] = has[c] && (i_class_age_limit != '0) && (age_r[c] >= i_class_age_limit);
+    end
+    pick_valid = |has;
+    pick = current_r;
+    if (|aged) begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        if (aged[c]) begin
+          pick = class_t'(c);
+        end
+      end
+    end else if (!(has[current_r] && (turn_r < weight(i_class_weight[current_r])))) begin
+      for (int k = NUM_CLASS; k >= 1; k--) begin
+        if (has[current_r+class_t'(k)]) begin
+          pick = current_r + class_t'(k);
+        end
+      end
+    end
+  end
+
+  // Oldest retry of the class, ties from the round robin pointer on
+  always_comb begin
+    for (int r = 0; r < NUM_RN; r++) begin
+      row[r]   = cand[pick][r];
+      upper[r] = rn_t'(r) >= next_rn_r[pick];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_RN; i++) begin
+      for (int j = 0; j < NUM_RN; j++) begin
+        beats[i][j] = (i == j) || !row[j].valid || (row[i].age > row[j].age) ||
+                      ((row[i].age == row[j].age) &&
+                       ((upper[i] == upper[j]) ? (i < j) : upper[i]));
+      end
+      winner[i] = row[i].valid && (&beats[i]);
+    end
+  end
+
+  always_comb begin
+    winner_rn = '0;
+    for (int i = 0; i < NUM_RN; i++) begin
+      if (winner[i]) begin
+        winner_rn = rn_t'(i);
+      end
+    end
+  end
+
+  assign grant = i_enable && pick_valid && (|winner);
+
+  assign o_grant_valid = grant;
+  assign o_grant_class = pick;
+  assign o_grant_rn = winner_rn;
+  assign o_grant_idx = row[winner_rn].idx;
+  assign o_grant_part = row[winner_rn].part_id;
+
+  // Arbiter state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+      last_class_r <= '0;
+      last_rn_r    <= '0;
+      last_idx_r   <= '0;
+      current_r    <= '0;
+      turn_r       <= '0;
+      age_r        <= '0;
+      next_rn_r    <= '0;
+    end else begin
+      last_valid_r <= grant;
+      if (grant) begin
+        last_class_r    <= pick;
+        last_rn_r       <= winner_rn;
+        last_idx_r      <= o_grant_idx;
+        next_rn_r[pick] <= winner_rn + 1'b1;
+        if (pick == current_r) begin
+          if (turn_r != '1) begin
+            turn_r <= turn_r + 1'b1;
+          end
+        end else begin
+          current_r <= pick;
+          turn_r    <= TURN_W'(1);
+        end
+        for (int c = 0; c < NUM_CLASS; c++) begin
+          if ((class_t'(c) == pick) || !has[c]) begin
+            age_r[c] <= '0;
+          end else if (age_r[c] != '1) begin
+            age_r[c] <= age_r[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner));
+  a_winner_when_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|winner) |-> row[winner_rn].valid && i_admissible[pick][row[winner_rn].part_id]);
+`endif
+
+endmodule

@@ -1,0 +1,497 @@
+// Request ingress. Each cycle the head of the request queue is checked and
+// accepted, retried or answered with an error, and one request leaves either
+// way. Retries wait per requester and class for a credit, which the credit
+// arbiter grants with an actual ID once admission allows. Within a cycle the
+// head is decided first and the grant sees its effect.
+module ahn_ingress
+  import ahn_pkg::*;
+  import ahn_ingress_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  node_t                       i_home_nid,
+    input  logic          [SLICE_W-1:0] i_slice_id,
+    input  node_t                       i_rn_base,
+    input  logic                        i_req_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // target and return fields are not needed at ingress
+    input  req_flit_t                   i_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        o_req_pop,
+    output logic                        o_alloc_valid,
+    output alloc_t                      o_alloc,
+    input  logic                        i_retire_valid,
+    input  retire_t                     i_retire,
+    output logic                        o_rsp_valid,
+    output rsp_flit_t                   o_rsp,
+    input  logic                        i_rsp_ready,
+    output logic                        o_dat_send_valid,
+    output dat_send_t                   o_dat_send,
+    input  logic                        i_dat_send_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // bandwidth and memory fields belong to other units
+    input  cfg_t                        i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ingress_stat_t               o_stat,
+    output err_event_t                  o_err
+);
+
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned RSP_PTR_W = $clog2(RSP_DEPTH);
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned DAT_DEPTH = 2;
+
+  typedef enum logic [1:0] {
+    SHAPE_COMP,
+    SHAPE_COMP_DBID,
+    SHAPE_COMP_DATA,
+    SHAPE_DBID_DATA
+  } shape_e;
+
+  // Head decode
+  req_kind_e head_kind;
+  logic credit_return;
+  node_t rn_offset;
+  logic source_ok;
+  logic opcode_ok;
+  logic size_ok;
+  logic slice_ok;
+  logic malformed;
+  logic credited;
+  rn_t head_rn;
+  class_t head_class;
+  part_t head_part;
+  shape_e head_shape;
+
+  // Head decision
+  logic take;
+  logic waiting;
+  logic head_admit;
+  logic accept_new;
+  logic accept_credit;
+  logic no_credit;
+  logic retry;
+  logic retry_push;
+  logic overflow;
+  logic release_credit;
+  logic drop_return;
+  logic error_reply;
+  logic error_event;
+  err_code_e error_code;
+  logic rsp_push_head;
+  logic dat_push;
+  rsp_flit_t head_rsp;
+  dat_send_t head_dat;
+
+  // Admission
+  part_mask_t admissible[NUM_CLASS];
+  part_mask_t admissible_after[NUM_CLASS];
+  part_mask_t arb_admissible[NUM_CLASS];
+  logic head_below_min;
+  id_t head_id;
+  logic credit_hit;
+  id_t credit_id;
+  logic credit_below_min;
+
+  // Retry queues and credit arbiter
+  retry_count_t queue_count[NUM_CLASS][NUM_RN];
+  retry_cand_t queue_first[NUM_CLASS][NUM_RN];
+  retry_cand_t queue_second[NUM_CLASS][NUM_RN];
+  logic [WAIT_COUNT_W-1:0] waiting_r[NUM_CLASS][NUM_PART];
+  stamp_t [NUM_CLASS-1:0] grant_count_r;
+  logic grant_enable;
+  logic grant;
+  class_t grant_class;
+  rn_t grant_rn;
+  retry_idx_t grant_idx;
+  part_t grant_part;
+  rsp_flit_t grant_rsp;
+
+  // Response queue, two writes a cycle
+  rsp_flit_t [RSP_DEPTH-1:0] rsp_queue_r;
+  logic [RSP_PTR_W-1:0] rsp_read_r;
+  logic [RSP_COUNT_W-1:0] rsp_count_r;
+  logic rsp_pop;
+  logic [RSP_PTR_W-1:0] rsp_write_head;
+  logic [RSP_PTR_W-1:0] rsp_write_grant;
+
+  // Error data sends
+  logic dat_empty;
+  logic dat_full;
+  /* verilator lint_off UNUSEDSIGNAL */  // the full flag is enough for the error data queue
+  logic [$clog2(DAT_DEPTH+1)-1:0] dat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$bits(dat_send_t)-1:0] dat_head_bits;
+
+  // Registered outputs
+  logic alloc_valid_r;
+  alloc_t alloc_r;
+  ingress_stat_t stat_r;
+  err_event_t err_r;
+
+  function automatic logic size_legal(input req_op_e opcode, input size_t size,
+                                      input logic [LINE_OFFSET_W-1:0] offset);
+    logic [LINE_OFFSET_W-1:0] mask;
+    logic aligned;
+    mask = LINE_OFFSET_W'((7'd1 << size) - 7'd1);
+    aligned = (offset & mask) == '0;
+    case (opcode)
+      REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_PTL:
+      size_legal = (size <= 3'd6) && aligned;
+      REQ_ATOMIC_COMPARE: size_legal = (size >= 3'd1) && (size <= 3'd5) && aligned;
+      default: begin
+        if (req_kind(opcode) == KIND_ATOMIC) begin
+          size_legal = (size <= 3'd3) && aligned;
+        end else begin
+          size_legal = (size == 3'd6) && (offset == '0);
+        end
+      end
+    endcase
+  endfunction
+
+  // Decode and check
+  always_comb begin
+    head_kind = req_kind(i_req.opcode);
+    credit_return = i_req.opcode == REQ_PCRD_RETURN;
+    rn_offset = i_req.src_id - i_rn_base;
+    source_ok = rn_offset < node_t'(NUM_RN);
+    head_rn = rn_offset[RN_W-1:0];
+    head_class = qos_class(i_req.qos);
+    head_part = i_req.part_id;
+    opcode_ok = req_supported(i_req.opcode);
+    size_ok = size_legal(i_req.opcode, i_req.size, i_req.addr[LINE_OFFSET_W-1:0]);
+    slice_ok = line_slice(pa_line(i_req.addr)) == i_slice_id;
+    malformed = !source_ok || !opcode_ok || !size_ok || !slice_ok;
+    credited = !i_req.allow_retry;
+
+    if (head_kind == KIND_READ) begin
+      head_shape = SHAPE_COMP_DATA;
+    end else if ((head_kind == KIND_WRITE) || (head_kind == KIND_COPYBACK) ||
+                 (i_req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) || atomic_store(i_req.opcode)) begin
+      head_shape = SHAPE_COMP_DBID;
+    end else if (head_kind == KIND_ATOMIC) begin
+      head_shape = SHAPE_DBID_DATA;
+    end else begin
+      head_shape = SHAPE_COMP;
+    end
+  end
+
+  // Accept, retry or answer
+  always_comb begin
+    take = i_req_valid && (rsp_count_r != RSP_COUNT_W'(RSP_DEPTH)) && !dat_full;
+    waiting = waiting_r[head_class][head_part] != '0;
+    head_admit = admissible[head_class][head_part];
+
+    accept_new = 1'b0;
+    accept_credit = 1'b0;
+    no_credit = 1'b0;
+    retry = 1'b0;
+    release_credit = 1'b0;
+    drop_return = 1'b0;
+    error_reply = 1'b0;
+    if (take) begin
+      if (credit_return) begin
+        release_credit = source_ok && credit_hit;
+        drop_return = !release_credit;
+      end else if (malformed) begin
+        error_reply = 1'b1;
+        release_credit = credited && credit_hit;
+      end else if (credited) begin
+        accept_credit = credit_hit;
+        no_credit = !credit_hit;
+        error_reply = !credit_hit;
+      end else if (!waiting && head_admit) begin
+        accept_new = 1'b1;
+      end else begin
+        retry = 1'b1;
+      end
+    end
+    retry_push = retry && (queue_count[head_class][head_rn] != retry_count_t'(RETRY_DEPTH));
+    overflow   = retry && !retry_push;
+
+    if (!source_ok) begin
+      error_code = ERR_BAD_SOURCE;
+    end else if (credit_return || no_credit) begin
+      error_code = ERR_NO_CREDIT;
+    end else if (!opcode_ok) begin
+      error_code = ERR_BAD_OPCODE;
+    end else if (!size_ok) begin
+      error_code = ERR_BAD_SIZE;
+    end else if (!slice_ok) begin
+      error_code = ERR_BAD_SLICE;
+    end else begin
+      error_code = ERR_RETRY_OVERFLOW;
+    end
+    error_event = drop_return || error_reply || overflow;
+
+    rsp_push_head = retry || (error_reply && (head_shape != SHAPE_COMP_DATA));
+    dat_push = error_reply && ((head_shape == SHAPE_COMP_DATA) || (head_shape == SHAPE_DBID_DATA));
+  end
+
+  assign o_req_pop = take;
+
+  // Head responses
+  always_comb begin
+    head_rsp = '0;
+    head_rsp.qos = i_req.qos;
+    head_rsp.tgt_id = i_req.src_id;
+    head_rsp.src_id = i_home_nid;
+    head_rsp.txn_id = i_req.txn_id;
+    head_rsp.resp = RESP_I;
+    head_rsp.fwd_state = RESP_I;
+    if (retry) begin
+      head_rsp.opcode = RSP_RETRY_ACK;
+      head_rsp.resp_err = RESPERR_OK;
+      head_rsp.pcrd_type = head_class;
+      head_rsp.part_id = head_part;
+    end else begin
+      unique case (head_shape)
+        SHAPE_COMP_DBID: head_rsp.opcode = RSP_COMP_DBID_RESP;
+        SHAPE_DBID_DATA: head_rsp.opcode = RSP_DBID_RESP;
+        default: head_rsp.opcode = RSP_COMP;
+      endcase
+      head_rsp.resp_err = RESPERR_NDERR;
+      head_rsp.dbid = SINK_DBID;
+    end
+
+    head_dat = '0;
+    head_dat.tgt_id = i_req.src_id;
+    head_dat.txn_id = i_req.txn_id;
+    head_dat.opcode = DAT_COMP_DATA;
+    head_dat.resp = RESP_I;
+    head_dat.resp_err = RESPERR_NDERR;
+    head_dat.dbid = SINK_DBID;
+    head_dat.qos = i_req.qos;
+    head_dat.zero_data = 1'b1;
+  end
+
+  // Admission
+  ahn_admission u_admission (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_quota_min       (i_cfg.quota_min),
+      .i_quota_max       (i_cfg.quota_max),
+      .o_admissible      (admissible),
+      .o_admissible_after(admissible_after),
+      .i_head_part       (head_part),
+      .o_head_below_min  (head_below_min),
+      .o_head_id         (head_id),
+      .i_credit_node     (i_req.src_id),
+      .i_credit_class    (credit_return ? i_req.pcrd_type : head_class),
+      .i_credit_part     (head_part),
+      .o_credit_hit      (credit_hit),
+      .o_credit_id       (credit_id),
+      .o_credit_below_min(credit_below_min),
+      .i_head_alloc      (accept_new),
+      .i_credit_use      (accept_credit),
+      .i_credit_release  (release_credit),
+      .i_grant           (grant),
+      .i_grant_node      (i_rn_base + node_t'(grant_rn)),
+      .i_grant_class     (grant_class),
+      .i_grant_part      (grant_part),
+      .i_retire_valid    (i_retire_valid),
+      .i_retire          (i_retire)
+  );
+
+  // Retry queues
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_class
+    for (genvar r = 0; r < NUM_RN; r++) begin : g_rn
+      ahn_retry_queue u_queue (
+          .i_clk        (i_clk),
+          .i_rst_n      (i_rst_n),
+          .i_push       (retry_push && (head_class == class_t'(c)) && (head_rn == rn_t'(r))),
+          .i_push_part  (head_part),
+          .i_push_stamp (grant_count_r[c]),
+          .i_remove     (grant && (grant_class == class_t'(c)) && (grant_rn == rn_t'(r))),
+          .i_remove_idx (grant_idx),
+          .i_admissible (admissible[c]),
+          .i_grant_count(grant_count_r[c]),
+          .o_count      (queue_count[c][r]),
+          .o_first      (queue_first[c][r]),
+          .o_second     (queue_second[c][r])
+      );
+    end
+  end
+
+  // Credit arbiter, sees the head allocation of the same cycle
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      arb_admissible[c] = accept_new ? admissible_after[c] : admissible[c];
+    end
+  end
+
+  assign grant_enable = rsp_count_r <= RSP_COUNT_W'(RSP_DEPTH - 2);
+
+  ahn_credit_arb u_arb (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_first          (queue_first),
+      .i_second         (queue_second),
+      .i_admissible     (arb_admissible),
+      .i_enable         (grant_enable),
+      .i_class_weight   (i_cfg.class_weight),
+      .i_class_age_limit(i_cfg.class_age_limit),
+      .o_grant_valid    (grant),
+      .o_grant_class    (grant_class),
+      .o_grant_rn       (grant_rn),
+      .o_grant_idx      (grant_idx),
+      .o_grant_part     (grant_part)
+  );
+
+  always_comb begin
+    grant_rsp = '0;
+    grant_rsp.qos = {grant_class, 2'b00};
+    grant_rsp.tgt_id = i_rn_base + node_t'(grant_rn);
+    grant_rsp.src_id = i_home_nid;
+    grant_rsp.opcode = RSP_PCRD_GRANT;
+    grant_rsp.resp_err = RESPERR_OK;
+    grant_rsp.resp = RESP_I;
+    grant_rsp.fwd_state = RESP_I;
+    grant_rsp.pcrd_type = grant_class;
+    grant_rsp.part_id = grant_part;
+  end
+
+  // Waiting retries per class and partition, grant counts per class
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        for (int p = 0; p < NUM_PART; p++) begin
+          waiting_r[c][p] <= '0;
+        end
+      end
+      grant_count_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        for (int p = 0; p < NUM_PART; p++) begin
+          waiting_r[c][p] <= waiting_r[c][p] +
+              WAIT_COUNT_W'(retry_push && (head_class == class_t'(c)) && (head_part == part_t'(p))) -
+              WAIT_COUNT_W'(grant && (grant_class == class_t'(c)) && (grant_part == part_t'(p)));
+        end
+      end
+      if (grant) begin
+        grant_count_r[grant_class] <= grant_count_r[grant_class] + 1'b1;
+      end
+    end
+  end
+
+  // Response queue
+  assign rsp_pop = o_rsp_valid && i_rsp_ready;
+  assign rsp_write_head = rsp_read_r + RSP_PTR_W'(rsp_count_r);
+  assign rsp_write_grant = rsp_write_head + RSP_PTR_W'(rsp_push_head);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_read_r  <= '0;
+      rsp_count_r <= '0;
+    end else begin
+      rsp_read_r <= rsp_read_r + RSP_PTR_W'(rsp_pop);
+      rsp_count_r <= rsp_count_r + RSP_COUNT_W'(rsp_push_head) + RSP_COUNT_W'(grant) -
+                     RSP_COUNT_W'(rsp_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_push_head) begin
+      rsp_queue_r[rsp_write_head] <= head_rsp;
+    end
+    if (grant) begin
+      rsp_queue_r[rsp_write_grant] <= grant_rsp;
+    end
+  end
+
+  assign o_rsp_valid = rsp_count_r != '0;
+  assign o_rsp = rsp_queue_r[rsp_read_r];
+
+  // Error data, both beats sent by the data buffer
+  ahn_fifo #(
+      .WIDTH($bits(dat_send_t)),
+      .DEPTH(DAT_DEPTH)
+  ) u_dat_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (dat_push),
+      .i_data (head_dat),
+      .i_pop  (o_dat_send_valid && i_dat_send_ready),
+      .o_data (dat_head_bits),
+      .o_empty(dat_empty),
+      .o_full (dat_full),
+      .o_count(dat_count)
+  );
+
+  assign o_dat_send_valid = !dat_empty;
+  assign o_dat_send = dat_send_t'(dat_head_bits);
+
+  // Allocation, statistics and error log
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_valid_r <= 1'b0;
+      stat_r <= '0;
+      err_r <= '0;
+    end else begin
+      alloc_valid_r <= accept_new || accept_credit;
+      stat_r.retry <= retry;
+      stat_r.retry_class <= head_class;
+      stat_r.grant <= grant;
+      stat_r.grant_class <= grant_class;
+      err_r.valid <= error_event;
+      err_r.code <= error_code;
+      err_r.src_id <= i_req.src_id;
+      err_r.addr <= i_req.addr;
+      err_r.txn_id <= i_req.txn_id;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept_new || accept_credit) begin
+      alloc_r.id <= accept_credit ? credit_id : head_id;
+      alloc_r.rn <= head_rn;
+      alloc_r.src_id <= i_req.src_id;
+      alloc_r.txn_id <= i_req.txn_id;
+      alloc_r.opcode <= i_req.opcode;
+      alloc_r.size <= i_req.size;
+      alloc_r.addr <= i_req.addr;
+      alloc_r.qos <= i_req.qos;
+      alloc_r.part_id <= head_part;
+      alloc_r.below_min <= accept_credit ? credit_below_min : head_below_min;
+      alloc_r.exp_comp_ack <= i_req.exp_comp_ack;
+      alloc_r.excl <= i_req.excl;
+      alloc_r.snoop_me <= i_req.snoop_me;
+      alloc_r.stash_nid_valid <= i_req.stash_nid_valid;
+      alloc_r.stash_nid <= i_req.stash_nid;
+    end
+  end
+
+  assign o_alloc_valid = alloc_valid_r;
+  assign o_alloc = alloc_r;
+  assign o_stat = stat_r;
+  assign o_err = err_r;
+
+`ifndef SYNTHESIS
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_pop |-> i_req_valid);
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {accept_new, accept_credit, retry, error_reply, drop_return, release_credit && credit_return}
+  ));
+  a_rsp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_count_r <= RSP_COUNT_W'(RSP_DEPTH));
+  a_rsp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(rsp_count_r) + 32'(rsp_push_head) + 32'(grant) <= RSP_DEPTH);
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp
+  ));
+  a_dat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dat_send_valid && !i_dat_send_ready |=> o_dat_send_valid && $stable(
+      o_dat_send
+  ));
+  a_grant_has_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant |-> waiting_r[grant_class][grant_part] != '0);
+  a_grant_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant |-> retry_count_t'(grant_idx) < queue_count[grant_class][grant_rn]);
+`endif
+
+endmodule
