@@ -5,7 +5,7 @@ test_name=${1:-}
 variant=${2:-MESH}
 seed=${3:-1}
 build=build
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 vflags=(--binary --timing --assert -Wno-fatal -O2 -j "$jobs" --x-assign unique --x-initial unique)
 known=dv/tests/cases/known_failures.txt
 mkdir -p "$build/logs"

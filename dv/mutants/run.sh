@@ -5,45 +5,57 @@ set -u
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
 root=build/mutants
+parallel=${MUTANT_PARALLEL:-4}
 mkdir -p "$root"
-killed=0
-survived=0
-waived=0
-skipped=0
 
-while IFS=$'\t' read -r id file line old new test; do
-  [ "$id" = id ] && continue
-  [ "$test" = pending ] && { skipped=$((skipped + 1)); continue; }
-  copy=$root/$id
+# run_one <id> <file> <line> <old> <new> <test>; prints one status line
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$root/$id current indent tname tvariant tseed
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv Makefile "$copy/"
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "GONE $id $file:$line (line changed; row to be removed)"
-    survived=$((survived + 1))
-    continue
+    echo "GONE $id $file:$line"
+    return
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
-  MUTANT_TEXT="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_TEXT"]; next } { print }' \
+  MUTANT_TEXT="$indent$new" awk -v n="$line" \
+    'NR == n { print ENVIRON["MUTANT_TEXT"]; next } { print }' \
     "$copy/$file" >"$copy/$file.tmp" && mv "$copy/$file.tmp" "$copy/$file"
   read -r tname tvariant tseed <<<"$test"
-  (cd "$copy" && bash dv/regress.sh "$tname" "${tvariant:-MESH}" "${tseed:-1}") >"$copy/result.log" 2>&1
+  (cd "$copy" && JOBS=2 bash dv/regress.sh "$tname" "${tvariant:-MESH}" "${tseed:-1}") \
+    >"$copy/result.log" 2>&1
   if grep -q "^FAIL build" "$copy/result.log"; then
-    echo "NOBUILD $id $file:$line (row to be removed)"
-    survived=$((survived + 1))
+    echo "NOBUILD $id $file:$line"
   elif grep -q "^FAIL " "$copy/result.log"; then
     echo "KILLED $id by $test"
-    killed=$((killed + 1))
   elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-    echo "WAIVED $id ($(grep "^$id"$'\t' "$waivers" | cut -f2))"
-    waived=$((waived + 1))
+    echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
   else
     echo "SURVIVED $id $file:$line with $test"
-    survived=$((survived + 1))
   fi
-done <"$table"
+}
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $skipped pending"
-echo "$killed passed, $survived failed"
-[ "$survived" -eq 0 ]
+results=$(mktemp)
+pending=0
+while IFS=$'\t' read -r id file line old new test; do
+  [ "$id" = id ] && continue
+  if [ "$test" = pending ]; then
+    pending=$((pending + 1))
+    continue
+  fi
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" >>"$results" &
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+done <"$table"
+wait
+
+sort "$results"
+killed=$(grep -c "^KILLED" "$results")
+waived=$(grep -c "^WAIVED" "$results")
+failed=$(grep -Ec "^(SURVIVED|GONE|NOBUILD)" "$results")
+rm -f "$results"
+echo "mutants: $killed killed, $waived waived, $failed not killed, $pending pending"
+echo "$((killed + waived)) passed, $failed failed"
+[ "$failed" -eq 0 ]
