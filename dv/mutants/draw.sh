@@ -37,11 +37,13 @@ mutate() {
   return 1
 }
 
-[ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' >"$table"
-next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+[ -f "$table" ] || printf '# Deliberate test bugs: one-line faults applied to a copy of the tree, never to the product. Each row must be caught by its test.\nid\tfile\tline\told\tnew\ttest\n' >"$table"
+next_id=$(($(grep -c "^M" "$table") + 1))
 all=$(mktemp)
 candidates "$@" | while IFS=: read -r file line text; do
-  mutate "$text" >/dev/null && printf '%s:%s:%s\n' "$file" "$line" "$text"
+  if mutate "$text" >/dev/null; then
+    printf '%s:%s:%s\n' "$file" "$line" "$text"
+  fi
 done >"$all"
 half=$((count / 2))
 {

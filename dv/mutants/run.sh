@@ -41,7 +41,7 @@ run_one() {
 results=$(mktemp)
 pending=0
 while IFS=$'\t' read -r id file line old new test; do
-  [ "$id" = id ] && continue
+  case "$id" in id | \#*) continue ;; esac
   if [ "$test" = pending ]; then
     pending=$((pending + 1))
     continue
