@@ -1,11 +1,12 @@
 // Line hazard CAM with per-line wait chains
 //
-// Every admitted request is written into the CAM on its own ID. Only the tail of
-// a line's chain takes part in the insert compare, so a hit links the request
-// behind exactly one entry and a miss makes it the head of a new chain. Heads
-// send one lookup each to the filter, and a retiring head hands the line to its
-// successor, which then sends its own lookup. Back-invalidation slots search the
-// CAM for a head on their line that has already passed its lookup.
+// Every admitted request is written into the CAM on its own ID in the cycle its
+// alloc arrives. Only the tail of a line's chain takes part in the insert
+// compare, so a hit links the request behind exactly one entry and a miss makes
+// it the head of a new chain. Heads send one lookup each to the filter, and a
+// retiring head hands the line to its successor, which then sends its own
+// lookup. Back-invalidation slots search the CAM for a head on their line that
+// has already passed its lookup.
 module ahn_hazard
   import ahn_pkg::*;
 (
@@ -62,10 +63,10 @@ module ahn_hazard
   id_t [ENTRIES-1:0] next_r;
   request_t [ENTRIES-1:0] request_r;
 
-  // Insert stage
-  logic insert_valid_r;
-  id_t insert_id_r;
-  request_t insert_r;
+  // Insert
+  logic insert_valid;
+  id_t insert_id;
+  request_t insert_request;
 
   // Lookup output
   logic lookup_valid_r;
@@ -101,24 +102,18 @@ module ahn_hazard
 
   id_t search_id;
 
-  // Register the alloc
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      insert_valid_r <= 1'b0;
-    end else begin
-      insert_valid_r <= i_alloc_valid && (i_alloc.id < ID_W'(ENTRIES));
-    end
-  end
+  // Incoming alloc
+  // The ingress registers its alloc, so we compare it against the CAM in the
+  // cycle it arrives instead of registering it again here.
+  assign insert_valid = i_alloc_valid && (i_alloc.id < ID_W'(ENTRIES));
+  assign insert_id = i_alloc.id;
 
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
-      insert_id_r <= i_alloc.id;
-      insert_r.line <= pa_line(i_alloc.addr);
-      insert_r.opcode <= i_alloc.opcode;
-      insert_r.rn <= i_alloc.rn;
-      insert_r.part_id <= i_alloc.part_id;
-      insert_r.below_min <= i_alloc.below_min;
-    end
+  always_comb begin
+    insert_request.line = pa_line(i_alloc.addr);
+    insert_request.opcode = i_alloc.opcode;
+    insert_request.rn = i_alloc.rn;
+    insert_request.part_id = i_alloc.part_id;
+    insert_request.below_min = i_alloc.below_min;
   end
 
   // Per-entry compare and decode
@@ -129,17 +124,17 @@ module ahn_hazard
   // request becomes the head instead.
   always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
-      insert_select[j] = insert_valid_r && (insert_id_r == ID_W'(j));
+      insert_select[j] = insert_valid && (insert_id == ID_W'(j));
       retire_select[j] = i_retire_valid && (i_retire.id == ID_W'(j));
       response_select[j] = i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_LOOKUP)
           && (i_sf_rsp.id == ID_W'(j));
-      tail_match[j] = valid_r[j] && tail_r[j] && (request_r[j].line == insert_r.line);
-      link_select[j] = insert_valid_r && tail_match[j] && !retire_select[j];
+      tail_match[j] = valid_r[j] && tail_r[j] && (request_r[j].line == insert_request.line);
+      link_select[j] = insert_valid && tail_match[j] && !retire_select[j];
     end
   end
 
   assign insert_linked   = |link_select;
-  assign insert_new_head = insert_valid_r && !insert_linked;
+  assign insert_new_head = insert_valid && !insert_linked;
 
   // Wake the successor of a retiring head
   always_comb begin
@@ -233,10 +228,10 @@ module ahn_hazard
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < ENTRIES; j++) begin
       if (insert_select[j]) begin
-        request_r[j] <= insert_r;
+        request_r[j] <= insert_request;
       end
       if (link_select[j]) begin
-        next_r[j] <= insert_id_r;
+        next_r[j] <= insert_id;
       end
     end
   end
@@ -261,8 +256,8 @@ module ahn_hazard
       lookup_id_r <= pick_id;
       lookup_request_r <= request_t'(pick_request);
     end else if (lookup_from_insert) begin
-      lookup_id_r <= insert_id_r;
-      lookup_request_r <= insert_r;
+      lookup_id_r <= insert_id;
+      lookup_request_r <= insert_request;
     end
   end
 
@@ -338,7 +333,7 @@ module ahn_hazard
 
   always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
-      line_match[j] = valid_r[j] && (request_r[j].line == insert_r.line);
+      line_match[j] = valid_r[j] && (request_r[j].line == insert_request.line);
     end
   end
 
@@ -357,10 +352,10 @@ module ahn_hazard
   assert property (i_alloc_valid |-> i_alloc.id < ID_W'(ENTRIES));
 
   a_insert_free_id :
-  assert property (insert_valid_r |-> (valid_r & insert_select) == '0);
+  assert property (insert_valid |-> (valid_r & insert_select) == '0);
 
   a_one_tail_per_line :
-  assert property (insert_valid_r |-> $onehot0(tail_match));
+  assert property (insert_valid |-> $onehot0(tail_match));
 
   a_new_head_alone :
   assert property (insert_new_head |-> (line_match & ~retire_select) == '0);

@@ -4,7 +4,8 @@
 // beside it. An age matrix records, for every pair of waiting IDs, which one
 // arrived first, so the oldest of any eligible subset is found in one cycle
 // without a search. The eligible mask is where a scheduler chooses which IDs
-// may go.
+// may go. A request that the port sends in the cycle it arrives is stored for
+// its line but never becomes pending.
 module ahn_mem_queue
   import ahn_pkg::*;
 (
@@ -13,6 +14,7 @@ module ahn_mem_queue
 
     input logic     i_push_valid,
     input mem_req_t i_push,
+    input logic     i_push_direct,
 
     input  id_mask_t i_eligible,
     output id_mask_t o_pending,
@@ -38,12 +40,14 @@ module ahn_mem_queue
   mem_req_t [NUM_ID-1:0] request_r;
   logic     [ PAIRS-1:0] older_r;
   id_mask_t              push_hit;
+  id_mask_t              wait_hit;
   id_mask_t              eligible;
   id_mask_t              oldest;
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
       push_hit[id] = i_push_valid && (i_push.id == id_t'(id));
+      wait_hit[id] = push_hit[id] && !i_push_direct;
     end
   end
 
@@ -53,7 +57,7 @@ module ahn_mem_queue
       pending_r <= '0;
     end else begin
       for (int id = 0; id < NUM_ID; id++) begin
-        if (push_hit[id]) begin
+        if (wait_hit[id]) begin
           pending_r[id] <= 1'b1;
         end else if (i_pop && (o_pick_id == id_t'(id))) begin
           pending_r[id] <= 1'b0;
@@ -78,9 +82,9 @@ module ahn_mem_queue
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           older_r[pair_index(row, column)] <= 1'b0;
-        end else if (push_hit[row]) begin
+        end else if (wait_hit[row]) begin
           older_r[pair_index(row, column)] <= 1'b1;
-        end else if (push_hit[column]) begin
+        end else if (wait_hit[column]) begin
           older_r[pair_index(row, column)] <= 1'b0;
         end
       end
@@ -136,6 +140,9 @@ module ahn_mem_queue
   a_pop_not_pushed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pop && i_push_valid |-> (i_push.id != o_pick_id));
+  a_direct_not_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push_valid && i_push_direct |-> !i_pop);
 `endif
 
 endmodule

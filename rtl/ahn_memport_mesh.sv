@@ -1,11 +1,12 @@
 // Memory port to the subordinate on the fabric
 //
-// Requests from the tracker and from back-invalidation wait in the memory
-// request queue and leave on TXREQ oldest first while fewer than mem_slots
-// requests are outstanding. A write sends its line through the data buffer
-// when the subordinate's DBIDResp arrives and is done once its Comp has come
-// and its last beat has left. A home read is done when both CompData beats are
-// in. A DMT read keeps its slot until its ID retires.
+// Requests from the tracker and from back-invalidation leave on TXREQ oldest
+// first while fewer than mem_slots requests are outstanding, straight away when
+// nothing waits and otherwise through the memory request queue. A write sends
+// its line through the data buffer when the subordinate's DBIDResp arrives and
+// is done once its Comp has come and its last beat has left. A home read is
+// done when both CompData beats are in, and a DMT read keeps its slot until its
+// ID retires.
 module ahn_memport_mesh
   import ahn_pkg::*;
 (
@@ -123,32 +124,54 @@ module ahn_memport_mesh
   id_mask_t              pending;
   logic                  pick_valid;
   id_t                   pick_id;
-  /* verilator lint_off UNUSEDSIGNAL */  // bypass_tokens is read only by a bandwidth regulator
   mem_req_t              pick;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  txreq_free;
+  logic                  direct;
+  logic                  queue_pop;
   logic                  issue;
+  id_t                   issue_id;
+  id_mask_t              issue_hit;
+  /* verilator lint_off UNUSEDSIGNAL */  // bypass_tokens is read only by a bandwidth regulator
+  mem_req_t              issue_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [SLOT_W-1:0] slots_used_r;
   logic                  slot_free;
   id_t                   err_line_id;
   line_t                 err_line;
 
   ahn_mem_queue u_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(push),
-      .i_push      (push_req),
-      .i_eligible  ('1),
-      .o_pending   (pending),
-      .o_pick_valid(pick_valid),
-      .o_pick_id   (pick_id),
-      .o_pick      (pick),
-      .i_pop       (issue),
-      .i_line_id   (err_line_id),
-      .o_line      (err_line)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (push),
+      .i_push       (push_req),
+      .i_push_direct(direct),
+      .i_eligible   ('1),
+      .o_pending    (pending),
+      .o_pick_valid (pick_valid),
+      .o_pick_id    (pick_id),
+      .o_pick       (pick),
+      .i_pop        (queue_pop),
+      .i_line_id    (err_line_id),
+      .o_line       (err_line)
   );
 
   assign slot_free = (slots_used_r < SLOT_W'(i_cfg.mem_slots));
-  assign issue = pick_valid && slot_free && (!o_txreq_valid || i_txreq_ready);
+  assign txreq_free = !o_txreq_valid || i_txreq_ready;
+
+  // Direct issue
+  // A request taken while nothing waits in the queue is the oldest, so we send
+  // it without the round trip through the queue.
+  assign direct = push && (pending == '0) && slot_free && txreq_free;
+  assign queue_pop = pick_valid && slot_free && txreq_free;
+  assign issue = direct || queue_pop;
+  assign issue_id = direct ? push_req.id : pick_id;
+  assign issue_req = direct ? push_req : pick;
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      issue_hit[id] = issue && (issue_id == id_t'(id));
+    end
+  end
 
   // TXREQ
   always_ff @(posedge i_clk) begin
@@ -164,24 +187,24 @@ module ahn_memport_mesh
   always_ff @(posedge i_clk) begin
     if (issue) begin
       o_txreq <= '0;
-      o_txreq.qos <= pick.qos;
+      o_txreq.qos <= issue_req.qos;
       o_txreq.tgt_id <= i_sn_nid;
       o_txreq.src_id <= i_home_nid;
-      o_txreq.txn_id <= txn_t'(pick_id);
+      o_txreq.txn_id <= txn_t'(issue_id);
       o_txreq.size <= size_t'(LINE_OFFSET_W);
-      o_txreq.addr <= {pick.line, LINE_OFFSET_W'(0)};
-      o_txreq.part_id <= pick.part_id;
-      unique case (pick.op)
+      o_txreq.addr <= {issue_req.line, LINE_OFFSET_W'(0)};
+      o_txreq.part_id <= issue_req.part_id;
+      unique case (issue_req.op)
         MEM_READ_DMT: begin
           o_txreq.opcode <= REQ_READ_NO_SNP;
-          o_txreq.return_nid <= pick.return_nid;
-          o_txreq.return_txn_id <= pick.return_txn_id;
-          o_txreq.return_resp <= pick.return_resp;
+          o_txreq.return_nid <= issue_req.return_nid;
+          o_txreq.return_txn_id <= issue_req.return_txn_id;
+          o_txreq.return_resp <= issue_req.return_resp;
         end
         MEM_READ_HOME: begin
           o_txreq.opcode <= REQ_READ_NO_SNP;
           o_txreq.return_nid <= i_home_nid;
-          o_txreq.return_txn_id <= txn_t'(pick_id);
+          o_txreq.return_txn_id <= txn_t'(issue_id);
           o_txreq.return_resp <= RESP_UC;
         end
         MEM_WRITE_FULL: o_txreq.opcode <= REQ_WRITE_NO_SNP_FULL;
@@ -298,24 +321,6 @@ module ahn_memport_mesh
     err_nxt = err_r;
     done_nxt = done_r;
 
-    // Issue
-    if (issue) begin
-      err_nxt[pick_id] = 1'b0;
-      unique case (pick.op)
-        MEM_READ_DMT: dmt_slot_nxt[pick_id] = 1'b1;
-        MEM_READ_HOME: begin
-          read_wait_nxt[pick_id] = 1'b1;
-          read_half_nxt[pick_id] = 1'b0;
-        end
-        default: begin
-          write_active_nxt[pick_id] = 1'b1;
-          write_dbid_nxt[pick_id]   = 1'b1;
-          write_data_nxt[pick_id]   = 1'b1;
-          write_comp_nxt[pick_id]   = 1'b1;
-        end
-      endcase
-    end
-
     // Subordinate responses
     if (dbid_match) begin
       write_dbid_nxt[rsp_r.id] = 1'b0;
@@ -355,6 +360,29 @@ module ahn_memport_mesh
 
     if (done_pick) begin
       done_nxt[done_pick_id] = 1'b0;
+    end
+
+    // Issue
+    // This step goes last so that the request path from the tracker bypasses
+    // the read-modify-write steps above. An issued ID has nothing else in
+    // flight, so the order does not change the result.
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (issue_hit[id]) begin
+        err_nxt[id] = 1'b0;
+        unique case (issue_req.op)
+          MEM_READ_DMT: dmt_slot_nxt[id] = 1'b1;
+          MEM_READ_HOME: begin
+            read_wait_nxt[id] = 1'b1;
+            read_half_nxt[id] = 1'b0;
+          end
+          default: begin
+            write_active_nxt[id] = 1'b1;
+            write_dbid_nxt[id]   = 1'b1;
+            write_data_nxt[id]   = 1'b1;
+            write_comp_nxt[id]   = 1'b1;
+          end
+        endcase
+      end
     end
   end
 
@@ -440,7 +468,7 @@ module ahn_memport_mesh
     o_send.resp = RESP_I;
     o_send.resp_err = RESPERR_OK;
     o_send.qos = qos_r[send_head.id];
-    o_send.use_mask = (op_r[send_head.id] == MEM_WRITE_PTL);
+    o_send.be_sel = (op_r[send_head.id] == MEM_WRITE_PTL) ? DAT_BE_NO_MEMORY : DAT_BE_ALL;
     o_send.zero_data = 1'b0;
   end
 
@@ -532,6 +560,10 @@ module ahn_memport_mesh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_req_ready && o_binv_req_ready));
   a_req_id_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !busy[push_req.id]);
+  a_issue_id_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> !(dmt_slot_r[issue_id] || read_wait_r[issue_id] || write_active_r[issue_id] ||
+                done_r[issue_id]));
   a_txreq_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_txreq_valid && !i_txreq_ready |=> o_txreq_valid && $stable(

@@ -437,11 +437,8 @@ module tb_hazard;
     clear_stimulus();
     alloc_on(5, line);
     step();
-    check(!lookup_valid, "lookup one cycle after alloc");
-    clear_stimulus();
-    step();
     check(lookup_valid && lookup.id == 7'd5, $sformatf(
-          "lookup two cycles after alloc: valid %0b ID %0d", lookup_valid, lookup.id));
+          "lookup one cycle after alloc: valid %0b ID %0d", lookup_valid, lookup.id));
     clear_stimulus();
     alloc_on(6, line);
     step();

@@ -238,7 +238,7 @@ module tb_memport;
   task automatic check_latency(input int id);
     longint latency;
     latency = txreq_first[id] - accept_cycle[id];
-    if (latency < 1 || latency > 2) begin
+    if (latency != 1) begin
       $fatal(1, "%s: ID %0d took %0d cycles from acceptance to TXREQ valid", phase, id, latency);
     end
     $display("tb_memport: request to TXREQ valid took %0d cycles", latency);
@@ -267,7 +267,9 @@ module tb_memport;
     passed++;
   endtask
 
-  task automatic check_err(input err_code_e code, input int txn, input int limit);
+  // A memory error also logs the line address of the failed request
+  task automatic check_err(input err_code_e code, input int txn, input int limit,
+                           input bit want_addr = 1'b0, input pa_t addr = '0);
     err_event_t seen;
     int waited;
     waited = 0;
@@ -280,10 +282,13 @@ module tb_memport;
       $fatal(1, "%s: error expected code %0d txn %0d, seen code %0d txn %0d", phase, code, txn,
              seen.code, seen.txn_id);
     end
+    if (want_addr && seen.addr != addr) begin
+      $fatal(1, "%s: error address expected %h, seen %h", phase, addr, seen.addr);
+    end
     passed++;
   endtask
 
-  task automatic check_send(input int id, input txn_t dbid, input bit use_mask, input qos_t qos);
+  task automatic check_send(input int id, input txn_t dbid, input dat_be_e be_sel, input qos_t qos);
     dat_send_t seen;
     int waited;
     waited = 0;
@@ -293,7 +298,7 @@ module tb_memport;
     end
     seen = send_log.pop_front();
     if (seen.id != id_t'(id) || seen.tgt_id != SN || seen.txn_id != dbid ||
-        seen.opcode != DAT_NON_COPY_BACK_WR_DATA || seen.use_mask != use_mask ||
+        seen.opcode != DAT_NON_COPY_BACK_WR_DATA || seen.be_sel != be_sel ||
         seen.zero_data || seen.qos != qos) begin
       $fatal(1, "%s: data send for ID %0d wrong: %p", phase, id, seen);
     end
@@ -367,7 +372,7 @@ module tb_memport;
     read_beat(11, 0, RESPERR_DERR);
     read_beat(11, 1, RESPERR_OK);
     check_done(11, MEM_READ_HOME, 1'b1, 4);
-    check_err(ERR_MEM_READ, 11, 4);
+    check_err(ERR_MEM_READ, 11, 4, 1'b1, want_txreq(request).addr);
     check_quiet();
 
     phase   = "write_ptl_comp_first";
@@ -377,7 +382,7 @@ module tb_memport;
     step(3);
     expect_true(send_log.size() == 0 && !send_valid, "no data before DBIDResp");
     subordinate_rsp(RSP_DBID_RESP, 20, SN, 12'h345, RESPERR_OK);
-    check_send(20, 12'h345, 1'b1, request.qos);
+    check_send(20, 12'h345, DAT_BE_NO_MEMORY, request.qos);
     subordinate_rsp(RSP_COMP, 20, SN, 12'h000, RESPERR_OK);
     check_no_done(6);
     data_sent(20, DB_CLIENT_TRACKER);
@@ -393,14 +398,15 @@ module tb_memport;
     send_ready <= 1'b0;
     subordinate_rsp(RSP_DBID_RESP, 21, SN, 12'h0a1, RESPERR_OK);
     step(3);
-    expect_true(send_valid && send.txn_id == 12'h0a1 && !send.use_mask, "held full-line send");
+    expect_true(send_valid && send.txn_id == 12'h0a1 && send.be_sel == DAT_BE_ALL,
+                "held full-line send");
     send_ready <= 1'b1;
-    check_send(21, 12'h0a1, 1'b0, request.qos);
+    check_send(21, 12'h0a1, DAT_BE_ALL, request.qos);
     data_sent(21, DB_CLIENT_MEMPORT);
     check_no_done(6);
     subordinate_rsp(RSP_COMP, 21, SN, 12'h000, RESPERR_NDERR);
     check_done(21, MEM_WRITE_FULL, 1'b1, 4);
-    check_err(ERR_MEM_WRITE, 21, 4);
+    check_err(ERR_MEM_WRITE, 21, 4, 1'b1, want_txreq(request).addr);
     check_quiet();
 
     phase = "unexpected_responses";
@@ -413,7 +419,7 @@ module tb_memport;
     check_err(ERR_UNEXPECTED_RSP, 22, 4);
     expect_true(send_log.size() == 0, "no send on a DBIDResp from another node");
     subordinate_rsp(RSP_DBID_RESP, 22, SN, 12'h078, RESPERR_OK);
-    check_send(22, 12'h078, 1'b0, request.qos);
+    check_send(22, 12'h078, DAT_BE_ALL, request.qos);
     subordinate_rsp(RSP_DBID_RESP, 22, SN, 12'h079, RESPERR_OK);
     check_err(ERR_UNEXPECTED_RSP, 22, 4);
     subordinate_rsp(RSP_COMP, 22, SN, 12'h000, RESPERR_OK);
@@ -452,7 +458,7 @@ module tb_memport;
       check_txreq(queued[4]);
       retire_id(77);
       subordinate_rsp(RSP_DBID_RESP, 60, SN, 12'h001, RESPERR_OK);
-      check_send(60, 12'h001, 1'b0, queued[4].qos);
+      check_send(60, 12'h001, DAT_BE_ALL, queued[4].qos);
       data_sent(60, DB_CLIENT_MEMPORT);
       subordinate_rsp(RSP_COMP, 60, SN, 12'h000, RESPERR_OK);
       check_done(60, MEM_WRITE_FULL, 1'b0, 4);
@@ -470,7 +476,7 @@ module tb_memport;
       push(1'b0, second);
       check_txreq(first);
       subordinate_rsp(RSP_DBID_RESP, 40, SN, 12'h002, RESPERR_OK);
-      check_send(40, 12'h002, 1'b0, first.qos);
+      check_send(40, 12'h002, DAT_BE_ALL, first.qos);
       step(4);
       expect_true(txreq_log.size() == 0, "DBIDResp frees no slot");
       subordinate_rsp(RSP_COMP, 40, SN, 12'h000, RESPERR_OK);
@@ -478,6 +484,39 @@ module tb_memport;
       data_sent(40, DB_CLIENT_MEMPORT);
       check_done(40, MEM_WRITE_FULL, 1'b0, 4);
       retire_id(41);
+    end
+    check_quiet();
+
+    // A slot frees while a read waits, and a new read arrives in the next cycle
+    phase = "waiting_read_before_new";
+    cfg.mem_slots <= 7'd1;
+    begin
+      mem_req_t first;
+      mem_req_t waiting;
+      mem_req_t late;
+      first = make_req(42, MEM_READ_DMT, 46'h40);
+      waiting = make_req(43, MEM_READ_DMT, 46'h41);
+      late = make_req(44, MEM_READ_HOME, 46'h42);
+      push(1'b0, first);
+      push(1'b0, waiting);
+      check_txreq(first);
+      step(3);
+      expect_true(txreq_log.size() == 0 && !txreq_valid, "second read waits for the slot");
+      fork
+        retire_id(42);
+        begin
+          step();
+          push(1'b0, late);
+        end
+      join
+      check_txreq(waiting);
+      step(3);
+      expect_true(txreq_log.size() == 0 && !txreq_valid, "new read waits behind the older one");
+      retire_id(43);
+      check_txreq(late);
+      read_beat(44, 0, RESPERR_OK);
+      read_beat(44, 1, RESPERR_OK);
+      check_done(44, MEM_READ_HOME, 1'b0, 4);
     end
     check_quiet();
 
@@ -513,7 +552,7 @@ module tb_memport;
       end
       retire_id(30);
       subordinate_rsp(RSP_DBID_RESP, 90, SN, 12'h003, RESPERR_OK);
-      check_send(90, 12'h003, 1'b0, from_binv.qos);
+      check_send(90, 12'h003, DAT_BE_ALL, from_binv.qos);
       subordinate_rsp(RSP_COMP, 90, SN, 12'h000, RESPERR_OK);
       data_sent(90, DB_CLIENT_MEMPORT);
       check_done(90, MEM_WRITE_FULL, 1'b0, 4);
