@@ -184,9 +184,9 @@ Take a ReadShared from requester 5 to a line that no cache holds, in MESH.
    finds partition room and a free ID (say 17), and the request leaves the
    queue as an ``alloc_t`` to the tracker, hazard and data buffer.
 2. The hazard CAM finds no chain for the line, so ID 17 becomes the head
-   and is sent to the filter. A CAM insert is visible to the search of the
-   next cycle through a bypass, so a second request to the line one cycle
-   later still links behind it.
+   and is sent to the filter in the next cycle. The CAM entry is written in
+   the cycle of the insert, so a second request to the line one cycle later
+   already finds it and links behind it.
 3. The filter misses. It allocates a way and writes U, owner 5, presence
    {5}. If the set was full, the victim moves to a back-invalidation slot
    in the same pass.
@@ -429,8 +429,8 @@ Latency
    * - Filter-missing read, RXREQ flit to TXREQ flit (no wait, no retry,
        credits available)
      - 9 cycles
-     - RX queue 1, ingress 1, hazard 1, filter 4, tracker and memory port
-       1, TX register 1
+     - RX queue 1, ingress 1, hazard 1, filter 3, tracker 1, memory port
+       1, TX register 1 (measured by ``top_smoke``)
    * - CompAck on RXRSP to its ID free for reuse
      - 2 cycles
      - RX 1, retire 1
