@@ -96,6 +96,7 @@ module tb_sf;
   int drained_bypass_cycles = 0;
   int queue_full_cycles = 0;
   int park_cycles = 0;
+  int same_set_double_cycles = 0;
 
   function automatic void fail(string message);
     $fatal(1, "tb_sf: FAIL %s: %s", case_name, message);
@@ -407,6 +408,9 @@ module tb_sf;
         drained_bypass_cycles++;
       if (u_dut.queue_full) queue_full_cycles++;
       if (u_dut.s4_valid_r && u_dut.s4_park_r) park_cycles++;
+      if (u_dut.s3_valid_r && u_dut.s4_valid_r && u_dut.s4_new_double_r
+          && (u_dut.s3_op_r.set == u_dut.s4_op_r.set))
+        same_set_double_cycles++;
 
       @(posedge clk);
       #1;

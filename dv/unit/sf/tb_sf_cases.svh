@@ -519,6 +519,104 @@ task automatic case_reset_mid_traffic();
   finish_case();
 endtask
 
+// A miss right behind the lookup that finds a double error in its set
+task automatic case_poison_bypass();
+  int sets[$] = '{1700, 1703, 1706};
+  req_op_e first_opcodes[$] = '{REQ_READ_NO_SNP, REQ_READ_SHARED, REQ_READ_UNIQUE};
+  req_op_e miss_opcodes[$] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_CLEAN};
+  int bad_ways[$];
+  logic [77:0] bad_words[$];
+  logic [77:0] words[SF_WAYS];
+  line_t lines[$];
+  int poison_count;
+  case_name = "sf_poison_bypass";
+  same_set_double_cycles = 0;
+
+  foreach (sets[round]) begin
+    int set = sets[round];
+    int way;
+    int first_id;
+    int miss_id;
+    line_t bad_line = make_line(set, 20 + round);
+    line_t kept_line = make_line(set, 21 + round);
+    line_t first_line;
+    line_t miss_line = make_line(set, 300 + round);
+
+    // Full set, then two bits flipped in the way of one line
+    fill_set(set, 20, SF_WAYS);
+    wait_idle();
+    find_way(bad_line, way);
+    check(way >= 0, "line to damage not found in the macros");
+    peek_set(set, words);
+    flip_bit(set, way, 4 + round * 9);
+    flip_bit(set, way, 47 + round * 5);
+    words[way][4+round*9]  = ~words[way][4+round*9];
+    words[way][47+round*5] = ~words[way][47+round*5];
+    bad_ways.push_back(way);
+    bad_words.push_back(words[way]);
+    model.plant_double(set, way, line_tag(bad_line), 1);
+
+    // Back to back, so the miss is in S3 while the first lookup is in S4
+    case (round)
+      0: first_line = kept_line;
+      1: first_line = make_line(set, 200);
+      default: first_line = bad_line;
+    endcase
+    first_id = send_lookup(first_opcodes[round], 2, first_line);
+    miss_id  = send_lookup(miss_opcodes[round], 3, miss_line);
+    wait_answer(first_id);
+    wait_answer(miss_id);
+    check(accept_cycle[miss_id] == accept_cycle[first_id] + 1, $sformatf(
+          "lookups accepted %0d cycles apart", accept_cycle[miss_id] - accept_cycle[first_id]));
+    check(answer[miss_id].broadcast && !answer[miss_id].hit,
+          "miss behind the double error not broadcast");
+    release_id(first_id, first_line);
+    release_id(miss_id, miss_line);
+    wait_idle();
+  end
+
+  check(same_set_double_cycles >= sets.size(), $sformatf(
+        "a lookup sat in S3 behind a new double error of its set %0d times, expected %0d",
+        same_set_double_cycles,
+        sets.size()
+        ));
+
+  // One table entry per damaged way
+  poison_count = 0;
+  for (int index = 0; index < POISON_ENTRIES; index++) begin
+    if (stat.poison[index].valid) poison_count++;
+  end
+  check(poison_count == sets.size(), $sformatf(
+        "%0d poisoned-way entries for %0d damaged ways", poison_count, sets.size()));
+  check(!stat.poison_overflow, "poisoned-way table overflowed");
+  foreach (sets[round]) begin
+    int entries = 0;
+    for (int index = 0; index < POISON_ENTRIES; index++) begin
+      if (stat.poison[index].valid && stat.poison[index].set == sf_set_t'(sets[round])
+          && stat.poison[index].way == sf_way_t'(bad_ways[round]))
+        entries++;
+    end
+    check(entries == 1, $sformatf(
+          "set %0d way %0d is in the table %0d times", sets[round], bad_ways[round], entries));
+  end
+
+  // The damaged word is never rewritten
+  foreach (sets[round]) begin
+    peek_set(sets[round], words);
+    check(words[bad_ways[round]] == bad_words[round], $sformatf(
+          "poisoned way %0d of set %0d was written", bad_ways[round], sets[round]));
+  end
+
+  // The rest of each set is intact and the missed lines stay out
+  foreach (sets[round]) begin
+    foreach (model.lines[sets[round]][way])
+    lines.push_back(make_line(sets[round], int'(model.lines[sets[round]][way].tag)));
+    lines.push_back(make_line(sets[round], 300 + round));
+  end
+  verify_lines(lines);
+  finish_case();
+endtask
+
 task automatic run_cases();
   case_init_random();
   case_latency();
@@ -534,4 +632,5 @@ task automatic run_cases();
   case_reinit();
   case_random();
   case_reset_mid_traffic();
+  case_poison_bypass();
 endtask
