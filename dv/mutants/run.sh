@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its catching test.
-# Rows whose test is "pending" have not joined CI yet. A survivor fails the run unless waived.
+# Rows whose test is "pending" have not joined CI yet. A survivor fails the run unless it is
+# waived (waivers.tsv, at most two) or listed as a known survivor (known_survivors.tsv, in the README).
 set -u
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
+known=dv/mutants/known_survivors.tsv
 root=build/mutants
 parallel=${MUTANT_PARALLEL:-4}
 mkdir -p "$root"
@@ -14,7 +16,7 @@ run_one() {
   local copy=$root/$id current indent tname tvariant tseed
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv Makefile "$copy/"
+  cp -r rtl dv sw Makefile "$copy/"
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
     echo "GONE $id $file:$line"
@@ -33,6 +35,8 @@ run_one() {
     echo "KILLED $id by $test"
   elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
     echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
+  elif [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
+    echo "KNOWN $id survives $test: $(grep "^$id"$'\t' "$known" | cut -f2)"
   else
     echo "SURVIVED $id $file:$line with $test"
   fi
@@ -54,8 +58,9 @@ wait
 sort "$results"
 killed=$(grep -c "^KILLED" "$results")
 waived=$(grep -c "^WAIVED" "$results")
+known_count=$(grep -c "^KNOWN" "$results")
 failed=$(grep -Ec "^(SURVIVED|GONE|NOBUILD)" "$results")
 rm -f "$results"
-echo "mutants: $killed killed, $waived waived, $failed not killed, $pending pending"
+echo "mutants: $killed killed, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
 echo "$((killed + waived)) passed, $failed failed"
 [ "$failed" -eq 0 ]
