@@ -119,6 +119,7 @@ typedef struct txn_rec {
   uint8_t snp_data[64];
   uint64_t snp_mask;
   int snp_dirty;
+  int snp_err;
   int decided;
   exp_msg exp[MAX_EXP];
   int nexp;
@@ -130,7 +131,9 @@ typedef struct txn_rec {
   uint64_t wr_mask;
   int sub_dbid, wr_issued;
   int hread_beats;
-  int r_resp, r_err;
+  int r_resp;
+  int r_beat_err[2];
+  int hread_err;
   int r_from_mem;
   uint8_t r_mem[64];
   int after_hread;        /* what the home does once memory data is in the buffer */
@@ -157,8 +160,12 @@ static long g_grants[NUM_CLASS];
 static long g_wait_worst[NUM_CLASS];
 static long g_wait_count[NUM_CLASS];
 static long g_retry_overflow;
-enum { ERR_BAD_OPCODE = 1, ERR_BAD_SIZE = 2, ERR_BAD_SLICE = 3, ERR_BAD_SOURCE = 4, ERR_NO_CREDIT = 0xa };
-static int g_log_valid, g_log_code, g_log_src, g_log_txn, g_log_overflow;
+enum { ERR_BAD_OPCODE = 1, ERR_BAD_SIZE = 2, ERR_BAD_SLICE = 3, ERR_BAD_SOURCE = 4, ERR_MEM_READ = 5,
+       ERR_MEM_WRITE = 6, ERR_SNOOP = 7, ERR_NO_CREDIT = 0xa };
+enum { UNIT_INGRESS = 0 };
+
+/* Error log. A field of -1 is one the specification leaves open, which the testbench does not check. */
+static int g_log_valid, g_log_code, g_log_unit, g_log_src, g_log_txn, g_log_overflow;
 static unsigned g_log_status;
 static uint64_t g_log_addr;
 static int g_err_resperr_read = RESPERR_NDERR;
@@ -174,11 +181,12 @@ static int fail(const char *fmt, ...) {
 
 static int rn_unique(int s);
 
-static void log_error(int code, int src, uint64_t addr, int txn) {
+static void log_error(int code, int unit, int src, uint64_t addr, int txn) {
   g_log_status |= 1u << code;
   if (g_log_valid) { g_log_overflow = 1; return; }
   g_log_valid = 1;
   g_log_code = code;
+  g_log_unit = unit;
   g_log_src = src;
   g_log_addr = addr;
   g_log_txn = txn;
@@ -188,8 +196,8 @@ void cm_log_clear(void) { g_log_valid = 0; g_log_overflow = 0; g_log_status = 0;
 
 int cm_log_status(void) { return (int)g_log_status; }
 
-int cm_log_view(int *code, int *src, long long *addr, int *txn, int *overflow) {
-  *code = g_log_code; *src = g_log_src; *addr = (long long)g_log_addr; *txn = g_log_txn;
+int cm_log_view(int *code, int *unit, int *src, long long *addr, int *txn, int *overflow) {
+  *code = g_log_code; *unit = g_log_unit; *src = g_log_src; *addr = (long long)g_log_addr; *txn = g_log_txn;
   *overflow = g_log_overflow;
   return g_log_valid;
 }
@@ -372,11 +380,11 @@ int cm_rxreq(int src, int txn, int opcode, int size, long long addr, int qos, in
 
   if (opcode == REQ_PCRD_RETURN) {
     if (r < 0) {
-      log_error(ERR_BAD_SOURCE, src, (uint64_t)addr, txn);
+      log_error(ERR_BAD_SOURCE, UNIT_INGRESS, src, (uint64_t)addr, txn);
       return 0;
     }
     if (g_credit[r][pcrd_type & 3][part & 15] > 0) g_credit[r][pcrd_type & 3][part & 15]--;
-    else log_error(ERR_NO_CREDIT, src, (uint64_t)addr, txn);
+    else log_error(ERR_NO_CREDIT, UNIT_INGRESS, src, (uint64_t)addr, txn);
     return 0;
   }
 
@@ -392,7 +400,7 @@ int cm_rxreq(int src, int txn, int opcode, int size, long long addr, int qos, in
   else if (!size_legal(opcode, size, (uint64_t)addr)) error = ERR_BAD_SIZE;
   else if ((((uint64_t)addr >> 6) & 0xf) != (uint64_t)g_slice) error = ERR_BAD_SLICE;
   else if (error) error = ERR_NO_CREDIT;
-  if (error) log_error(error, src, (uint64_t)addr, txn);
+  if (error) log_error(error, UNIT_INGRESS, src, (uint64_t)addr, txn);
 
   if (find_pend(src, txn)) return fail("requester node 0x%02x reused TxnID 0x%03x while outstanding", src, txn);
   pend_req *p = new_pend();
@@ -507,7 +515,7 @@ static void serialize(txn_rec *t) {
   t->e_pres = L->sf_pres;
   t->q = -1;
   if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r) t->q = L->sf_owner;
-  t->r_err = RESPERR_OK;
+  t->r_beat_err[0] = t->r_beat_err[1] = RESPERR_OK;
 
   if (op == REQ_READ_NO_SNP) {
     t->r_resp = RESP_I;
@@ -645,7 +653,7 @@ static txn_rec *start_txn(int id, uint64_t line, int *status) {
 
 static int handle_snp(txn_rec *t, int tgt_rn, int opcode, int fwd_nid, int fwd_txn,
                       int *e_opcode, int *e_fwd_nid, int *e_fwd_txn);
-static int sub_data(txn_rec *t, int data_id);
+static int sub_data(txn_rec *t, int data_id, int resp_err);
 static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err);
 static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err,
                       int data_id, uint32_t be, const uint8_t *data);
@@ -683,7 +691,7 @@ static int bind_txn(txn_rec *t, int src, int txn) {
                            (unsigned long long)t->line, op_name(t->req.opcode), t->req.rn);
       else { del_exp(t, h); t->owe_hread = 1; t->hread_beats = 0; }
     } else if (e->kind == EV_SUBDAT) {
-      st = sub_data(t, e->data_id);
+      st = sub_data(t, e->data_id, e->resp_err);
     } else {
       st = handle_dat(t, e->src, e->opcode, e->resp, e->fwd_state, e->resp_err, e->data_id, e->be, e->data);
     }
@@ -700,6 +708,9 @@ static void decide_read(txn_rec *t) {
   for (int i = 0; i < NUM_RN; i++)
     if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
   t->decided = 1;
+
+  /* Dirty data that came back with an error is dropped, so the line falls back to memory */
+  if (t->snp_err && t->snp_dirty) memcpy(t->L->gold, t->L->mem, 64);
 
   if (op == REQ_READ_UNIQUE) {
     if (t->snp_mask == FULL_MASK) {
@@ -723,7 +734,7 @@ static void decide_read(txn_rec *t) {
   t->r_resp = fwd_resp;
   if (kind == 2 || kind == 5) {
     /* forwarded; dirty data passed to the home goes to memory */
-    if (kind == 5 && resp_dirty(t->resp_state[q])) {
+    if (kind == 5 && resp_dirty(t->resp_state[q]) && !t->snp_err) {
       memcpy(t->wr_data, t->snp_data, 64);
       t->wr_mask = FULL_MASK;
       add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
@@ -751,11 +762,26 @@ static void decide_binv(txn_rec *t) {
   for (int i = 0; i < NUM_RN; i++)
     if ((t->snp_sent & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
   t->decided = 1;
-  if (t->snp_dirty) {
+  if (t->snp_dirty && t->snp_err) {
+    memcpy(t->L->gold, t->L->mem, 64);
+  } else if (t->snp_dirty) {
     memcpy(t->wr_data, t->snp_data, 64);
     t->wr_mask = t->snp_mask;
     add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
   }
+}
+
+/* A snoop response or snoop data beat carried an error. The specification leaves R's
+   response open where R would be served by DMT or from a full snooped line, so those
+   cases stop the run rather than pass unpredicted. */
+static int snoop_error(txn_rec *t, int r, int kind) {
+  if (!t->binv && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
+    return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
+                r, t->id, op_name(t->req.opcode), kind);
+  if (!t->snp_err) log_error(ERR_SNOOP, -1, -1, t->line << 6, -1);
+  else if (g_log_valid && g_log_overflow == 0) g_log_overflow = -1;
+  t->snp_err = 1;
+  return 0;
 }
 
 static int handle_snp(txn_rec *t, int r, int opcode, int fwd_nid, int fwd_txn,
@@ -826,6 +852,7 @@ static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_state[r] = resp;
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == RSP_SNP_RESP_FWDED ? 2 : 1;
+  if (resp_err != RESPERR_OK && snoop_error(t, r, t->resp_kind[r])) return 1;
   if (t->binv) decide_binv(t); else decide_read(t);
   return try_complete(t);
 }
@@ -850,6 +877,7 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_state[r] = resp;
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == DAT_SNP_RESP_DATA_PTL ? 4 : opcode == DAT_SNP_RESP_DATA_FWDED ? 5 : 3;
+  if (resp_err != RESPERR_OK && snoop_error(t, r, t->resp_kind[r])) return 1;
   for (int b = 0; b < 32; b++)
     if ((be >> b) & 1) {
       t->snp_data[data_id * 32 + b] = data[b];
@@ -1145,29 +1173,55 @@ int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int
   *e_resp = t->exp[i].resp;
   *e_resp_err = t->exp[i].resp_err;
   e_be[0] = 0xffffffffu;
-  memcpy(ed, t->L->gold + 32 * data_id, 32);
+  /* a DERR beat carries data that must not be used, so its bytes are not compared */
+  if (t->exp[i].resp_err != RESPERR_DERR) memcpy(ed, t->L->gold + 32 * data_id, 32);
   bytes_to_bits(ed, e_data);
   del_exp(t, i);
   g_checks++;
   return try_complete(t);
 }
 
-/* Memory data of a home read reached the buffer */
-static int sub_data(txn_rec *t, int data_id) {
+/* Memory data of a home read reached the buffer. An error on either beat spoils the memory part
+   of the line, so R gets DERR on both beats and the write-back keeps only snooped bytes. After a
+   snoop error those bytes are bad as well, and a read then writes nothing back. */
+static int sub_data(txn_rec *t, int data_id, int resp_err) {
   if (!t->owe_hread || (t->hread_beats & (1 << data_id)))
     return fail("memory data beat %d on ID %d, which has no home read outstanding", data_id, t->id);
   t->hread_beats |= 1 << data_id;
+  if (resp_err != RESPERR_OK) {
+    /* whether a second bad beat of one read counts as a second error is left open */
+    if (!t->hread_err) log_error(ERR_MEM_READ, -1, -1, t->line << 6, -1);
+    else if (g_log_valid && g_log_overflow == 0) g_log_overflow = -1;
+    t->hread_err = 1;
+  }
   if (t->hread_beats == 3) {
-    t->owe_hread = 0;
     int rr = t->req.rn;
-    add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 0, 0);
-    add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 1, 0);
+    int err = (t->hread_err || t->snp_err) ? RESPERR_DERR : RESPERR_OK;
+    t->owe_hread = 0;
+    t->r_beat_err[0] = t->r_beat_err[1] = err;
+    add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, err, 0, 0);
+    add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, err, 1, 0);
     if (t->after_hread == 2) {
-      memcpy(t->wr_data, t->L->gold, 64);
-      t->wr_mask = FULL_MASK;
-      add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+      if (t->snp_err) {
+        t->wr_mask = 0;
+      } else if (t->hread_err) {
+        memcpy(t->wr_data, t->snp_data, 64);
+        t->wr_mask = t->snp_mask;
+      } else {
+        memcpy(t->wr_data, t->L->gold, 64);
+        t->wr_mask = FULL_MASK;
+      }
+      if (t->wr_mask) add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
     }
   }
+  return 0;
+}
+
+/* The subordinate marked a DMT beat to the requester; the home never sees it */
+int cm_sub_dmt_error(int id, int data_id) {
+  if (id < 0 || id >= NUM_REQ_ID || !g_txn[id].active || !g_txn[id].bound)
+    return fail("DMT data beat %d with an error on ID %d, which has no transaction in progress", data_id, id);
+  g_txn[id].r_beat_err[data_id & 1] = RESPERR_DERR;
   return 0;
 }
 
@@ -1189,6 +1243,7 @@ int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       return 0;
     }
     if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0) {
+      if (resp_err != RESPERR_OK) log_error(ERR_MEM_WRITE, -1, -1, t->line << 6, -1);
       t->owe_sub_comp = 0;
       t->wr_issued = 0;
       return try_complete(t);
@@ -1225,10 +1280,10 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
       rec_ev *e = &t->rec[t->nrec++];
       memset(e, 0, sizeof(*e));
-      e->kind = EV_SUBDAT; e->data_id = data_id;
+      e->kind = EV_SUBDAT; e->data_id = data_id; e->resp_err = resp_err;
       return 0;
     }
-    if (sub_data(t, data_id)) return 1;
+    if (sub_data(t, data_id, resp_err)) return 1;
     return try_complete(t);
   }
   if (r < 0) return 0;
@@ -1321,7 +1376,7 @@ int cm_rn_forwarded(int r, long long line) {
 }
 
 /* Expected result of a requester's read, asked when its last data beat arrives */
-int cm_rn_read(int r, int txn, int *e_resp, int *e_err, svBitVecVal *e_d0, svBitVecVal *e_d1) {
+int cm_rn_read(int r, int txn, int *e_resp, int *e_err0, int *e_err1, svBitVecVal *e_d0, svBitVecVal *e_d1) {
   int src = g_base + r;
   for (int i = 0; i < NUM_REQ_ID; i++) {
     txn_rec *t = &g_txn[i];
@@ -1329,7 +1384,8 @@ int cm_rn_read(int r, int txn, int *e_resp, int *e_err, svBitVecVal *e_d0, svBit
     if (!is_read(t->req.opcode)) return fail("requester %d got read data on TxnID 0x%03x for %s", r, txn, op_name(t->req.opcode));
     if (t->r_resp < 0) return fail("model has no read result for requester %d TxnID 0x%03x", r, txn);
     *e_resp = t->r_resp;
-    *e_err = t->r_err;
+    *e_err0 = t->r_beat_err[0];
+    *e_err1 = t->r_beat_err[1];
     const uint8_t *src_data = t->r_from_mem ? t->r_mem : t->L->gold;
     bytes_to_bits(src_data, e_d0);
     bytes_to_bits(src_data + 32, e_d1);
@@ -1362,6 +1418,38 @@ int cm_checkpoint(void) {
         return fail("checkpoint: line 0x%llx has presence 0x%08x in state I", (unsigned long long)L->line, L->sf_pres);
       g_checks++;
     }
+  return 0;
+}
+
+/* Lines for the filter RAM checkpoint: every line the run has touched */
+static line_rec **g_sf_list;
+static int g_sf_count, g_sf_cap;
+
+int cm_sf_lines(void) {
+  g_sf_count = 0;
+  for (int h = 0; h < (1 << 16); h++)
+    for (line_rec *L = g_hash[h]; L; L = L->next) {
+      if (g_sf_count == g_sf_cap) {
+        g_sf_cap = g_sf_cap ? 2 * g_sf_cap : 1024;
+        g_sf_list = (line_rec **)realloc(g_sf_list, g_sf_cap * sizeof(line_rec *));
+        if (!g_sf_list) { fprintf(stderr, "model out of memory\n"); abort(); }
+      }
+      g_sf_list[g_sf_count++] = L;
+    }
+  return g_sf_count;
+}
+
+int cm_sf_line(int i, long long *line, int *holders, int *sf_state, int *sf_owner, int *sf_pres) {
+  if (i < 0 || i >= g_sf_count) return fail("filter checkpoint asked for line %d of %d", i, g_sf_count);
+  line_rec *L = g_sf_list[i];
+  uint32_t mask = 0;
+  for (int r = 0; r < NUM_RN; r++) if (L->rn_state[r] != ST_I) mask |= 1u << r;
+  *line = (long long)L->line;
+  *holders = (int)mask;
+  *sf_state = L->sf_state;
+  *sf_owner = L->sf_owner;
+  *sf_pres = (int)L->sf_pres;
+  g_checks++;
   return 0;
 }
 

@@ -61,17 +61,21 @@ package tb_pkg;
   import "DPI-C" function int cm_rn_state(int rn, longint line, int state, longint mask);
   import "DPI-C" function int cm_rn_store(int rn, longint line, bit [255:0] d0, bit [255:0] d1,
                                          longint mask);
-  import "DPI-C" function int cm_rn_read(int rn, int txn, output int e_resp, output int e_err,
-                                        output bit [255:0] e_d0, output bit [255:0] e_d1);
+  import "DPI-C" function int cm_rn_read(int rn, int txn, output int e_resp, output int e_err0,
+                                        output int e_err1, output bit [255:0] e_d0, output bit [255:0] e_d1);
+  import "DPI-C" function int cm_sub_dmt_error(int id, int data_id);
   import "DPI-C" function int cm_quiet();
   import "DPI-C" function int cm_txn_qos(int id);
   import "DPI-C" function int cm_txn_part(int id);
   import "DPI-C" function void cm_log_clear();
-  import "DPI-C" function int cm_log_view(output int code, output int src, output longint addr,
+  import "DPI-C" function int cm_log_view(output int code, output int unit, output int src, output longint addr,
                                          output int txn, output int overflow);
   import "DPI-C" function int cm_log_status();
   import "DPI-C" function int cm_checkpoint();
   import "DPI-C" function int cm_rn_forwarded(int rn, longint line);
+  import "DPI-C" function int cm_sf_lines();
+  import "DPI-C" function int cm_sf_line(int i, output longint line, output int holders, output int sf_state,
+                                        output int sf_owner, output int sf_pres);
 
   // Checks build their message only when they fail, which keeps busy runs fast
   `define TB_CHECK(what, expected, seen) \

@@ -23,7 +23,7 @@ class tb_rn;
     int beats;
     line_data_t data;
     resp_e resp;
-    resperr_e err;
+    logic [1:0][1:0] beat_err;
     txn_t dbid;
     node_t home;
     bit raw;
@@ -62,6 +62,9 @@ class tb_rn;
   // Malformed requests to send on the next grants, carrying their credit
   req_flit_t hijack[$];
 
+  // Errors on the next snoop answer for a line: DERR on the marked data beats, NDERR on a response
+  logic [1:0] snoop_err_beats[line_t];
+
   // Statistics
   longint done_count;
   longint done_part[NUM_PART];
@@ -84,6 +87,7 @@ class tb_rn;
     retry_queue.delete();
     cmds.delete();
     hijack.delete();
+    snoop_err_beats.delete();
     for (int c = 0; c < NUM_CLASS; c++) out_per_class[c] = 0;
     next_txn = idx * 64;
     delay_until = 0;
@@ -572,7 +576,7 @@ class tb_rn;
       ot[txn].dbid = f.dbid;
       ot[txn].home = f.home_nid;
     end
-    if (f.resp_err != RESPERR_OK) ot[txn].err = f.resp_err;
+    ot[txn].beat_err[f.data_id] = f.resp_err;
     if (ot[txn].beats == 2'b11) begin
       if (ot[txn].raw && req_kind(ot[txn].req.opcode) == KIND_ATOMIC) finish(txn);
       else read_done(txn);
@@ -582,19 +586,25 @@ class tb_rn;
   function void read_done(int txn);
     ot_t o = ot[txn];
     line_t line = pa_line(o.req.addr);
-    int e_resp, e_err, next;
+    int e_resp, e_err0, e_err1, next;
     bit [255:0] d0, d1;
     rsp_flit_t ack;
 
     `TB_CHECK($sformatf("requester %0d CompData HomeNID", idx), HOME_NID, o.home)
     if (!o.raw) begin
-      tb_ctx::model(cm_rn_read(idx, txn, e_resp, e_err, d0, d1));
+      tb_ctx::model(cm_rn_read(idx, txn, e_resp, e_err0, e_err1, d0, d1));
       `TB_CHECK($sformatf("requester %0d %s line %h resp", idx, o.req.opcode.name(), line), e_resp, o.resp)
-      `TB_CHECK($sformatf("requester %0d %s line %h resp_err", idx, o.req.opcode.name(), line), e_err, o.err)
-      `TB_CHECK_DATA($sformatf("requester %0d %s line %h data beat 0", idx, o.req.opcode.name(), line), d0,
-                     o.data[255:0])
-      `TB_CHECK_DATA($sformatf("requester %0d %s line %h data beat 1", idx, o.req.opcode.name(), line), d1,
-                     o.data[511:256])
+      `TB_CHECK($sformatf("requester %0d %s line %h beat 0 resp_err", idx, o.req.opcode.name(), line), e_err0,
+                o.beat_err[0])
+      `TB_CHECK($sformatf("requester %0d %s line %h beat 1 resp_err", idx, o.req.opcode.name(), line), e_err1,
+                o.beat_err[1])
+      // Data of a DERR beat must not be used, so it is not compared
+      if (e_err0 != RESPERR_DERR)
+        `TB_CHECK_DATA($sformatf("requester %0d %s line %h data beat 0", idx, o.req.opcode.name(), line), d0,
+                       o.data[255:0])
+      if (e_err1 != RESPERR_DERR)
+        `TB_CHECK_DATA($sformatf("requester %0d %s line %h data beat 1", idx, o.req.opcode.name(), line), d1,
+                       o.data[511:256])
       case (o.resp)
         RESP_SC: next = ST_SC;
         RESP_UC: next = ST_UC;
@@ -629,12 +639,17 @@ class tb_rn;
     resp_e fwd_state = RESP_I;
     bit forward = 0;
     int kind = 0;   // 0 SnpResp, 1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded
+    logic [1:0] bad = '0;
 
     if (busy.exists(line)) begin
       ot_t o = ot[busy[line]];
       copyback_pending = req_kind(o.req.opcode) == KIND_COPYBACK;
     end
     `TB_ASSERT($sformatf("snoop to requester %0d comes from the home", idx), f.src_id == HOME_NID)
+    if (snoop_err_beats.exists(line)) begin
+      bad = snoop_err_beats[line];
+      snoop_err_beats.delete(line);
+    end
 
     case (f.opcode)
       SNP_MAKE_INVALID: next = ST_I;
@@ -711,6 +726,7 @@ class tb_rn;
       r.opcode = kind == 1 ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
       r.resp = resp;
       r.fwd_state = kind == 1 ? fwd_state : RESP_I;
+      r.resp_err = bad != 0 ? RESPERR_NDERR : RESPERR_OK;
       mesh.send_rsp(r);
     end else begin
       dat_flit_t d = '0;
@@ -726,6 +742,7 @@ class tb_rn;
         d.data_id = dataid_t'(b);
         d.be = (kind == 3) ? mask[b*32+:32] : '1;
         d.data = data[b*256+:256];
+        d.resp_err = bad[b] ? RESPERR_DERR : RESPERR_OK;
         mesh.send_dat(d);
       end
     end

@@ -18,6 +18,10 @@ class tb_sub;
   int read_err_percent = 0;
   int write_err_percent = 0;
 
+  // Directed errors on the next read (beat mask) or the next write Comp of a line
+  logic [1:0] read_err_beats[line_t];
+  bit write_err_lines[line_t];
+
   localparam int OP_DATA = 0;
   localparam int OP_DBID = 1;
   localparam int OP_COMP = 2;
@@ -47,6 +51,8 @@ class tb_sub;
     mem.delete();
     ops.delete();
     wbuf.delete();
+    read_err_beats.delete();
+    write_err_lines.delete();
     next_slot = 0;
     next_dbid = 0;
   endfunction
@@ -140,7 +146,13 @@ class tb_sub;
       case (o.kind)
         OP_DATA: begin
           dat_flit_t d = '0;
-          line_data_t line_data = read_line(pa_line(o.req.addr));
+          line_t line = pa_line(o.req.addr);
+          line_data_t line_data = read_line(line);
+          logic [1:0] bad = '0;
+          if (read_err_beats.exists(line)) begin
+            bad = read_err_beats[line];
+            read_err_beats.delete(line);
+          end
           d.qos = o.req.qos;
           d.tgt_id = o.req.return_nid;
           d.src_id = SN_NID;
@@ -155,6 +167,10 @@ class tb_sub;
             d.data = line_data[b*256+:256];
             d.resp_err = (o.req.return_nid == HOME_NID && read_err_percent > 0 &&
                           tb_rng::chance(read_err_percent)) ? RESPERR_DERR : RESPERR_OK;
+            if (bad[b]) begin
+              d.resp_err = RESPERR_DERR;
+              if (o.req.return_nid != HOME_NID) tb_ctx::model(cm_sub_dmt_error(int'(o.req.txn_id), b));
+            end
             if (o.req.return_nid == HOME_NID) mesh.send_dat(d);
             else mesh.send_node_dat(d);
           end
@@ -169,6 +185,10 @@ class tb_sub;
           r.dbid = txn_t'(o.dbid);
           if (o.kind == OP_COMP && write_err_percent > 0 && tb_rng::chance(write_err_percent))
             r.resp_err = RESPERR_NDERR;
+          if (o.kind == OP_COMP && write_err_lines.exists(pa_line(o.req.addr))) begin
+            r.resp_err = RESPERR_NDERR;
+            write_err_lines.delete(pa_line(o.req.addr));
+          end
           mesh.send_rsp(r);
         end
         default: ;

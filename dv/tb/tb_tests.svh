@@ -60,6 +60,8 @@ class tb_tests;
     cycles(4);
     tb_ctx::model(cm_quiet());
     tb_ctx::model(cm_checkpoint());
+    vif.sf_check_req++;
+    while (vif.sf_check_done != vif.sf_check_req) @(negedge vif.clk);
   endtask
 
   function void expect_state(int r, longint unsigned k, int st);
@@ -112,27 +114,30 @@ class tb_tests;
                 env.first_rxreq_valid)
   endtask
 
-  // Error status and interrupt match the errors this test provoked
+  // Error status and interrupt match the errors this test provoked. The model leaves a log
+  // field at -1 where the specification does not say what it records.
   task check_errors();
-    logic [31:0] status;
-    int code, src, txn, overflow;
+    logic [31:0] status, info;
+    int code, unit, src, txn, overflow;
     longint addr;
     apb_read(REG_ERR_STATUS, status);
     `TB_CHECK("ERR_STATUS holds exactly the provoked error codes", expected_err_status, status)
     `TB_CHECK("o_irq follows enabled error status", (expected_err_status & 32'hfffe) != 0, vif.irq)
-    if (cm_log_view(code, src, addr, txn, overflow)) begin
-      logic [31:0] info, lo, hi, ltxn;
-      apb_read(REG_ERR_LOG_INFO, info);
+    apb_read(REG_ERR_LOG_INFO, info);
+    if (cm_log_view(code, unit, src, addr, txn, overflow)) begin
+      logic [31:0] lo, hi, ltxn;
       apb_read(REG_ERR_LOG_ADDR_LO, lo);
       apb_read(REG_ERR_LOG_ADDR_HI, hi);
       apb_read(REG_ERR_LOG_TXN, ltxn);
       `TB_CHECK("ERR_LOG_INFO VALID", 1, info[31])
       `TB_CHECK("ERR_LOG_INFO CODE", code, info[3:0])
-      `TB_CHECK("ERR_LOG_INFO UNIT is the ingress", 0, info[6:4])
-      `TB_CHECK("ERR_LOG_INFO SRC_ID", src, info[15:8])
-      `TB_CHECK("ERR_LOG_INFO OVERFLOW", overflow, info[30])
+      if (unit >= 0) `TB_CHECK("ERR_LOG_INFO UNIT", unit, info[6:4])
+      if (src >= 0) `TB_CHECK("ERR_LOG_INFO SRC_ID", src, info[15:8])
+      if (overflow >= 0) `TB_CHECK("ERR_LOG_INFO OVERFLOW", overflow, info[30])
       `TB_CHECK("ERR_LOG_ADDR", addr, {hi[19:0], lo})
-      `TB_CHECK("ERR_LOG_TXN", txn, ltxn[11:0])
+      if (txn >= 0) `TB_CHECK("ERR_LOG_TXN", txn, ltxn[11:0])
+    end else begin
+      `TB_CHECK("ERR_LOG_INFO VALID with no error provoked", 0, info[31])
     end
   endtask
 
@@ -605,9 +610,6 @@ class tb_tests;
   endtask
 
   task check_log_counts();
-    int code, src, txn, overflow;
-    longint addr;
-    void'(cm_log_view(code, src, addr, txn, overflow));
     expected_err_status = cm_log_status();
   endtask
 
@@ -791,6 +793,193 @@ class tb_tests;
       end
   endtask
 
+  // Errors provoked so far match the log, which is then cleared
+  task check_one_error();
+    check_log_counts();
+    check_errors();
+    clear_errors();
+  endtask
+
+  task drop_copy(int r, longint unsigned k);
+    if (env.rn[r].state(k_line(k)) inside {ST_UC, ST_SC, ST_UCE}) begin
+      env.rn[r].cmd_simple(tb_rn::CMD_DROP, k);
+      wait_idle();
+    end
+  endtask
+
+  // Memory errors by beat: DMT reads, home reads merged with snooped data, and write Comps
+  task t_mem_error_beat();
+    logic [1:0] beats[3] = '{2'b01, 2'b10, 2'b11};
+    req_op_e merge_reads[4] = '{REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_ONCE};
+    req_op_e copybacks[3] = '{REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL};
+    longint unsigned k = 11000;
+    int n = 0;
+
+    // DMT reads of lines no cache holds, the error goes to the requester only
+    foreach (READ_OP[i])
+      foreach (beats[b]) begin
+        int r = n % NUM_RN;
+        env.sub.read_err_beats[k_line(k)] = beats[b];
+        env.rn[r].cmd_req(READ_OP[i], k, n % NUM_CLASS, n % NUM_PART);
+        wait_idle();
+        drop_copy(r, k);
+        k++;
+        n++;
+      end
+    check_one_error();
+
+    // DMT read SC of a shared line, and the DMT fallback after a UCE owner's SnpResp
+    foreach (beats[b]) begin
+      int r = n % NUM_RN;
+      env.rn[r].cmd_req(REQ_READ_SHARED, k);
+      wait_idle();
+      env.rn[(r + 1) % NUM_RN].cmd_req(REQ_READ_SHARED, k);
+      wait_idle();
+      env.sub.read_err_beats[k_line(k)] = beats[b];
+      env.rn[(r + 2) % NUM_RN].cmd_req(REQ_READ_CLEAN, k);
+      wait_idle();
+      expect_state((r + 2) % NUM_RN, k, ST_SC);
+      k++;
+      make_holder(r, r, k, ST_UCE);
+      env.sub.read_err_beats[k_line(k)] = beats[b];
+      env.rn[(r + 3) % NUM_RN].cmd_req(REQ_READ_SHARED, k);
+      wait_idle();
+      expect_state((r + 3) % NUM_RN, k, ST_SC);
+      k++;
+      n += 4;
+    end
+    check_one_error();
+
+    // Home reads merged with a UDP holder's bytes, every beat pattern
+    foreach (merge_reads[q])
+      foreach (beats[b]) begin
+        int holder = n % NUM_RN;
+        int reader = (n + 13) % NUM_RN;
+        make_holder(holder, holder, k, ST_UDP);
+        env.sub.read_err_beats[k_line(k)] = beats[b];
+        env.rn[reader].cmd_req(merge_reads[q], k);
+        wait_idle();
+        expect_state(holder, k, ST_I);
+        check_one_error();
+        drop_copy(reader, k);
+        env.rn[(n + 7) % NUM_RN].cmd_req(REQ_READ_NO_SNP, k);
+        wait_idle();
+        k++;
+        n++;
+      end
+
+    // Copybacks whose memory write Comp carries an error
+    foreach (copybacks[c]) begin
+      int holder = n % NUM_RN;
+      make_holder(holder, holder, k, copybacks[c] == REQ_WRITE_BACK_PTL ? ST_UDP : ST_UD);
+      env.sub.write_err_lines[k_line(k)] = 1'b1;
+      env.rn[holder].cmd_req(copybacks[c], k);
+      wait_idle();
+      check_one_error();
+      drop_copy(holder, k);
+      env.rn[(n + 5) % NUM_RN].cmd_req(REQ_READ_NO_SNP, k);
+      wait_idle();
+      k++;
+      n++;
+    end
+
+    // The merged line written back after a UDP snoop, with a failing Comp
+    begin
+      int holder = n % NUM_RN;
+      int reader = (n + 13) % NUM_RN;
+      make_holder(holder, holder, k, ST_UDP);
+      env.sub.write_err_lines[k_line(k)] = 1'b1;
+      env.rn[reader].cmd_req(REQ_READ_SHARED, k);
+      wait_idle();
+      check_one_error();
+      drop_copy(reader, k);
+      k++;
+      n++;
+    end
+
+    // A back-invalidation of a dirty victim, with a failing Comp. The victim is one of
+    // sixteen dirty lines of one set, so every one of them is armed and the rest disarmed after.
+    begin
+      longint unsigned base = 12000;
+      for (int j = 0; j < SF_WAYS; j++) begin
+        env.rn[j].cmd_req(REQ_READ_UNIQUE, base + j * SF_SETS);
+        env.rn[j].cmd_simple(tb_rn::CMD_STORE, base + j * SF_SETS);
+      end
+      wait_idle();
+      for (int j = 0; j < SF_WAYS; j++) env.sub.write_err_lines[k_line(base + j * SF_SETS)] = 1'b1;
+      env.rn[SF_WAYS].cmd_req(REQ_READ_SHARED, base + SF_WAYS * SF_SETS);
+      wait_idle();
+      `TB_CHECK("back-invalidation wrote exactly one armed line", SF_WAYS - 1, env.sub.write_err_lines.size())
+      env.sub.write_err_lines.delete();
+      check_one_error();
+    end
+  endtask
+
+  // Snoop answers that carry an error
+  task t_snoop_error();
+    logic [1:0] beats[2] = '{2'b01, 2'b10};
+    int owners[2] = '{ST_UC, ST_UD};
+    req_op_e merge_reads[4] = '{REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_ONCE};
+    longint unsigned k = 13000;
+    int n = 0;
+
+    // A UDP holder's partial data with a bad beat is never written, and R gets DERR
+    foreach (merge_reads[q])
+      foreach (beats[b]) begin
+        int holder = n % NUM_RN;
+        int reader = (n + 13) % NUM_RN;
+        make_holder(holder, holder, k, ST_UDP);
+        env.rn[holder].snoop_err_beats[k_line(k)] = beats[b];
+        env.rn[reader].cmd_req(merge_reads[q], k);
+        wait_idle();
+        expect_state(holder, k, ST_I);
+        check_one_error();
+        drop_copy(reader, k);
+        env.rn[(n + 7) % NUM_RN].cmd_req(REQ_READ_NO_SNP, k);
+        wait_idle();
+        k++;
+        n++;
+      end
+
+    // A forwarder's SnpRespFwded with an error, after it has served R by DCT
+    foreach (owners[o]) begin
+      int holder = n % NUM_RN;
+      int reader = (n + 13) % NUM_RN;
+      make_holder(holder, holder, k, owners[o]);
+      env.rn[holder].snoop_err_beats[k_line(k)] = 2'b01;
+      env.rn[reader].cmd_req(REQ_READ_SHARED, k);
+      wait_idle();
+      check_one_error();
+      env.rn[(n + 7) % NUM_RN].cmd_req(REQ_READ_UNIQUE, k);
+      wait_idle();
+      k++;
+      n++;
+    end
+
+    // A back-invalidation answered with bad dirty data writes nothing. The victim is one of
+    // sixteen dirty lines of one set, so every holder is armed and the rest disarmed after.
+    begin
+      longint unsigned base = 14000;
+      int armed = 0;
+      for (int j = 0; j < SF_WAYS; j++) begin
+        env.rn[j].cmd_req(REQ_READ_UNIQUE, base + j * SF_SETS);
+        env.rn[j].cmd_simple(tb_rn::CMD_STORE, base + j * SF_SETS);
+      end
+      wait_idle();
+      for (int j = 0; j < SF_WAYS; j++) env.rn[j].snoop_err_beats[k_line(base + j * SF_SETS)] = 2'b10;
+      env.rn[SF_WAYS].cmd_req(REQ_READ_SHARED, base + SF_WAYS * SF_SETS);
+      wait_idle();
+      for (int j = 0; j < SF_WAYS; j++) begin
+        armed += env.rn[j].snoop_err_beats.size();
+        env.rn[j].snoop_err_beats.delete();
+      end
+      `TB_CHECK("back-invalidation snooped exactly one armed holder", SF_WAYS - 1, armed)
+      check_one_error();
+      for (int j = 0; j <= SF_WAYS; j++) env.rn[(j + 20) % NUM_RN].cmd_req(REQ_READ_NO_SNP, base + j * SF_SETS);
+      wait_idle();
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // Measurements
 
@@ -938,6 +1127,8 @@ class tb_tests;
       "dct_late_fwd_resp": t_dct_late_fwd_resp();
       "id_reuse_tx_backpressure": t_id_reuse_tx_backpressure();
       "udp_snoop_merge": t_udp_snoop_merge();
+      "mem_error_beat": t_mem_error_beat();
+      "snoop_error": t_snoop_error();
       "throughput_four_class": t_throughput(1);
       "throughput_one_class": t_throughput(0);
       "fairness_saturate": t_fairness_saturate();

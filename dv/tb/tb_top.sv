@@ -183,6 +183,211 @@ module tb_top
   assign tif.irq = irq;
   assign rst_n = tif.rst_n;
 
+  // ------------------------------------------------------------------
+  // Filter RAM checkpoint
+
+  localparam int SF_COLUMNS = SF_MACRO_W / SF_COLUMN_W;
+  localparam int SF_SETTLE_TRIES = 16;
+  localparam int SF_SETTLE_GAP = 8;
+
+  // Word layout, taken from the specification rather than the package
+  typedef struct packed {
+    logic        spare;
+    logic [7:0]  ecc;
+    logic [29:0] tag;
+    logic [1:0]  state;
+    logic [4:0]  owner;
+    logic [31:0] presence;
+  } sf_view_t;
+
+  int sf_scan_sets[$];
+  logic [SF_COLUMN_W-1:0] sf_scan_word[SF_SETS][SF_WAYS][SF_COLUMNS];
+  bit sf_scan_missing[SF_SETS][SF_WAYS][SF_COLUMNS];
+  bit sf_scan_go = 1'b0;
+  int sf_phase = 0;
+  int sf_tries;
+  int sf_wait;
+
+  // Each macro copies the rows of the wanted sets. Column c holds word bits 39c+38 to 39c.
+  for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_sf_bank
+    for (genvar way = 0; way < SF_WAYS; way++) begin : g_sf_way
+      for (genvar column = 0; column < SF_COLUMNS; column++) begin : g_sf_column
+        always @(posedge clk) begin
+          if (sf_scan_go) begin
+            foreach (sf_scan_sets[i]) begin
+              int set;
+              sf_row_t row;
+              set = sf_scan_sets[i];
+              row = sf_row_t'(set >> 1);
+              if (set % SF_BANKS == bank) begin
+                if (dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage.exists(row)) begin
+                  sf_scan_word[set][way][column] =
+                      dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage[row];
+                  sf_scan_missing[set][way][column] = 1'b0;
+                end else begin
+                  sf_scan_missing[set][way][column] = 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic sf_view_t sf_word(int set, int way);
+    sf_view_t word;
+    for (int column = 0; column < SF_COLUMNS; column++)
+      word[column*SF_COLUMN_W+:SF_COLUMN_W] = sf_scan_word[set][way][column];
+    return word;
+  endfunction
+
+  // Set PA[21:10] and tag PA[51:22] of a line address PA[51:6]
+  function automatic int line_sf_set(longint line);
+    return int'((line >> 4) & 'hfff);
+  endfunction
+
+  function automatic logic [29:0] line_sf_tag(longint line);
+    return 30'(line >> 16);
+  endfunction
+
+  // Sets of every line the model has seen
+  function automatic void sf_collect();
+    bit wanted[int];
+    int lines = cm_sf_lines();
+    sf_scan_sets.delete();
+    for (int i = 0; i < lines; i++) begin
+      longint line;
+      int holders, state, owner, presence, set;
+      tb_ctx::model(cm_sf_line(i, line, holders, state, owner, presence));
+      set = line_sf_set(line);
+      if (!wanted.exists(set)) begin
+        wanted[set] = 1'b1;
+        sf_scan_sets.push_back(set);
+      end
+    end
+  endfunction
+
+  // Codewords of the scanned sets; returns the number of checks, or -1 with the first problem
+  function automatic int sf_check_words(output string problem);
+    int checks = 0;
+    foreach (sf_scan_sets[i])
+      for (int way = 0; way < SF_WAYS; way++) begin
+        int set = sf_scan_sets[i];
+        sf_view_t word = sf_word(set, way);
+        for (int column = 0; column < SF_COLUMNS; column++)
+          if (sf_scan_missing[set][way][column]) begin
+            problem = $sformatf("filter set %0d way %0d column %0d was never written after reset", set, way, column);
+            return -1;
+          end
+        if (word.spare) begin
+          problem = $sformatf("filter set %0d way %0d: spare bit set (word %h)", set, way, word);
+          return -1;
+        end
+        // An extended Hamming codeword has even parity over its data and check bits
+        if (^{word.ecc, word.tag, word.state, word.owner, word.presence}) begin
+          problem = $sformatf("filter set %0d way %0d: odd codeword parity (word %h)", set, way, word);
+          return -1;
+        end
+        checks += 2;
+      end
+    return checks;
+  endfunction
+
+  // Inclusion of every valid copy, one entry per line, and the entry the model expects
+  function automatic int sf_check_lines(output string problem);
+    int checks = 0;
+    int lines = cm_sf_lines();
+    for (int i = 0; i < lines; i++) begin
+      longint line;
+      int holders, state, owner, presence, set, hits, hit_way;
+      logic [29:0] tag;
+      sf_view_t hit;
+      string name;
+      tb_ctx::model(cm_sf_line(i, line, holders, state, owner, presence));
+      set = line_sf_set(line);
+      tag = line_sf_tag(line);
+      name = $sformatf("filter line 0x%0h (set %0d)", line, set);
+      hits = 0;
+      hit_way = -1;
+      hit = '0;
+      for (int way = 0; way < SF_WAYS; way++) begin
+        sf_view_t word = sf_word(set, way);
+        if (word.state != 2'(SF_I) && word.tag == tag) begin
+          hits++;
+          hit_way = way;
+          hit = word;
+        end
+      end
+      if (hits > 1) begin
+        problem = $sformatf("%s: %0d valid entries", name, hits);
+        return -1;
+      end
+      if (holders != 0 && (hits == 0 || (int'(hit.presence) & holders) != holders)) begin
+        problem = $sformatf("%s: inclusion broken, holders 0x%08h, %s", name, holders,
+                            hits ? $sformatf("way %0d presence 0x%08h", hit_way, hit.presence) : "no valid entry");
+        return -1;
+      end
+      if (state == SF_I && hits != 0) begin
+        problem = $sformatf("%s: way %0d holds %s owner %0d presence 0x%08h, expected no entry", name, hit_way,
+                            sf_state_e'(hit.state), hit.owner, hit.presence);
+        return -1;
+      end
+      if (state != SF_I && (hits == 0 || hit.state != 2'(state) || hit.presence != 32'(presence) ||
+                            ((state == SF_O || state == SF_U) && hit.owner != 5'(owner)))) begin
+        problem = $sformatf("%s: expected %s owner %0d presence 0x%08h, %s", name, sf_state_e'(state), owner,
+                            presence, hits ? $sformatf("way %0d holds %s owner %0d presence 0x%08h", hit_way,
+                                                      sf_state_e'(hit.state), hit.owner, hit.presence) :
+                                             "no valid entry");
+        return -1;
+      end
+      checks += 3;
+    end
+    return checks;
+  endfunction
+
+  // Updates may still be on their way to the macros when the ports go quiet, so a
+  // mismatch is read again a few times before it fails the test.
+  always @(posedge clk) begin
+    case (sf_phase)
+      0: if (tif.sf_check_req != tif.sf_check_done) begin
+        sf_tries = 0;
+        sf_collect();
+        sf_scan_go <= 1'b1;
+        sf_phase <= 1;
+      end
+      1: begin
+        sf_scan_go <= 1'b0;
+        sf_phase <= 2;
+      end
+      2: begin
+        string problem;
+        int words, lines;
+        words = sf_check_words(problem);
+        lines = words < 0 ? -1 : sf_check_lines(problem);
+        sf_tries++;
+        if (lines >= 0) begin
+          tb_ctx::checks += words + lines;
+          tif.sf_check_done <= tif.sf_check_req;
+          sf_phase <= 0;
+        end else if (sf_tries >= SF_SETTLE_TRIES) begin
+          tb_ctx::fail($sformatf("filter checkpoint, %0d cycles after the ports went quiet: %s",
+                                 sf_tries * SF_SETTLE_GAP, problem));
+        end else begin
+          sf_wait = SF_SETTLE_GAP;
+          sf_phase <= 3;
+        end
+      end
+      default: begin
+        sf_wait--;
+        if (sf_wait == 0) begin
+          sf_scan_go <= 1'b1;
+          sf_phase <= 1;
+        end
+      end
+    endcase
+  end
+
   initial begin
     string name;
     int unsigned seed = 1;
