@@ -9,8 +9,10 @@ was shown with a failing case. A second review of the protocol decisions
 found six more (rows S1 to S6). The architecture and the Interface chapter
 carry every fix.
 
-A covering test marked "planned" does not exist yet, so the fault is not yet
-shown fixed by a run.
+A covering test named without a note runs in ``make test`` and passes. A
+test marked "not built" covers a request class or unit that does not exist
+yet, so the fault is not yet shown fixed by a run. A test that runs and
+fails is marked "fails", and the README lists it as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +31,8 @@ shown fixed by a run.
        holder drops out of the filter.
      - data corruption
      - A drained write stays visible to S3 for two cycles.
-     - ``sf_same_set_bank_conflict`` in the filter unit test (planned), and
-       the filter pipeline model (planned)
+     - ``sf_same_set_bank_conflict`` in the filter unit test, and the filter
+       pipeline model (``make model``, outside CI)
    * - 2
      - WriteUniquePtl from R2 to bytes 0 to 3 while R1 holds the line UD.
        R2's data lands first and R1's snooped full line overwrites bytes 0
@@ -39,7 +41,7 @@ shown fixed by a run.
      - data corruption
      - Merge by source rank, with a requester mask and a snoop mask per
        buffer line.
-     - ``wu_ptl_merge`` (planned)
+     - ``wu_ptl_merge`` (not built: WriteUniquePtl)
    * - 3
      - A WriteBackFull releases its line on the subordinate's DBIDResp. A
        waiting ReadShared goes to memory by DMT and overtakes the write data,
@@ -47,7 +49,7 @@ shown fixed by a run.
      - data corruption
      - A memory write is confirmed only by Comp in MESH and B in AXI, after
        every beat has left.
-     - ``wb_then_read_reorder`` (planned)
+     - ``wb_then_read_reorder``
    * - 4
      - A DCT read's CompAck arrives before the forwarder's SnpRespFwded. The
        ID is reused and the late response lands on its new transaction. A
@@ -56,7 +58,7 @@ shown fixed by a run.
      - data corruption
      - An ID retires only when its CompAck, every snoop response, every
        memory write confirmation and its last outgoing beat are done.
-     - ``dct_late_fwd_resp`` and ``id_reuse_tx_backpressure`` (planned)
+     - ``dct_late_fwd_resp`` and ``id_reuse_tx_backpressure``
    * - 5
      - An atomic at offset 16 while R1 holds the line UDP with bytes 0 to 7
        dirty. The snoop returns 8 bytes, memory is not read, and the ALU
@@ -65,7 +67,7 @@ shown fixed by a run.
      - data corruption
      - Snooped data counts as complete only with a full mask. Otherwise
        memory is read into the buffer (never by DMT) and merged.
-     - ``udp_snoop_merge`` (planned)
+     - ``udp_snoop_merge`` (reads; atomics and cache maintenance not built)
    * - 6
      - One class, and partition P1 with a maximum of 2 holds requesters R0
        to R3. Whenever a P1 tracker frees, the round-robin pointer reaches
@@ -73,7 +75,7 @@ shown fixed by a run.
      - starvation
      - Serve the partitions that can be admitted, oldest retry first (made
        global across partitions by S4).
-     - ``ingress_capped_partition`` in the ingress unit test (planned)
+     - ``ingress_capped_partition`` in the ingress unit test
    * - 7
      - Requester 7 has retries in partitions 3 and 5 of one class. The
        grant holds a partition 5 tracker and the older partition 3 request
@@ -83,7 +85,7 @@ shown fixed by a run.
      - A retry queue per requester and class keeps each retry's partition.
        The grant is charged to the retry's partition and the credited
        request takes that charge.
-     - ``ingress_mixed_partition_retry`` (planned)
+     - ``ingress_mixed_partition_retry``
    * - 8
      - Bypass, 32-bit popcount, a 16-way minimum and the entry mux in S3
        take 2.7 to 3.5 ns against 2.22 ns, and an extra stage breaks the
@@ -91,8 +93,8 @@ shown fixed by a run.
      - missed clock or throughput
      - Presence counts are taken in S2 from raw data, and the minimum in S3
        is an all-pairs comparison.
-     - ``make synth`` timing of the filter (planned), ``throughput_one_class``
-       and ``throughput_four_class`` (planned)
+     - ``throughput_one_class`` and ``throughput_four_class``; timing of the
+       filter at 450 MHz: see the README
    * - 9
      - Counting a retry's wait up to its requester's next grant gives at
        most 31 by construction, while a request behind two older retries
@@ -100,7 +102,7 @@ shown fixed by a run.
      - missed target hidden by the metric
      - Measure per request, with credits spent on the oldest retry, and
        serve retries oldest first.
-     - ``fairness_saturate`` (planned)
+     - ``fairness_saturate``
    * - 10
      - With unlimited memory bandwidth the token buckets never act. 16
        trackers at about 180 cycles carry 0.09 lines per cycle, which is
@@ -110,7 +112,7 @@ shown fixed by a run.
        slots near 45, and keeps 16 requests outstanding in the protected
        partition.
      - ``partition_flood`` in both builds, solo and flood figures printed
-       (planned)
+       (fails: the bandwidth regulator and the AXI build are not built)
    * - 11
      - A partition's maximum rate is set to zero. Its heads wait for tokens
        forever, back-invalidation slots wait on those heads, and every other
@@ -118,7 +120,7 @@ shown fixed by a run.
      - hang
      - Back-invalidation writes skip the token buckets, and the registers
        refuse a zero rate.
-     - ``binv_throttle`` (planned)
+     - ``binv_throttle`` (not built: bandwidth regulator)
    * - 12
      - Way 3 holds line Z, UD at requester 7, and takes a double-bit error
        during a lookup for line W. Invalidating way 3 loses Z, and a later
@@ -126,7 +128,7 @@ shown fixed by a run.
      - data corruption
      - Keep the way as poisoned, never allocate it, and broadcast every
        miss in its set until software clears it.
-     - ``sf_ecc_poison_dirty`` (planned)
+     - ``sf_ecc_poison_dirty``
    * - 13
      - All 88 IDs are in use and software raises the minimum quota of
        partition 0 to 16. Partition 0 is now below its minimum and is
@@ -135,7 +137,7 @@ shown fixed by a run.
      - Every admission needs a free ID, the pool arithmetic saturates, a
        grant holds a real ID, and a maximum of zero or below the minimum is
        refused.
-     - ``ingress_quota_rewrite`` (planned)
+     - ``ingress_quota_rewrite``
    * - 14
      - A malformed write still sends its data, and a malformed read its
        CompAck, on whatever DBID the error response carried, and they land
@@ -144,34 +146,34 @@ shown fixed by a run.
      - data corruption or hang
      - Error responses carry the sink DBID 0xFFF, which RXDAT and RXRSP
        drop, and a malformed credited request releases its credit's ID.
-     - ``ingress_malformed`` and ``malformed_requests`` (planned)
+     - ``ingress_malformed`` and ``malformed_requests``
    * - 15
      - An AXI read returns beat 1 with SLVERR, and an atomic writes the
        whole line back with every strobe set.
      - data corruption
      - Write back only bytes known good and changed. A memory error marks
        the memory bytes of the whole line as bad.
-     - ``mem_error_beat`` (planned)
+     - ``mem_error_beat``
    * - 16
      - After reset about 85% of the random filter entries decode as double
        errors, and macro models starting at X fail the gate-level check.
      - false errors, failed sign-off check
      - Write every filter row after reset (2,048 cycles) and withhold RXREQ
        credits meanwhile.
-     - ``reset_random_ram`` and ``sf_init_random`` (planned)
+     - ``reset_random_ram`` and ``sf_init_random``
    * - 17
      - A request from a node outside the requester range is retried, but
        there is no credit counter for it.
      - hang
      - Only the 32 requesters are served, and any other source gets an
        error response.
-     - ``ingress_malformed`` (planned)
+     - ``ingress_malformed``
    * - 18
      - SECDED over 69 bits needs 8 check bits, so the codeword is 77 bits
        and not 76.
      - minor
      - The codeword is 77 bits in the 78-bit macro width.
-     - ``SF_CODE_W`` in the package, and ``sf_ecc_poison_dirty`` (planned)
+     - ``SF_CODE_W`` in the package, and ``sf_ecc_poison_dirty``
    * - S1
      - A tenant throttled to a low rate holds all eight back-invalidation
        slots. Each slot waits on one of its heads, each head's memory
@@ -181,7 +183,7 @@ shown fixed by a run.
      - A head that a slot waits on issues its memory request at once and
        charges its tokens as debt. Parked lookups of partitions below their
        minimum quota replay first when a slot frees.
-     - ``binv_throttle`` (planned)
+     - ``binv_throttle`` (not built: bandwidth regulator)
    * - S2
      - Software clears a poisoned way. If the clear frees the way while a
        cache still holds the line it recorded, a later request snoops
@@ -192,7 +194,7 @@ shown fixed by a run.
        table, then clears it, and the clear writes an encoded Invalid entry.
        After an overflow software stops traffic, flushes and reinitializes
        the filter.
-     - ``sf_poison_clear`` (planned)
+     - ``sf_poison_clear``
    * - S3
      - Requester 7's oldest retry in a class is in partition 3, which is at
        its maximum, and its next one is in partition 5, which has room. The
@@ -202,7 +204,7 @@ shown fixed by a run.
      - Each requester offers its oldest retry whose partition can be
        admitted. RetryAck and PCrdGrant carry the PartID, and the requester
        spends a grant on its oldest retry of that class and partition.
-     - ``ingress_mixed_partition_retry`` (planned)
+     - ``ingress_mixed_partition_retry``
    * - S4
      - Sixteen partitions have waiting retries in one class. Round robin
        over partitions serves each partition once a round, so a request
@@ -211,7 +213,7 @@ shown fixed by a run.
      - missed starvation target
      - Grant the oldest waiting retry across every partition that can be
        admitted, with ties taken round robin over requesters.
-     - ``ingress_starvation_partitions`` (planned)
+     - ``ingress_starvation_partitions``
    * - S5
      - R1 and R2 run exclusive loops on one line. Every exclusive store,
        even a failing one, cleared the other's monitor, so after the first
@@ -219,7 +221,7 @@ shown fixed by a run.
      - livelock
      - A failed exclusive clears no monitor, sends no snoop and changes no
        filter state.
-     - ``excl_livelock`` (planned)
+     - ``excl_livelock`` (not built: CleanUnique)
    * - S6
      - An AtomicLoad ADD writes its operand into the buffer line as
        requester data. The snooped or memory value of those bytes ranks
@@ -228,4 +230,4 @@ shown fixed by a run.
      - data corruption
      - A 32-byte operand store per request ID, apart from the buffer line.
        The operand never sets the requester mask.
-     - ``atomic_operand`` (planned)
+     - ``atomic_operand`` (not built: atomics)

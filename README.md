@@ -1,0 +1,100 @@
+# Angler-HN
+
+Angler-HN is one home node slice of a coherent mesh: the point of coherence and serialization for the lines its slice bits select, with a 64K-entry, 16-way inclusive snoop filter over 32 requester caches, 96 transaction IDs, retry with protocol credits, 16 partitions and four QoS classes. The RTL is hand-written SystemVerilog. The specification is in `doc/` (start with `doc/architecture.rst`; everything seen at the ports and registers is in `doc/interface.rst`).
+
+## Block diagram
+
+```
+      RXREQ          RXRSP  RXDAT                    APB4     o_irq
+        |              |      |                        |        ^
+   +----v----+    +----v------v----+              +----v--------+---+
+   | link_rx |    |    link_rx     |              |    ahn_regs      |
+   +----+----+    +---+-------+----+              +------------------+
+        |             |       |  (RXRSP/RXDAT heads seen by tracker,
+   +----v---------+   |       |   snoop, memory port and data buffer)
+   | ahn_ingress  |   |       |
+   | ahn_admission+---|-------|---------------------------> TXRSP (RetryAck,
+   +--+-----------+   |       |                               PCrdGrant, errors)
+      | alloc         |       |
+   +--v-----+       +-v-------v-------------+      +------------------+
+   |ahn_    |       |      ahn_tracker      +----->|    ahn_snoop     +--> TXSNP
+   |hazard  |       |  88 flows, monitors   |<-----+                  |
+   +--+-----+       +-+------+-------+------+      +--------+---------+
+      |lookup         |update|       |                      |
+   +--v---------------v-+    |       |             +--------v---------+
+   |      ahn_sf        |    |       +------------>|   ahn_databuf    +--> TXDAT
+   | 4 stages, 64 RAMs  |    |       |             | 96 lines, masks  |
+   +--+-----------------+    |       |             +--------^---------+
+      |victim                |  +----v-------------+        |
+   +--v-----------------+    |  | ahn_memport_mesh +--------+
+   |     ahn_binv       +------>| memory queue     +--> TXREQ
+   |  8 slots, IDs 88+  |    |  +------------------+
+   +--------------------+    +--> TXRSP (Comp, DBIDResp, CompDBIDResp)
+```
+
+## Features
+
+Built and tested at the top level (MESH build):
+
+- Seven credited flit channels with link credits. RXREQ credits are released only after the 2,048-cycle filter initialization.
+- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class, and a credit arbiter (class by weighted round robin with aging, then the oldest admissible retry across partitions). PCrdGrant and RetryAck carry class and partition. PCrdReturn is supported.
+- Partition admission with minimum and maximum quotas, the shared pool and four IDs held for the top class.
+- Hazard CAM with per-line wait chains in arrival order and insert bypass.
+- Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
+- Eight back-invalidation slots on IDs 88 to 95.
+- Tracker flows for ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique (DMT, DCT, fallback to memory, partial snooped data merged through the buffer), WriteBackFull, WriteBackPtl, WriteCleanFull, Evict and PCrdReturn, with the 32 exclusive monitors.
+- Snoop engine with multicast and response collection, data buffer with merge by source rank, MESH memory port with the memory slot limit.
+- APB4 register file with quotas, class weights, counters, error log and interrupt, and the C header `sw/ahn_regs.h`.
+- Error responses with the reserved sink DBID for malformed requests and for request classes not yet built.
+
+Not built yet: the dataless requests other than Evict, WriteUnique and WriteNoSnp, atomics, stash, the bandwidth regulator and monitors, and the AXI memory port. Ingress answers the missing request classes with an error response, and the AXI build drives its AXI outputs to zero.
+
+## Building and testing
+
+The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yosys with `read_slang`, and rumur from Debian for `make model`.
+
+| Command | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on both builds (`MEM_PORT` MESH and AXI) |
+| `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make test` | every unit testbench in `dv/unit/` and every top-level run in `dv/tests/cases/regress.txt` |
+| `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
+| `make model` | the two rumur models in `dv/model/` (outside CI) |
+
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`. A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. Runs listed in `dv/tests/cases/known_failures.txt` are reported as KNOWN and do not fail CI.
+
+## Measured results
+
+Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`; the measurement lines start with `FIGURE`):
+
+| Target | Requirement | Measured | Test |
+| --- | --- | --- | --- |
+| Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle | 0.470 lines per cycle | `throughput_four_class` |
+| Throughput, one class | at least 0.45 lines per cycle | 0.451 lines per cycle | `throughput_one_class` |
+| Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | `fairness_saturate` |
+| Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 grants | `fairness_saturate` |
+| Isolation, protected partition under a flood of the other 15 | at least 90% of solo | 56.4% (missed, see known issues) | `partition_flood` |
+| RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | `top_smoke` |
+| CompAck to ID reusable | at most 2 cycles | 2 cycles | `top_smoke` |
+
+`make test VARIANT=AXI SEED=11 TEST=partition_flood` stops at once with a message that the AXI memory port and the bandwidth regulator are not built yet.
+
+## Known issues
+
+| Issue | Reason |
+| --- | --- |
+| `partition_flood` (MESH): the protected partition keeps 56.4% of its solo throughput against the 90% target | the bandwidth regulator (token buckets) is not built, so memory is served oldest first |
+| `partition_flood` (AXI) fails at once | the AXI memory port is not built; the AXI build drives its AXI outputs to zero |
+| `snoop_error` fails: a snoop response with an error is logged with address 0 | the snoop engine keeps no line address per ID; the log's code, status and interrupt are right |
+| Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
+| Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
+| Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
+| Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
+| The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
+| The memory port logs DBIDResp or Comp on the sink DBID | the specification says such responses are dropped without a log entry |
+| A CompAck on IDs 88 to 95 is dropped without a log entry | no unit owns it |
+| Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
+| 450 MHz not yet shown for the whole design | synthesis runs of single units in the ASAP7 flow, outside `make` and before placement, gave the hazard CAM a worst path of 939 ps, the register file +664 ps of slack, the memory port +582 ps, and the filter +0.40 ns after a resize pass (-0.10 ns before it, on the net to its 32 macro address pins); the tracker, the ingress (20,500 flops of retry queues) and the memory queue's age matrix were not timed; `make synth`, `make pnr`, coverage and formal are not set up yet |
+| The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
+| The protocol models | see `doc/models.rst` for what they check and leave out |
