@@ -7,5 +7,4 @@ Angler-HN
 
    architecture
    interface
-   models
    design_review
