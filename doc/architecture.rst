@@ -653,9 +653,9 @@ writer, reads that return the last write serialized at the home, and a
 filter that includes every valid requester copy.
 
 The message protocol, with retry and credit return, and the filter pipeline
-are to be model-checked with rumur at three requesters, two lines and two
-trackers (``make model``). The two models are not in the repository yet,
-so ``make model`` fails until they are.
+are model-checked with rumur at three requesters, two lines and two
+trackers (``make model``). What the models cover, what they leave out and
+what had to be decided is in the Protocol models chapter.
 
 .. list-table::
    :header-rows: 1

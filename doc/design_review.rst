@@ -32,7 +32,7 @@ fails is marked "fails", and the README lists it as a known issue.
      - data corruption
      - A drained write stays visible to S3 for two cycles.
      - ``sf_same_set_bank_conflict`` in the filter unit test, and the filter
-       pipeline model (not in the repository yet)
+       pipeline model (``make model``, outside CI)
    * - 2
      - WriteUniquePtl from R2 to bytes 0 to 3 while R1 holds the line UD.
        R2's data lands first and R1's snooped full line overwrites bytes 0

@@ -7,4 +7,5 @@ Angler-HN
 
    architecture
    interface
+   models
    design_review

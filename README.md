@@ -60,7 +60,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make test` | every unit testbench in `dv/unit/` and every top-level run in `dv/tests/cases/regress.txt` |
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
-| `make model` | the two rumur models in `dv/model/` (outside CI; the models are not in the repository yet, so it fails) |
+| `make model` | the two rumur models in `dv/model/` (outside CI; about 3 minutes, each model bounded to 5 requests or operations, see `doc/models.rst`) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`. A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. Runs listed in `dv/tests/cases/known_failures.txt` are reported as KNOWN and do not fail CI.
 
@@ -97,4 +97,6 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
 | 450 MHz not yet shown for the whole design | synthesis runs of single units in the ASAP7 flow, outside `make` and before placement, gave the hazard CAM a worst path of 939 ps, the register file +664 ps of slack, the memory port +582 ps, and the filter +0.40 ns after a resize pass (-0.10 ns before it, on the net to its 32 macro address pins); the tracker, the ingress (20,500 flops of retry queues) and the memory queue's age matrix were not timed; `make synth`, `make pnr`, coverage and formal are not set up yet |
 | The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
-| The rumur protocol and filter pipeline models are not in the repository | they were written but had not been shown to finish clean within five minutes when this landed |
+| The filter pipeline model found that a back-invalidation slot can retire while a lookup that matched it is in S4, so a lookup parked on the retire pulse would wait for ever | found by `make model` on the model, not yet checked against `ahn_sf`; the directed case `sf_park_slot_retires_in_s4` is still to be written |
+| The protocol model found that a requester with a WriteBack outstanding that goes to I on a forwarding snoop loses dirty data | the rule it needs (answer from the current state and write back SD_PD) is not yet checked against the specification and the requester model; `writeback_crossing_forwarding_snoop` is still to be written |
+| Counterexamples for flows not built yet: `clean_unique_after_back_invalidation`, `stash_pull_filter_miss` | CleanUnique and stash are not built |
