@@ -11,7 +11,7 @@ else
   MEM_PORT_VALUE := 0
 endif
 
-BUILD   := build
+BUILD   ?= build
 VFLAGS  := --timing --assert -Wno-fatal -O2 -j $(JOBS) --x-assign unique --x-initial unique
 export TMPDIR ?= /tmp
 
@@ -34,7 +34,7 @@ elab:
 
 # One test: make test TEST=name [VARIANT=MESH|AXI] [SEED=n]; all tests: make test
 test:
-	@bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
+	@BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)

@@ -4,7 +4,7 @@ set -u
 test_name=${1:-}
 variant=${2:-MESH}
 seed=${3:-1}
-build=build
+build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
 vflags=(--binary --timing --assert -Wno-fatal -O2 -j "$jobs" --x-assign unique --x-initial unique)
 known=dv/tests/cases/known_failures.txt

@@ -13,13 +13,18 @@ mkdir -p "$root"
 # run_one <id> <file> <line> <old> <new> <test>; prints one status line
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy=$root/$id current indent tname tvariant tseed
+  local copy=$root/$id indent tname tvariant tseed
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv sw Makefile "$copy/"
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
-  if [ "$current" != "$old" ]; then
-    echo "GONE $id $file:$line"
+  # Edits above a row shift its line, so the row's text is looked up and the
+  # occurrence nearest the recorded line is taken.
+  line=$(MUTANT_OLD="$old" awk -v near="$line" '
+    { text = $0; sub(/^[[:space:]]+/, "", text) }
+    text == ENVIRON["MUTANT_OLD"] { d = NR - near; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$copy/$file")
+  if [ -z "$line" ]; then
+    echo "GONE $id $file"
     return
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
