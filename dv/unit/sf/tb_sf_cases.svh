@@ -617,6 +617,79 @@ task automatic case_poison_bypass();
   finish_case();
 endtask
 
+// A slot retires in each cycle around the S3 match of a lookup of its line.
+// However the retire falls, the lookup must be answered soon after it.
+task automatic case_park_slot_retires_in_s4();
+  sf_rsp_t result;
+  int set = 900;
+  int holder;
+  int id;
+  int retire_in_s4 = 0;
+  line_t victim_line;
+  case_name = "sf_park_slot_retires_in_s4";
+  auto_retire = 0;
+  fill_set(set, 100, SF_WAYS);
+  for (int delay = 0; delay < 4; delay++) begin
+    int waited = 0;
+    begin
+      int victims_before = victims_seen;
+      lookup_now(REQ_READ_SHARED, 1, make_line(set, 200 + delay), result);
+      check(victims_seen == victims_before + 1, "full set allocated without a victim");
+    end
+    wait_cycles(1);
+    holder = int'(victim_held.slot);
+    victim_line = victim_held.line;
+    check(slot_busy[holder], "victim slot not held");
+
+    // Retire the slot a set number of cycles after the lookup reaches S2
+    id = send_lookup(REQ_READ_SHARED, 2, victim_line);
+    do @(negedge clk); while (!(u_dut.s2_valid_r && (u_dut.s2_op_r.req.id == id_t'(id))));
+    wait_cycles(delay);
+    slot_retire_at[holder] = cycle;
+    @(posedge clk);
+    #2;
+    if (u_dut.s4_valid_r && (u_dut.s4_op_r.req.id == id_t'(id)) && binv_retire[holder])
+      retire_in_s4++;
+
+    while (!answer.exists(id)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200)
+        fail($sformatf("lookup of a slot that retired %0d cycles after its S2 never replayed", delay));
+    end
+    check(!answer[id].hit, "lookup of the evicted line hit");
+    release_id(id, victim_line);
+    wait_idle();
+  end
+  check(retire_in_s4 == 1, $sformatf(
+        "the retire met the lookup in S4 in %0d of 4 timings, expected 1", retire_in_s4));
+  auto_retire = 1;
+  finish_case();
+endtask
+
+// With the poisoned-way table overflowed, every lookup is answered broadcast
+// and writes nothing, whether it hits or misses and whatever its opcode.
+task automatic case_overflow_writes_nothing();
+  sf_rsp_t result;
+  line_t held = make_line(1201, 5);
+  line_t absent = make_line(1305, 3);
+  req_op_e opcodes[$];
+  case_name = "sf_overflow_writes_nothing";
+  check(stat.poison_overflow, "the poisoned-way table has not overflowed");
+  opcodes = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_MAKE_UNIQUE, REQ_EVICT, REQ_WRITE_BACK_FULL};
+  foreach (opcodes[index]) begin
+    lookup_now(opcodes[index], 3 + index, held, result);
+    check(result.broadcast, "lookup during overflow not broadcast");
+    lookup_now(REQ_READ_NO_SNP, 0, held, result);
+    check(result.hit && result.state == SF_U && result.owner == 1 && result.presence == 32'h2,
+          $sformatf("%s during overflow changed the entry", opcodes[index].name()));
+    lookup_now(opcodes[index], 3 + index, absent, result);
+    lookup_now(REQ_READ_NO_SNP, 0, absent, result);
+    check(!result.hit, $sformatf("%s miss during overflow allocated", opcodes[index].name()));
+  end
+  finish_case();
+endtask
+
 task automatic run_cases();
   case_init_random();
   case_latency();
@@ -625,10 +698,12 @@ task automatic run_cases();
   case_victim_choice();
   case_same_set_bank_conflict();
   case_binv_park_replay();
+  case_park_slot_retires_in_s4();
   case_ecc_single();
   case_ecc_poison_dirty();
   case_poison_clear();
   case_poison_overflow();
+  case_overflow_writes_nothing();
   case_reinit();
   case_random();
   case_reset_mid_traffic();

@@ -90,13 +90,11 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
 | Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
 | Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
-| Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
 | The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
 | The memory port logs DBIDResp or Comp on the sink DBID | the specification says such responses are dropped without a log entry |
 | A CompAck on IDs 88 to 95 is dropped without a log entry | no unit owns it |
 | Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
 | 450 MHz not yet shown for the whole design | synthesis runs of single units in the ASAP7 flow, outside `make` and before placement, gave the hazard CAM a worst path of 939 ps, the register file +664 ps of slack, the memory port +582 ps, and the filter +0.40 ns after a resize pass (-0.10 ns before it, on the net to its 32 macro address pins); the tracker, the ingress (20,500 flops of retry queues) and the memory queue's age matrix were not timed; `make synth`, `make pnr`, coverage and formal are not set up yet |
 | The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
-| The filter pipeline model found that a back-invalidation slot can retire while a lookup that matched it is in S4, so a lookup parked on the retire pulse would wait for ever | found by `make model` on the model, not yet checked against `ahn_sf`; the directed case `sf_park_slot_retires_in_s4` is still to be written |
 | The protocol model found that a requester with a WriteBack outstanding that goes to I on a forwarding snoop loses dirty data | the rule it needs (answer from the current state and write back SD_PD) is not yet checked against the specification and the requester model; `writeback_crossing_forwarding_snoop` is still to be written |
 | Counterexamples for flows not built yet: `clean_unique_after_back_invalidation`, `stash_pull_filter_miss` | CleanUnique and stash are not built |
