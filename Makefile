@@ -51,3 +51,8 @@ clean:
 
 mutants:
 	@bash dv/mutants/run.sh
+
+# Synthesis in the ASAP7 flow with timing before placement (outside CI)
+.PHONY: synth
+synth:
+	@VARIANT=$(VARIANT) bash syn/synth.sh

@@ -1,0 +1,56 @@
+# Angler-HN on ASAP7 in the OpenROAD flow
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ahn_top
+
+AHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Sources
+# The flow takes plain file names, so the nested lists are expanded here with
+# each -F entry relative to the list that names it.
+ahn_list = $(foreach entry,$(subst -F ,-F:,$(file <$(1))),$(if $(filter -F:%,$(entry)),$(call ahn_list,$(dir $(1))$(patsubst -F:%,%,$(entry))),$(dir $(1))$(entry)))
+
+export VERILOG_FILES := $(call ahn_list,$(AHN_ROOT)/rtl/ahn.f)
+undefine ahn_list
+export VERILOG_DEFINES = -D AHN_ASAP7_MACROS
+export SDC_FILE = $(AHN_ROOT)/syn/ahn.sdc
+
+# Build variant of the whole design
+ifeq ($(AHN_VARIANT),AXI)
+  export VERILOG_TOP_PARAMS = MEM_PORT 1
+endif
+
+# Synthesis
+# FSM extraction is turned off because it stalls on the hazard CAM's pick
+# pointer, whose next value comes from a 96-way pick. Our state machines are
+# encoded by hand, so nothing is lost. The platform's full-adder map is left
+# empty so that adders keep the parallel-prefix carry tree from generic
+# mapping.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc -nofsm
+export ADDER_MAP_FILE =
+
+# Units stay separate modules in the whole design, so that cells and paths can
+# be reported per unit. Everything below a unit is flattened into it.
+ifeq ($(DESIGN_NAME),ahn_top)
+  export SYNTH_HIERARCHICAL = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+  export SYNTH_KEEP_MODULES = ahn_ingress ahn_admission ahn_credit_arb ahn_hazard ahn_sf \
+                              ahn_binv ahn_tracker ahn_snoop ahn_databuf ahn_regs \
+                              $(if $(filter AXI,$(AHN_VARIANT)),ahn_memport_axi,ahn_memport_mesh)
+endif
+
+# RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_2048x39.lib \
+                         $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+# The macros come with one Liberty view, so both corners share it.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
