@@ -52,7 +52,9 @@ clean:
 mutants:
 	@bash dv/mutants/run.sh
 
-# Synthesis in the ASAP7 flow with timing before placement (outside CI)
+# Synthesis in the ASAP7 flow with timing before placement (outside CI).
+# UNITS names modules to synthesize on their own instead of the whole design.
+UNITS ?=
 .PHONY: synth
 synth:
-	@VARIANT=$(VARIANT) bash syn/synth.sh
+	@VARIANT=$(VARIANT) bash syn/synth.sh $(UNITS)

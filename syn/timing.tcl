@@ -7,15 +7,25 @@ set report_file $::env(REPORTS_DIR)/ahn_timing.rpt
 set summary_file $::env(REPORTS_DIR)/ahn_timing.txt
 set top_unit $::env(DESIGN_NAME)
 
-# Unit of an instance or pin name
+# Unit of an instance name
 # Units are the instances under the top, with admission and the credit
-# arbiter counted apart from the rest of the ingress. A unit synthesized as
-# its own top is flat and counts as one.
+# arbiter counted apart from the rest of the ingress and the seven link
+# channels counted as one. A flat netlist names
+# flops by their path with dots, so its flops and paths still find their unit,
+# while its gates count with the top. A unit synthesized as its own top counts
+# as one.
 proc unit_of { name } {
-  if { [regexp {^(u_ingress/(u_admission|u_arb))/} $name -> unit] } {
-    return $unit
+  if { $::top_unit != "ahn_top" } {
+    return $::top_unit
   }
-  if { [regexp {^([^/]+)/} $name -> unit] } {
+  set name [string map {"\\" ""} $name]
+  if { [regexp {^(u_ingress)[/.](u_admission|u_arb)[/.]} $name -> outer inner] } {
+    return $outer/$inner
+  }
+  if { [regexp {^u_(rx|tx)[a-z]+[/.]} $name] } {
+    return links
+  }
+  if { [regexp {^(u_[^/.]+)[/.]} $name -> unit] } {
     return $unit
   }
   return $::top_unit
