@@ -28,10 +28,6 @@ module ahn_sf
     output err_event_t                o_err
 );
 
-  // Newest first: S4 write, S4 scrub, queue newest to oldest, scrub
-  // register, then the writes drained one and two cycles ago.
-  localparam int unsigned SOURCES = 2 + SF_WRITE_QUEUE_DEPTH + 1 + SF_DRAIN_VISIBLE;
-
   function automatic logic set_bank(input sf_set_t set);
     set_bank = set[SF_BANK_BIT-SF_SET_LSB];
   endfunction
@@ -99,51 +95,28 @@ module ahn_sf
   logic [SF_WAYS-1:0] s3_single_r;
   logic [SF_WAYS-1:0] s3_double_r;
   sf_count_t s3_update_count_r;
-  sf_write_t [SOURCES-1:0] source;
-  logic [SOURCES-1:0] source_match;
-  sf_entry_t [SF_WAYS-1:0] way_entry;
-  sf_count_t [SF_WAYS-1:0] way_count;
-  logic [SF_WAYS-1:0] way_bypassed;
-  logic [SF_WAYS-1:0] way_single;
-  logic [SF_WAYS-1:0] way_double;
-  logic [SF_WAYS-1:0] way_poisoned;
-  logic [SF_WAYS-1:0] way_usable;
-  logic [SF_WAYS-1:0] way_valid;
-  logic [SF_WAYS-1:0] way_hit;
-  logic [SF_WAYS-1:0] way_corrected;
-  logic [SF_WAYS-1:0] way_new_double;
-  sf_tag_t s3_tag;
+  sf_write_t [SF_SOURCES-1:0] source;
   logic s3_hit;
-  sf_way_t s3_hit_way;
   sf_entry_t s3_hit_entry;
   sf_count_t s3_hit_count;
-  logic alloc_found;
-  logic [SF_WAYS-1:0] alloc_select;
-  sf_way_t alloc_way;
+  logic s3_answer;
+  logic s3_park;
+  logic s3_park_slot;
+  logic [NUM_BINV-1:0] wait_mask;
+  logic s3_broadcast;
+  logic s3_allocate;
+  logic s3_need_victim;
+  logic s3_write;
+  sf_way_t s3_write_way;
+  binv_t slot_index;
   sf_entry_t alloc_entry;
-  logic alloc_taken;
   logic new_double;
   sf_way_t new_double_way;
   logic corrected_any;
   sf_way_t corrected_way;
   sf_entry_t corrected_entry;
   sf_count_t corrected_count;
-  logic [NUM_BINV-1:0] slot_match;
-  logic [NUM_BINV-1:0] s4_slot_select;
-  logic [NUM_BINV-1:0] wait_mask;
-  logic [NUM_BINV-1:0] free_slots;
-  logic slot_found;
-  binv_t slot_index;
   logic overflow_now;
-  logic set_poisoned;
-  logic s3_broadcast;
-  logic s3_allocate;
-  logic s3_need_victim;
-  logic s3_park_slot;
-  logic s3_park;
-  logic s3_answer;
-  logic s3_write;
-  sf_way_t s3_write_way;
 
   // S4
   logic s4_valid_r;
@@ -376,8 +349,6 @@ module ahn_sf
     end
   end
 
-  assign s3_tag = line_tag(s3_op_r.req.line);
-
   // Bypass sources
   always_comb begin
     source[0] = '0;
@@ -404,170 +375,52 @@ module ahn_sf
     for (int unsigned index = 0; index < SF_DRAIN_VISIBLE; index++) begin
       source[3+SF_WRITE_QUEUE_DEPTH+index] = queue_drained[index];
     end
-
-    for (int unsigned index = 0; index < SOURCES; index++) begin
-      source_match[index] = source[index].valid && (source[index].set == s3_op_r.set);
-    end
   end
 
-  // Newest write of each way, else the macro data
-  always_comb begin
-    for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      way_entry[way] = s3_ram_entry_r[way];
-      way_count[way] = s3_ram_count_r[way];
-      way_bypassed[way] = 1'b0;
-      for (int signed index = SOURCES - 1; index >= 0; index--) begin
-        if (source_match[index] && (source[index].way == SF_WAY_W'(way))) begin
-          way_entry[way] = source[index].entry;
-          way_count[way] = source[index].count;
-          way_bypassed[way] = 1'b1;
-        end
-      end
-      way_single[way] = s3_single_r[way] && !way_bypassed[way];
-      way_double[way] = s3_double_r[way] && !way_bypassed[way];
-    end
-  end
-
-  // Poisoned ways, including one S4 is adding now
-  always_comb begin
-    way_poisoned = '0;
-    for (int unsigned index = 0; index < SF_POISON_ENTRIES; index++) begin
-      if (poison_r[index].valid && (poison_r[index].set == s3_op_r.set)) begin
-        way_poisoned[poison_r[index].way] = 1'b1;
-      end
-    end
-    if (s4_valid_r && s4_new_double_r && (s4_op_r.set == s3_op_r.set)) begin
-      way_poisoned[s4_new_double_way_r] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      way_usable[way] = !way_poisoned[way] && !way_double[way];
-      way_valid[way] = way_entry[way].state != SF_I;
-      way_hit[way] = way_usable[way] && way_valid[way] && (way_entry[way].tag == s3_tag);
-      way_corrected[way] = way_single[way] && !way_poisoned[way];
-      way_new_double[way] = way_double[way] && !way_poisoned[way];
-    end
-  end
-
-  // Hit way
-  always_comb begin
-    s3_hit_way   = '0;
-    s3_hit_entry = '0;
-    s3_hit_count = '0;
-    for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      if (way_hit[way]) begin
-        s3_hit_way   = s3_hit_way | SF_WAY_W'(way);
-        s3_hit_entry = s3_hit_entry | way_entry[way];
-        s3_hit_count = s3_hit_count | way_count[way];
-      end
-    end
-  end
-
-  assign s3_hit = |way_hit;
-
-  // Allocation way
-  ahn_sf_victim u_victim (
-      .i_eligible(way_usable),
-      .i_valid   (way_valid),
-      .i_count   (way_count),
-      .i_pointer (pointer_r),
-      .o_found   (alloc_found),
-      .o_select  (alloc_select),
-      .o_way     (alloc_way)
-  );
-
-  always_comb begin
-    alloc_entry = '0;
-    for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      if (alloc_select[way]) begin
-        alloc_entry = alloc_entry | way_entry[way];
-      end
-    end
-  end
-
-  assign alloc_taken = |(alloc_select & way_valid);
-
-  // First new double error and first corrected way
-  always_comb begin
-    new_double_way = '0;
-    corrected_way  = '0;
-    for (int signed way = SF_WAYS - 1; way >= 0; way--) begin
-      if (way_new_double[way]) begin
-        new_double_way = SF_WAY_W'(way);
-      end
-      if (way_corrected[way]) begin
-        corrected_way = SF_WAY_W'(way);
-      end
-    end
-  end
-
-  assign new_double = |way_new_double;
-  assign corrected_any = |way_corrected;
-  assign corrected_entry = way_entry[corrected_way];
-  assign corrected_count = way_count[corrected_way];
-
-  // Back-invalidation slots, including the victim leaving S4 now
-  always_comb begin
-    s4_slot_select = '0;
-    if (s4_victim_out) begin
-      s4_slot_select[s4_victim_slot_r] = 1'b1;
-    end
-    for (int unsigned slot = 0; slot < NUM_BINV; slot++) begin
-      slot_match[slot] = i_binv_slots[slot].valid && (i_binv_slots[slot].line == s3_op_r.req.line);
-    end
-    if (s4_victim_out && (s4_victim_line_r == s3_op_r.req.line)) begin
-      slot_match = slot_match | s4_slot_select;
-    end
-    wait_mask  = slot_match;
-    free_slots = i_binv_free & ~s4_slot_select;
-  end
-
-  always_comb begin
-    slot_found = |free_slots;
-    slot_index = '0;
-    for (int signed slot = NUM_BINV - 1; slot >= 0; slot--) begin
-      if (free_slots[slot]) begin
-        slot_index = BINV_W'(slot);
-      end
-    end
-  end
-
-  // Lookup outcome
   assign overflow_now = poison_overflow_r || (s4_valid_r && s4_new_double_r && poison_full);
-  assign set_poisoned = (|way_poisoned) || new_double;
-  assign s3_allocate = !s3_hit && sf_opcode_allocates(s3_op_r.req.opcode);
-  assign s3_broadcast = overflow_now || (!s3_hit && set_poisoned) || (s3_allocate && !alloc_found);
-  assign s3_need_victim = s3_allocate && !s3_broadcast && alloc_taken;
-  assign s3_park_slot = s3_need_victim && !slot_found;
 
-  always_comb begin
-    s3_park = 1'b0;
-    s3_answer = 1'b0;
-    s3_write = 1'b0;
-    s3_write_way = s3_hit_way;
-    unique case (s3_op_r.kind)
-      SF_KIND_LOOKUP: begin
-        s3_park   = (|wait_mask) || s3_park_slot;
-        s3_answer = !s3_park;
-        if (s3_hit) begin
-          s3_write = s3_answer && !s3_broadcast && sf_opcode_writes(s3_op_r.req.opcode);
-        end else begin
-          s3_write = s3_answer && !s3_broadcast && s3_allocate;
-          s3_write_way = alloc_way;
-        end
-      end
-      SF_KIND_UPDATE: begin
-        s3_answer = 1'b1;
-        s3_write  = s3_hit;
-      end
-      default: begin
-        s3_write = 1'b1;
-        s3_write_way = s3_op_r.clear_way;
-      end
-    endcase
-  end
+  ahn_sf_s3 u_s3 (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (s3_valid_r),
+      .i_op             (s3_op_r),
+      .i_ram_entry      (s3_ram_entry_r),
+      .i_ram_count      (s3_ram_count_r),
+      .i_single         (s3_single_r),
+      .i_double         (s3_double_r),
+      .i_source         (source),
+      .i_poison         (poison_r),
+      .i_s4_double_valid(s4_valid_r && s4_new_double_r),
+      .i_s4_set         (s4_op_r.set),
+      .i_s4_double_way  (s4_new_double_way_r),
+      .i_overflow       (overflow_now),
+      .i_pointer        (pointer_r),
+      .i_binv_slots     (i_binv_slots),
+      .i_binv_free      (i_binv_free),
+      .i_s4_victim_valid(s4_victim_out),
+      .i_s4_victim_slot (s4_victim_slot_r),
+      .i_s4_victim_line (s4_victim_line_r),
+      .o_hit            (s3_hit),
+      .o_hit_entry      (s3_hit_entry),
+      .o_hit_count      (s3_hit_count),
+      .o_answer         (s3_answer),
+      .o_park           (s3_park),
+      .o_park_slot      (s3_park_slot),
+      .o_wait           (wait_mask),
+      .o_broadcast      (s3_broadcast),
+      .o_allocate       (s3_allocate),
+      .o_need_victim    (s3_need_victim),
+      .o_write          (s3_write),
+      .o_write_way      (s3_write_way),
+      .o_slot_index     (slot_index),
+      .o_victim_entry   (alloc_entry),
+      .o_new_double     (new_double),
+      .o_new_double_way (new_double_way),
+      .o_corrected      (corrected_any),
+      .o_corrected_way  (corrected_way),
+      .o_corrected_entry(corrected_entry),
+      .o_corrected_count(corrected_count)
+  );
 
   // S4: answer, new entry, queue the write
 
@@ -776,12 +629,6 @@ module ahn_sf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {clear_go, replay_go, update_go, lookup_go}
   ));
-  a_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> $onehot0(way_hit));
-  a_one_allocation_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> ($onehot0(
-      alloc_select
-  ) && ((alloc_select != '0) == alloc_found)));
   a_victim_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_victim_valid |-> i_binv_free[o_victim.slot]);

@@ -11,6 +11,10 @@ package ahn_sf_pkg;
   localparam int unsigned SF_POISON_W = $clog2(SF_POISON_ENTRIES);
   localparam int unsigned SF_LAST_POSITION = SF_ENTRY_W + SF_HAMMING_W;
 
+  // S3 bypass sources, newest first: S4 write, S4 scrub, write queue newest
+  // to oldest, scrub register, then the writes drained one and two cycles ago
+  localparam int unsigned SF_SOURCES = 2 + SF_WRITE_QUEUE_DEPTH + 1 + SF_DRAIN_VISIBLE;
+
   typedef logic [SF_COUNT_W-1:0] sf_count_t;
   typedef logic [SF_PARK_W-1:0] sf_park_t;
   typedef logic [SF_HAMMING_W-1:0] sf_syndrome_t;

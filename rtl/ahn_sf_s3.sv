@@ -1,0 +1,251 @@
+// Filter S3. We rebuild the newest view of the set from the macro data and
+// the writes still in flight, compare tags, check the back-invalidation slots
+// and choose the way a miss allocates. The outcome is registered into S4 by
+// the caller.
+module ahn_sf_s3
+  import ahn_pkg::*;
+  import ahn_sf_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_valid,
+    input  sf_op_t                                i_op,
+    input  sf_entry_t  [         SF_WAYS-1:0]     i_ram_entry,
+    input  sf_count_t  [         SF_WAYS-1:0]     i_ram_count,
+    input  logic       [         SF_WAYS-1:0]     i_single,
+    input  logic       [         SF_WAYS-1:0]     i_double,
+    input  sf_write_t  [      SF_SOURCES-1:0]     i_source,
+    input  sf_poison_t [SF_POISON_ENTRIES-1:0]    i_poison,
+    input  logic                                  i_s4_double_valid,
+    input  sf_set_t                               i_s4_set,
+    input  sf_way_t                               i_s4_double_way,
+    input  logic                                  i_overflow,
+    input  sf_way_t                               i_pointer,
+    input  binv_slot_t [        NUM_BINV-1:0]     i_binv_slots,
+    input  logic       [        NUM_BINV-1:0]     i_binv_free,
+    input  logic                                  i_s4_victim_valid,
+    input  binv_t                                 i_s4_victim_slot,
+    input  line_t                                 i_s4_victim_line,
+    output logic                                  o_hit,
+    output sf_entry_t                             o_hit_entry,
+    output sf_count_t                             o_hit_count,
+    output logic                                  o_answer,
+    output logic                                  o_park,
+    output logic                                  o_park_slot,
+    output logic       [        NUM_BINV-1:0]     o_wait,
+    output logic                                  o_broadcast,
+    output logic                                  o_allocate,
+    output logic                                  o_need_victim,
+    output logic                                  o_write,
+    output sf_way_t                               o_write_way,
+    output binv_t                                 o_slot_index,
+    output sf_entry_t                             o_victim_entry,
+    output logic                                  o_new_double,
+    output sf_way_t                               o_new_double_way,
+    output logic                                  o_corrected,
+    output sf_way_t                               o_corrected_way,
+    output sf_entry_t                             o_corrected_entry,
+    output sf_count_t                             o_corrected_count
+);
+
+  logic [SF_SOURCES-1:0] source_match;
+  sf_entry_t [SF_WAYS-1:0] way_entry;
+  sf_count_t [SF_WAYS-1:0] way_count;
+  logic [SF_WAYS-1:0] way_bypassed;
+  logic [SF_WAYS-1:0] way_single;
+  logic [SF_WAYS-1:0] way_double;
+  logic [SF_WAYS-1:0] way_poisoned;
+  logic [SF_WAYS-1:0] way_usable;
+  logic [SF_WAYS-1:0] way_valid;
+  logic [SF_WAYS-1:0] way_hit;
+  logic [SF_WAYS-1:0] way_corrected;
+  logic [SF_WAYS-1:0] way_new_double;
+  sf_tag_t tag;
+  sf_way_t hit_way;
+  logic alloc_found;
+  logic [SF_WAYS-1:0] alloc_select;
+  sf_way_t alloc_way;
+  logic alloc_taken;
+  logic [NUM_BINV-1:0] slot_match;
+  logic [NUM_BINV-1:0] s4_slot_select;
+  logic [NUM_BINV-1:0] free_slots;
+  logic slot_found;
+  logic set_poisoned;
+
+  assign tag = line_tag(i_op.req.line);
+
+  // Newest write of each way, else the macro data
+  always_comb begin
+    for (int unsigned index = 0; index < SF_SOURCES; index++) begin
+      source_match[index] = i_source[index].valid && (i_source[index].set == i_op.set);
+    end
+
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      way_entry[way] = i_ram_entry[way];
+      way_count[way] = i_ram_count[way];
+      way_bypassed[way] = 1'b0;
+      for (int signed index = SF_SOURCES - 1; index >= 0; index--) begin
+        if (source_match[index] && (i_source[index].way == SF_WAY_W'(way))) begin
+          way_entry[way] = i_source[index].entry;
+          way_count[way] = i_source[index].count;
+          way_bypassed[way] = 1'b1;
+        end
+      end
+      way_single[way] = i_single[way] && !way_bypassed[way];
+      way_double[way] = i_double[way] && !way_bypassed[way];
+    end
+  end
+
+  // Poisoned ways, including one S4 is adding now
+  always_comb begin
+    way_poisoned = '0;
+    for (int unsigned index = 0; index < SF_POISON_ENTRIES; index++) begin
+      if (i_poison[index].valid && (i_poison[index].set == i_op.set)) begin
+        way_poisoned[i_poison[index].way] = 1'b1;
+      end
+    end
+    if (i_s4_double_valid && (i_s4_set == i_op.set)) begin
+      way_poisoned[i_s4_double_way] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      way_usable[way] = !way_poisoned[way] && !way_double[way];
+      way_valid[way] = way_entry[way].state != SF_I;
+      way_hit[way] = way_usable[way] && way_valid[way] && (way_entry[way].tag == tag);
+      way_corrected[way] = way_single[way] && !way_poisoned[way];
+      way_new_double[way] = way_double[way] && !way_poisoned[way];
+    end
+  end
+
+  // Hit way
+  always_comb begin
+    hit_way = '0;
+    o_hit_entry = '0;
+    o_hit_count = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (way_hit[way]) begin
+        hit_way = hit_way | SF_WAY_W'(way);
+        o_hit_entry = o_hit_entry | way_entry[way];
+        o_hit_count = o_hit_count | way_count[way];
+      end
+    end
+  end
+
+  assign o_hit = |way_hit;
+
+  // Allocation way
+  ahn_sf_victim u_victim (
+      .i_eligible(way_usable),
+      .i_valid   (way_valid),
+      .i_count   (way_count),
+      .i_pointer (i_pointer),
+      .o_found   (alloc_found),
+      .o_select  (alloc_select),
+      .o_way     (alloc_way)
+  );
+
+  always_comb begin
+    o_victim_entry = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (alloc_select[way]) begin
+        o_victim_entry = o_victim_entry | way_entry[way];
+      end
+    end
+  end
+
+  assign alloc_taken = |(alloc_select & way_valid);
+
+  // First new double error and first corrected way
+  always_comb begin
+    o_new_double_way = '0;
+    o_corrected_way  = '0;
+    for (int signed way = SF_WAYS - 1; way >= 0; way--) begin
+      if (way_new_double[way]) begin
+        o_new_double_way = SF_WAY_W'(way);
+      end
+      if (way_corrected[way]) begin
+        o_corrected_way = SF_WAY_W'(way);
+      end
+    end
+  end
+
+  assign o_new_double = |way_new_double;
+  assign o_corrected = |way_corrected;
+  assign o_corrected_entry = way_entry[o_corrected_way];
+  assign o_corrected_count = way_count[o_corrected_way];
+
+  // Back-invalidation slots, including the victim leaving S4 now
+  always_comb begin
+    s4_slot_select = '0;
+    if (i_s4_victim_valid) begin
+      s4_slot_select[i_s4_victim_slot] = 1'b1;
+    end
+    for (int unsigned slot = 0; slot < NUM_BINV; slot++) begin
+      slot_match[slot] = i_binv_slots[slot].valid && (i_binv_slots[slot].line == i_op.req.line);
+    end
+    if (i_s4_victim_valid && (i_s4_victim_line == i_op.req.line)) begin
+      slot_match = slot_match | s4_slot_select;
+    end
+    o_wait = slot_match;
+    free_slots = i_binv_free & ~s4_slot_select;
+  end
+
+  always_comb begin
+    slot_found = |free_slots;
+    o_slot_index = '0;
+    for (int signed slot = NUM_BINV - 1; slot >= 0; slot--) begin
+      if (free_slots[slot]) begin
+        o_slot_index = BINV_W'(slot);
+      end
+    end
+  end
+
+  // Lookup outcome
+  assign set_poisoned = (|way_poisoned) || o_new_double;
+  assign o_allocate = !o_hit && sf_opcode_allocates(i_op.req.opcode);
+  assign o_broadcast = i_overflow || (!o_hit && set_poisoned) || (o_allocate && !alloc_found);
+  assign o_need_victim = o_allocate && !o_broadcast && alloc_taken;
+  assign o_park_slot = o_need_victim && !slot_found;
+
+  always_comb begin
+    o_park = 1'b0;
+    o_answer = 1'b0;
+    o_write = 1'b0;
+    o_write_way = hit_way;
+    unique case (i_op.kind)
+      SF_KIND_LOOKUP: begin
+        o_park   = (|o_wait) || o_park_slot;
+        o_answer = !o_park;
+        if (o_hit) begin
+          o_write = o_answer && !o_broadcast && sf_opcode_writes(i_op.req.opcode);
+        end else begin
+          o_write = o_answer && !o_broadcast && o_allocate;
+          o_write_way = alloc_way;
+        end
+      end
+      SF_KIND_UPDATE: begin
+        o_answer = 1'b1;
+        o_write  = o_hit;
+      end
+      default: begin
+        o_write = 1'b1;
+        o_write_way = i_op.clear_way;
+      end
+    endcase
+  end
+
+  logic unused_op;
+  assign unused_op = ^{i_op.replay, i_op.park_index, i_op.clear_index};
+
+`ifndef SYNTHESIS
+  a_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(way_hit));
+  a_one_allocation_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ($onehot0(
+      alloc_select
+  ) && ((alloc_select != '0) == alloc_found)));
+`endif
+
+endmodule
