@@ -17,7 +17,7 @@ export SDC_FILE = $(AHN_ROOT)/syn/ahn.sdc
 
 # Build variant of the whole design
 ifeq ($(AHN_VARIANT),AXI)
-  export VERILOG_TOP_PARAMS = MEM_PORT 1
+  export VERILOG_TOP_PARAMS = MEM_PORT ahn_pkg::MEM_PORT_AXI
 endif
 
 # Synthesis
