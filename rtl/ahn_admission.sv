@@ -14,6 +14,7 @@ module ahn_admission
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_min,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_max,
     output part_mask_t                          o_admissible      [NUM_CLASS],
+    output part_mask_t                          o_quota_ok        [NUM_CLASS],
     output part_mask_t                          o_admissible_after[NUM_CLASS],
     input  part_t                               i_head_part,
     output logic                                o_head_below_min,
@@ -115,7 +116,9 @@ module ahn_admission
                          (SUM_W'(excess_r) + 1 < SUM_W'(pool_r) + SUM_W'(TOP_CLASS_HELD));
   assign head_shared = !below_min[i_head_part];
 
-  // Admissible partitions per class, now and after a head allocation
+  // Admissible partitions per class, now and after a head allocation. The
+  // quota part alone, without the free-ID check, is what the retry queues
+  // offer by.
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int p = 0; p < NUM_PART; p++) begin
@@ -126,7 +129,8 @@ module ahn_admission
         room_after = (c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
                                         (head_shared ? room_low_next : room_low);
         same = part_t'(p) == i_head_part;
-        o_admissible[c][p] = below_max[p] && any_free && (below_min[p] || room);
+        o_quota_ok[c][p] = below_max[p] && (below_min[p] || room);
+        o_admissible[c][p] = o_quota_ok[c][p] && any_free;
         o_admissible_after[c][p] = (same ? below_max_next[p] : below_max[p]) && two_free &&
                                    ((same ? below_min_next[p] : below_min[p]) || room_after);
       end

@@ -1,8 +1,9 @@
 // Second stage of the credit arbiter. The retry queues offer the first two
-// admissible retries of every requester and class one cycle ahead. Here we
-// patch the queue granted last cycle, drop retries whose partition stopped
-// being admissible, pick a class by weighted round robin with aging, and
-// grant the oldest retry of that class, ties going round robin over requesters.
+// retries of every requester and class whose partition is within its quota,
+// one cycle ahead. Here we patch the queue granted last cycle, pick a class by
+// weighted round robin with aging, find the oldest retry of that class, ties
+// going round robin over requesters, and grant it if its partition is
+// admissible now.
 module ahn_credit_arb
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -45,6 +46,7 @@ module ahn_credit_arb
   logic [NUM_RN-1:0][NUM_RN-1:0] beats;
   logic [NUM_RN-1:0] winner;
   rn_t winner_rn;
+  part_t winner_part;
   logic grant;
 
   function automatic retry_cand_t patch(input retry_cand_t entry, input retry_idx_t removed);
@@ -60,7 +62,11 @@ module ahn_credit_arb
     weight = (value == '0) ? TURN_W'(1) : value;
   endfunction
 
-  // Patch, then filter by admission
+  // Patch the queue granted last cycle
+  // Admission is checked on the winner only, so that the late admission masks
+  // stay off the age compare. A winner whose partition stopped being
+  // admissible this cycle costs one cycle, after which its queue offers by
+  // the new masks.
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int r = 0; r < NUM_RN; r++) begin
@@ -73,13 +79,7 @@ module ahn_credit_arb
           second = patch(second, last_idx_r);
         end
         present[c][r] = first.valid || second.valid;
-        if (first.valid && i_admissible[c][first.part_id]) begin
-          cand[c][r] = first;
-        end else if (second.valid && i_admissible[c][second.part_id]) begin
-          cand[c][r] = second;
-        end else begin
-          cand[c][r] = '0;
-        end
+        cand[c][r] = first.valid ? first : second;
       end
       has[c] = |present[c];
     end
@@ -135,13 +135,14 @@ module ahn_credit_arb
     end
   end
 
-  assign grant = i_enable && pick_valid && (|winner);
+  assign winner_part = row[winner_rn].part_id;
+  assign grant = i_enable && pick_valid && (|winner) && i_admissible[pick][winner_part];
 
   assign o_grant_valid = grant;
   assign o_grant_class = pick;
   assign o_grant_rn = winner_rn;
   assign o_grant_idx = row[winner_rn].idx;
-  assign o_grant_part = row[winner_rn].part_id;
+  assign o_grant_part = winner_part;
 
   // Arbiter state
   always_ff @(posedge i_clk) begin
@@ -183,9 +184,9 @@ module ahn_credit_arb
 `ifndef SYNTHESIS
   a_one_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner));
-  a_winner_when_offered :
+  a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|winner) |-> row[winner_rn].valid && i_admissible[pick][row[winner_rn].part_id]);
+    grant |-> row[winner_rn].valid && i_admissible[pick][winner_part]);
 `endif
 
 endmodule

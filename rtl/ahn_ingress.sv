@@ -83,6 +83,7 @@ module ahn_ingress
 
   // Admission
   part_mask_t admissible[NUM_CLASS];
+  part_mask_t quota_ok[NUM_CLASS];
   part_mask_t admissible_after[NUM_CLASS];
   part_mask_t arb_admissible[NUM_CLASS];
   logic head_below_min;
@@ -270,6 +271,7 @@ module ahn_ingress
       .i_quota_min       (i_cfg.quota_min),
       .i_quota_max       (i_cfg.quota_max),
       .o_admissible      (admissible),
+      .o_quota_ok        (quota_ok),
       .o_admissible_after(admissible_after),
       .i_head_part       (head_part),
       .o_head_below_min  (head_below_min),
@@ -302,7 +304,7 @@ module ahn_ingress
           .i_push_stamp (grant_count_r[c]),
           .i_remove     (grant && (grant_class == class_t'(c)) && (grant_rn == rn_t'(r))),
           .i_remove_idx (grant_idx),
-          .i_admissible (admissible[c]),
+          .i_admissible (quota_ok[c]),
           .i_grant_count(grant_count_r[c]),
           .o_count      (queue_count[c][r]),
           .o_first      (queue_first[c][r]),
