@@ -500,6 +500,37 @@ first search over 32 requesters (two cycles allowed), the 64-bit add and
 compare in the ALU, and the data buffer read path. Each is split across
 stages where synthesis shows it short.
 
+We time the design with ``make synth``. It synthesizes the full-size design
+in the ASAP7 flow with every unit kept as its own module, so that cells and
+paths can be told apart, and reports the worst setup path ending in each
+unit at the slow corner before placement. The ports get 30% of the period
+outside the block, and resets are not timed because they are not buffered
+yet. Synthesis leaves nets such as the row address of the 32 macros of a
+filter bank with a weak driver and a large load, which placement sizes up
+or buffers anyway. We judge a unit by its slack after the resizer's design
+repair and keep the unrepaired figure beside it. ``make synth UNITS=name``
+synthesizes one unit as its own top, with the same port budgets.
+
+The credit arbiter keeps the admission masks off its age compare. The masks
+depend on the accept decision of the ingress head in the same cycle (its
+checks, its credit lookup and its partition), and the compare over 32
+requesters would otherwise start only after it. The retry queues therefore
+offer their first two retries whose partition is within its quota (minimum,
+maximum and shared pool, but not the free-ID check), the arbiter finds the
+oldest one of the picked class from registered inputs, and only the
+winner's partition is checked against the masks of the cycle. When a head
+allocation has just made that partition inadmissible, nothing is granted in
+that cycle and the queue offers by the new masks in the next. Because the
+free-ID check stays out of the queues, a retry is still granted two cycles
+after the retire that frees an ID, as in the latency table.
+
+The arbiter still fails as a unit. Its worst path runs from a queue's
+candidate through the patch of last cycle's grant, the class pick and the
+32-way select of the picked class into the all-pairs compare. A pairwise
+tree per class, which takes the class pick off that path, was tried and was
+slower, because each of its five levels is a 16-bit compare followed by a
+wide select. The figures are in the README.
+
 Unit interfaces
 ===============
 

@@ -61,6 +61,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
 | `make model` | the two rumur models in `dv/model/` (outside CI; about 3 minutes, each model bounded to 5 requests or operations, see `doc/models.rst`) |
+| `make synth [VARIANT=MESH\|AXI] [UNITS="name ..."]` | synthesis in the ASAP7 flow of `$FLOW_HOME` with the macros as black boxes, and setup timing at the slow corner before placement, printed by unit (outside CI, see the Timing section of `doc/architecture.rst`) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`. A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. Runs listed in `dv/tests/cases/known_failures.txt` are reported as KNOWN and do not fail CI.
 
@@ -78,6 +79,17 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | `top_smoke` |
 
+Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% of the period outside each unit's ports (`make synth UNITS=<unit>`). The repaired slack is taken after the resizer's design repair.
+
+| Unit | Cells | Flops | Macros | Worst slack | Repaired slack | Worst path after repair |
+| --- | --- | --- | --- | --- | --- | --- |
+| `ahn_hazard` | 43,258 | 6,690 | 0 | +677 ps | +677 ps | alloc input to the lookup output register |
+| `ahn_sf` (run before S3 moved to `ahn_sf_s3`, with the same logic) | 63,551 | 5,032 | 64 | -103 ps | +400 ps | write queue head to a macro row address |
+| `ahn_retry_queue` (one of the 128 in the ingress) | 2,069 | 212 | 0 | +606 ps | +606 ps | quota mask input to the second candidate register |
+| `ahn_admission` | 16,539 | 1,798 | 0 | -478 ps | -478 ps | credit partition input through the 88-entry credit match to the credit's below-minimum flag |
+| `ahn_credit_arb`, all-pairs age compare after the class pick, before the admission masks left the compare | 56,568 | 69 | 0 | -940 ps | -940 ps | queue candidate through the class pick and age compare to the granted partition |
+| `ahn_credit_arb`, pairwise tree per class (tried, not kept) | 32,439 | 69 | 0 | -1,662 ps | -1,662 ps | queue candidate through five tree levels to the grant |
+
 `make test VARIANT=AXI SEED=11 TEST=partition_flood` stops at once with a message that the AXI memory port and the bandwidth regulator are not built yet.
 
 ## Known issues
@@ -94,7 +106,10 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | The memory port logs DBIDResp or Comp on the sink DBID | the specification says such responses are dropped without a log entry |
 | A CompAck on IDs 88 to 95 is dropped without a log entry | no unit owns it |
 | Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
-| 450 MHz not yet shown for the whole design | synthesis runs of single units in the ASAP7 flow, outside `make` and before placement, gave the hazard CAM a worst path of 939 ps, the register file +664 ps of slack, the memory port +582 ps, and the filter +0.40 ns after a resize pass (-0.10 ns before it, on the net to its 32 macro address pins); the tracker, the ingress (20,500 flops of retry queues) and the memory queue's age matrix were not timed; `make synth`, `make pnr`, coverage and formal are not set up yet |
+| 450 MHz not yet shown for the whole design | `make synth` of the whole design has not been run to completion (ABC's timing-driven mapping took over an hour for each large unit on a shared machine), so only the unit runs in the synthesis table were measured; the ingress as a whole (its 128 retry queues alone come to about 265,000 cells), the back-invalidation unit, the tracker, snoop engine, data buffer, memory port and registers were not timed with `make synth`; `make pnr`, coverage and formal are not set up yet |
+| The credit arbiter fails as a unit: -940 ps with 1,333 ps of the path in the port budgets | the path runs from a queue's candidate through the class pick into the 32-way age compare; a per-class pairwise tree was slower (-1,662 ps), and the arbiter as committed, with the admission masks moved off the compare, has not been synthesized |
+| Admission fails as a unit: -478 ps with 1,333 ps of the path in the port budgets | the path is the 88-entry credit match from the head's partition to the credit's below-minimum flag; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
+| The filter's macro row address fails before repair (-103 ps) | the row address of a bank drives 32 macros from one driver; it meets timing once the resizer sizes or buffers that net (+400 ps), as placement will |
 | The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
 | The protocol model found that a requester with a WriteBack outstanding that goes to I on a forwarding snoop loses dirty data | the rule it needs (answer from the current state and write back SD_PD) is not yet checked against the specification and the requester model; `writeback_crossing_forwarding_snoop` is still to be written |
 | Counterexamples for flows not built yet: `clean_unique_after_back_invalidation`, `stash_pull_filter_miss` | CleanUnique and stash are not built |
