@@ -92,6 +92,11 @@ typedef struct exp_msg {
   int fwd;          /* forwarding snoop */
 } exp_msg;
 
+/* Flows of the request classes other than reads and copybacks */
+enum { FLOW_OTHER, FLOW_CLEAN_UNIQUE, FLOW_CLEAN_UNIQUE_FAIL, FLOW_MAKE_UNIQUE, FLOW_CLEAN_SHARED,
+       FLOW_CLEAN_INVALID, FLOW_MAKE_INVALID, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE_FULL,
+       FLOW_WRITE_UNIQUE_PTL };
+
 /* Recorded event of a transaction seen before its requester was known */
 enum { EV_SNP, EV_RSP, EV_DAT, EV_HREAD, EV_SUBDAT };
 typedef struct rec_ev {
@@ -138,6 +143,14 @@ typedef struct txn_rec {
   uint8_t r_mem[64];
   int after_hread;        /* what the home does once memory data is in the buffer */
   int upd_pending;
+  int flow;               /* FLOW_* of the request class */
+  int excl_result;        /* RespErr of an exclusive's completion */
+  int owe_wdata, wdata_beats;
+  uint8_t req_data[64];
+  uint64_t req_mask;
+  int comp_after_write;   /* Comp owed to R once the memory write is confirmed */
+  int comp_resp, comp_err;
+  int wr_ptl;             /* a union of two partial masks that covers the line goes as a partial write */
   rec_ev rec[MAX_REC];
   int nrec;
   long start_seq;
@@ -160,6 +173,14 @@ static long g_grants[NUM_CLASS];
 static long g_wait_worst[NUM_CLASS];
 static long g_wait_count[NUM_CLASS];
 static long g_retry_overflow;
+
+/* Flows of this release, set by the testbench; reads, copybacks, Evict and PCrdReturn by default */
+static int g_built[128];
+static int g_built_set;
+
+/* Exclusive monitor of each requester */
+static int g_mon_valid[NUM_RN];
+static uint64_t g_mon_line[NUM_RN];
 enum { ERR_BAD_OPCODE = 1, ERR_BAD_SIZE = 2, ERR_BAD_SLICE = 3, ERR_BAD_SOURCE = 4, ERR_MEM_READ = 5,
        ERR_MEM_WRITE = 6, ERR_SNOOP = 7, ERR_NO_CREDIT = 0xa };
 enum { UNIT_INGRESS = 0 };
@@ -282,7 +303,13 @@ static int known_opcode(int op) {
   }
 }
 static int supported_opcode(int op) {
+  if (g_built_set) return op == REQ_PCRD_RETURN || g_built[op & 127];
   return is_read(op) || op == REQ_EVICT || is_copyback(op) || op == REQ_PCRD_RETURN;
+}
+static int is_new_class(int op) {
+  return op == REQ_CLEAN_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_CLEAN_SHARED || op == REQ_CLEAN_INVALID ||
+         op == REQ_MAKE_INVALID || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
+         op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL;
 }
 
 /* Size and alignment rules of the request shapes */
@@ -311,6 +338,15 @@ static const char *op_name(int op) {
     case REQ_WRITE_BACK_FULL: return "WriteBackFull";
     case REQ_WRITE_BACK_PTL: return "WriteBackPtl";
     case REQ_WRITE_CLEAN_FULL: return "WriteCleanFull";
+    case REQ_CLEAN_UNIQUE: return "CleanUnique";
+    case REQ_MAKE_UNIQUE: return "MakeUnique";
+    case REQ_CLEAN_SHARED: return "CleanShared";
+    case REQ_CLEAN_INVALID: return "CleanInvalid";
+    case REQ_MAKE_INVALID: return "MakeInvalid";
+    case REQ_WRITE_NO_SNP_FULL: return "WriteNoSnpFull";
+    case REQ_WRITE_NO_SNP_PTL: return "WriteNoSnpPtl";
+    case REQ_WRITE_UNIQUE_FULL: return "WriteUniqueFull";
+    case REQ_WRITE_UNIQUE_PTL: return "WriteUniquePtl";
     default: snprintf(buf, sizeof(buf), "op%02x", op); return buf;
   }
 }
@@ -326,8 +362,19 @@ void cm_setup(int home_nid, int sn_nid, int rn_base, int slice, int pattern_seed
   g_pattern_seed = (uint32_t)pattern_seed;
 }
 
+void cm_set_built(int op, int built) {
+  g_built[op & 127] = built != 0;
+  g_built_set = 1;
+}
+
+int cm_built(int op) { return supported_opcode(op & 127); }
+
+/* Monitor of a requester: the line it holds, or -1 */
+long long cm_monitor(int r) { return g_mon_valid[r & 31] ? (long long)g_mon_line[r & 31] : -1; }
+
 void cm_reset(void) {
   free_lines();
+  memset(g_mon_valid, 0, sizeof(g_mon_valid));
   memset(g_pend, 0, sizeof(g_pend));
   memset(g_txn, 0, sizeof(g_txn));
   memset(g_credit, 0, sizeof(g_credit));
@@ -363,6 +410,15 @@ static pend_req *find_pend(int src, int txn) {
   for (int i = 0; i < 4096; i++)
     if (g_pend[i].used && g_pend[i].src == src && g_pend[i].txn == txn) return &g_pend[i];
   return 0;
+}
+
+static pend_req *oldest_pend(uint64_t line) {
+  pend_req *best = 0;
+  for (int i = 0; i < 4096; i++) {
+    pend_req *p = &g_pend[i];
+    if (p->used && !p->error && p->line == line && (!best || p->seq < best->seq)) best = p;
+  }
+  return best;
 }
 
 static pend_req *new_pend(void) {
@@ -489,6 +545,9 @@ static void lookup_write(txn_rec *t) {
     else if (P == 0) L->sf_state = SF_I;
   } else if (op == REQ_WRITE_CLEAN_FULL) {
     if (owner_is_r && L->sf_state == SF_O) L->sf_state = SF_S;
+  } else if (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE) {
+    L->sf_pres = (L->sf_state == SF_I) ? rb : (P | rb);
+    L->sf_state = SF_U; L->sf_owner = r;
   }
   if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
   L->lookup_pres = L->sf_pres;
@@ -503,6 +562,41 @@ static int dmt_resp(txn_rec *t) {
   if (t->e_state == SF_I || P == 0) return RESP_UC;
   return RESP_SC;
 }
+
+/* Monitors at the serialization point. Returns whether an exclusive store succeeds. */
+static void monitor_clear(uint64_t line, int keep) {
+  for (int i = 0; i < NUM_RN; i++)
+    if (i != keep && g_mon_valid[i] && g_mon_line[i] == line) g_mon_valid[i] = 0;
+}
+
+static int monitor_event(txn_rec *t) {
+  int op = t->req.opcode, r = t->req.rn, excl = t->req.excl;
+  uint64_t line = t->line;
+  if (excl && (is_shared_read(op) || op == REQ_READ_NO_SNP)) {
+    g_mon_valid[r] = 1;
+    g_mon_line[r] = line;
+    return 1;
+  }
+  if (excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL)) {
+    if (!g_mon_valid[r] || g_mon_line[r] != line) return 0;
+    monitor_clear(line, -1);
+    return 1;
+  }
+  if (op == REQ_READ_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_UNIQUE_FULL ||
+      op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
+      (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE))
+    monitor_clear(line, r);
+  return 1;
+}
+
+static void snoop_set(txn_rec *t, uint32_t targets, int opcode) {
+  t->snp_op = opcode;
+  t->snp_targets = targets;
+  for (int i = 0; i < NUM_RN; i++)
+    if (targets & (1u << i)) add_exp(t, X_SNP, i, opcode, 0, 0, 0, 0);
+}
+
+static void decide_flow(txn_rec *t);
 
 static void serialize(txn_rec *t) {
   line_rec *L = t->L;
@@ -574,7 +668,52 @@ static void serialize(txn_rec *t) {
     add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
     t->decided = 1;
   }
+
+  /* Dataless requests and non-copyback writes */
+  int excl_ok = monitor_event(t);
+  int excl_form = t->req.excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL);
+  t->excl_result = excl_form ? (excl_ok ? RESPERR_EXOK : RESPERR_OK) : RESPERR_OK;
+  t->comp_err = t->excl_result;
+  t->comp_resp = RESP_I;
+  if (op == REQ_CLEAN_UNIQUE) {
+    t->owe_compack = 1;
+    if (!excl_ok) {
+      t->flow = FLOW_CLEAN_UNIQUE_FAIL;
+      add_exp(t, X_RSP, r, RSP_COMP, RESP_SC, RESPERR_OK, 0, 0);
+      t->decided = 1;
+    } else {
+      t->flow = FLOW_CLEAN_UNIQUE;
+      t->comp_resp = RESP_UC;
+      snoop_set(t, P, SNP_CLEAN_INVALID);
+    }
+  } else if (op == REQ_MAKE_UNIQUE) {
+    t->flow = FLOW_MAKE_UNIQUE;
+    t->owe_compack = 1;
+    t->comp_resp = RESP_UC;
+    snoop_set(t, P, SNP_MAKE_INVALID);
+  } else if (op == REQ_CLEAN_SHARED) {
+    t->flow = FLOW_CLEAN_SHARED;
+    snoop_set(t, t->q >= 0 ? 1u << t->q : 0, SNP_CLEAN_SHARED);
+  } else if (op == REQ_CLEAN_INVALID) {
+    t->flow = FLOW_CLEAN_INVALID;
+    snoop_set(t, P, SNP_CLEAN_INVALID);
+  } else if (op == REQ_MAKE_INVALID) {
+    /* dirty copies are discarded, so the line falls back to memory */
+    t->flow = FLOW_MAKE_INVALID;
+    snoop_set(t, P, SNP_MAKE_INVALID);
+    memcpy(L->gold, L->mem, 64);
+  } else if (op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL) {
+    t->flow = FLOW_WRITE_NO_SNP;
+    t->owe_wdata = 1;
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+  } else if (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL) {
+    t->flow = op == REQ_WRITE_UNIQUE_FULL ? FLOW_WRITE_UNIQUE_FULL : FLOW_WRITE_UNIQUE_PTL;
+    t->owe_wdata = 1;
+    snoop_set(t, P, op == REQ_WRITE_UNIQUE_FULL ? SNP_MAKE_INVALID : SNP_UNIQUE);
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+  }
   lookup_write(t);
+  if (t->flow) decide_flow(t);
   g_checks++;
 }
 
@@ -598,13 +737,21 @@ static void final_update(txn_rec *t) {
       L->sf_pres &= ~(1u << q);
       L->sf_state = L->sf_pres ? SF_S : SF_I;
     }
+  } else if (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (t->flow == FLOW_CLEAN_SHARED) {
+    if (t->q >= 0 && L->sf_state == SF_O) L->sf_state = SF_S;
+  } else if (t->flow == FLOW_CLEAN_INVALID || t->flow == FLOW_MAKE_INVALID || t->flow == FLOW_WRITE_UNIQUE_FULL ||
+             t->flow == FLOW_WRITE_UNIQUE_PTL) {
+    L->sf_state = SF_I;
   }
   if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
 }
 
 static int try_complete(txn_rec *t) {
   if (!t->active || !t->bound) return 0;
-  if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread)
+  if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread ||
+      t->owe_wdata || t->comp_after_write)
     return 0;
   if (t->binv) {
     if (t->snp_resp != t->snp_sent || (t->snp_sent & t->snp_targets) != t->snp_targets) return 0;
@@ -771,6 +918,59 @@ static void decide_binv(txn_rec *t) {
   }
 }
 
+/* The rest of a dataless request or write, once its snoop responses and write data are in.
+   Dirty snooped data is written to memory before R's Comp. A write lays R's bytes over the
+   coherent line, which then goes to memory with the union of R's and the snooped bytes. */
+static void decide_flow(txn_rec *t) {
+  int r = t->req.rn;
+  line_rec *L = t->L;
+  if (t->decided || t->snp_resp != t->snp_targets || t->owe_wdata) return;
+  for (int i = 0; i < NUM_RN; i++)
+    if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
+  t->decided = 1;
+  switch (t->flow) {
+    case FLOW_CLEAN_UNIQUE:
+    case FLOW_CLEAN_SHARED:
+    case FLOW_CLEAN_INVALID:
+      if (t->snp_dirty && t->snp_mask) {
+        memcpy(t->wr_data, t->snp_data, 64);
+        t->wr_mask = t->snp_mask;
+        add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+        t->comp_after_write = 1;
+      } else {
+        add_exp(t, X_RSP, r, RSP_COMP, t->comp_resp, t->comp_err, 0, 0);
+      }
+      break;
+    case FLOW_MAKE_UNIQUE:
+      add_exp(t, X_RSP, r, RSP_COMP, RESP_UC, RESPERR_OK, 0, 0);
+      break;
+    case FLOW_MAKE_INVALID:
+      add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+      break;
+    case FLOW_WRITE_NO_SNP:
+    case FLOW_WRITE_UNIQUE_FULL:
+    case FLOW_WRITE_UNIQUE_PTL:
+      if (t->flow == FLOW_WRITE_NO_SNP && t->req.excl && t->excl_result != RESPERR_EXOK) {
+        add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+        break;
+      }
+      for (int b = 0; b < 64; b++)
+        if ((t->req_mask >> b) & 1) L->gold[b] = t->req_data[b];
+      memcpy(t->wr_data, L->gold, 64);
+      t->wr_mask = t->req_mask | (t->flow == FLOW_WRITE_NO_SNP ? 0 : t->snp_mask);
+      t->wr_ptl = t->wr_mask == FULL_MASK && t->req_mask != FULL_MASK && t->snp_mask != FULL_MASK;
+      if (t->wr_mask) {
+        add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+        t->comp_after_write = 1;
+      } else {
+        add_exp(t, X_RSP, r, RSP_COMP, RESP_I, t->comp_err, 0, 0);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
 /* A snoop response or snoop data beat carried an error. The specification leaves R's
    response open where R would be served by DMT or from a full snooped line, so those
    cases stop the run rather than pass unpredicted. */
@@ -853,7 +1053,7 @@ static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == RSP_SNP_RESP_FWDED ? 2 : 1;
   if (resp_err != RESPERR_OK && snoop_error(t, r, t->resp_kind[r])) return 1;
-  if (t->binv) decide_binv(t); else decide_read(t);
+  if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
   return try_complete(t);
 }
 
@@ -886,7 +1086,7 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   if (resp_dirty(resp)) t->snp_dirty = 1;
   if (t->resp_beats[r] == 3) {
     t->snp_resp |= rb;
-    if (t->binv) decide_binv(t); else decide_read(t);
+    if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
   }
   return try_complete(t);
 }
@@ -917,6 +1117,12 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
     } else if (opcode == SNP_SHARED_FWD || opcode == SNP_CLEAN_FWD || opcode == SNP_ONCE_FWD ||
                opcode == SNP_NOT_SHARED_DIRTY_FWD || opcode == SNP_UNIQUE_FWD) {
       if (bind_txn(t, fwd_nid, fwd_txn)) return 1;
+    } else {
+      /* Requests on one line run in acceptance order, so a snoop that names no requester
+         belongs to the oldest legal request waiting for the line. Reads keep binding on
+         their data as before; the other classes bind here, which also checks the order. */
+      pend_req *p = oldest_pend((uint64_t)line);
+      if (p && is_new_class(p->opcode) && bind_txn(t, p->src, p->txn)) return 1;
     }
   } else if (t->line != (uint64_t)line) {
     return fail("home ID %d snooped line 0x%llx while working on line 0x%llx", txn,
@@ -986,7 +1192,7 @@ int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int r
                   (unsigned long long)line, (unsigned long long)t->line);
     int i = find_exp(t, X_MEMWR, -1, -1);
     if (i < 0) return fail("memory write on ID %d (line 0x%llx) not expected", txn, (unsigned long long)line);
-    int want = t->wr_mask == FULL_MASK ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+    int want = (t->wr_mask == FULL_MASK && !t->wr_ptl) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
     if (opcode != want)
       return fail("memory write opcode on ID %d: expected 0x%02x seen 0x%02x (byte mask 0x%016llx)", txn,
                   want, opcode, (unsigned long long)t->wr_mask);
@@ -1243,9 +1449,16 @@ int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       return 0;
     }
     if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0) {
-      if (resp_err != RESPERR_OK) log_error(ERR_MEM_WRITE, -1, -1, t->line << 6, -1);
+      if (resp_err != RESPERR_OK) {
+        log_error(ERR_MEM_WRITE, -1, -1, t->line << 6, -1);
+        t->comp_err = RESPERR_NDERR;
+      }
       t->owe_sub_comp = 0;
       t->wr_issued = 0;
+      if (t->comp_after_write) {
+        t->comp_after_write = 0;
+        add_exp(t, X_RSP, t->req.rn, RSP_COMP, t->comp_resp, t->comp_err, 0, 0);
+      }
       return try_complete(t);
     }
     return 0;
@@ -1310,6 +1523,22 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
         t->wr_mask = t->cbwd_mask;
         add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
       }
+    }
+    return try_complete(t);
+  }
+  if (opcode == DAT_NON_COPY_BACK_WR_DATA) {
+    if (!t->bound || t->req.rn != r || !t->owe_wdata) return 0;
+    uint32_t b32 = be[0];
+    if (t->wdata_beats & (1 << data_id)) return fail("write data beat %d repeated on ID %d", data_id, txn);
+    t->wdata_beats |= 1 << data_id;
+    for (int b = 0; b < 32; b++)
+      if ((b32 >> b) & 1) {
+        t->req_data[data_id * 32 + b] = d[b];
+        t->req_mask |= 1ULL << (data_id * 32 + b);
+      }
+    if (t->wdata_beats == 3) {
+      t->owe_wdata = 0;
+      decide_flow(t);
     }
     return try_complete(t);
   }

@@ -76,6 +76,9 @@ package tb_pkg;
   import "DPI-C" function int cm_sf_lines();
   import "DPI-C" function int cm_sf_line(int i, output longint line, output int holders, output int sf_state,
                                         output int sf_owner, output int sf_pres);
+  import "DPI-C" function void cm_set_built(int op, int built);
+  import "DPI-C" function int cm_built(int op);
+  import "DPI-C" function longint cm_monitor(int rn);
 
   // Checks build their message only when they fail, which keeps busy runs fast
   `define TB_CHECK(what, expected, seen) \

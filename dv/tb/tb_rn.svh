@@ -28,12 +28,16 @@ class tb_rn;
     node_t home;
     bit raw;
     bit got_dbid;
+    logic [63:0] wmask;
+    line_data_t wdata;
+    bit data_sent;
   } ot_t;
   ot_t ot[int];
   int busy[line_t];
   int retry_queue[$];
   int next_txn;
   int out_per_class[NUM_CLASS];
+  int excl_out;
 
   // Directed work
   localparam int CMD_REQ = 0;
@@ -55,6 +59,7 @@ class tb_rn;
     logic [63:0] mask;
     req_flit_t raw;
     int cycles;
+    bit excl;
   } cmd_t;
   cmd_t cmds[$];
   longint delay_until;
@@ -64,6 +69,28 @@ class tb_rn;
 
   // Errors on the next snoop answer for a line: DERR on the marked data beats, NDERR on a response
   logic [1:0] snoop_err_beats[line_t];
+
+  // Cycles that write data and snoop answers are held back, so either can reach the home first
+  int wr_data_delay = 0;
+  int snp_resp_delay = 0;
+  typedef struct {
+    longint t;
+    bit is_dat;
+    dat_flit_t d;
+    rsp_flit_t r;
+  } held_t;
+  held_t held[$];
+
+  // Outcome of exclusive stores
+  resperr_e last_excl;
+  longint excl_pass;
+  longint excl_fail;
+
+  // Requests issued by opcode, CleanUniques that found their copy gone, and snoops that met
+  // an outstanding copyback
+  longint issued[req_op_e];
+  longint cu_from_i;
+  longint copyback_crossed;
 
   // Statistics
   longint done_count;
@@ -88,6 +115,11 @@ class tb_rn;
     cmds.delete();
     hijack.delete();
     snoop_err_beats.delete();
+    held.delete();
+    issued.delete();
+    excl_out = 0;
+    excl_pass = 0;
+    excl_fail = 0;
     for (int c = 0; c < NUM_CLASS; c++) out_per_class[c] = 0;
     next_txn = idx * 64;
     delay_until = 0;
@@ -101,7 +133,7 @@ class tb_rn;
   endfunction
 
   function bit idle();
-    return ot.size() == 0 && cmds.size() == 0 && (!tr.enable || tr.budget == 0);
+    return ot.size() == 0 && cmds.size() == 0 && held.size() == 0 && (!tr.enable || tr.budget == 0);
   endfunction
 
   function int state(line_t line);
@@ -143,7 +175,7 @@ class tb_rn;
     f.part_id = part_t'(part);
     f.allow_retry = 1'b1;
     f.pcrd_type = '0;
-    f.exp_comp_ack = req_kind(op) == KIND_READ;
+    f.exp_comp_ack = req_kind(op) == KIND_READ || op == REQ_CLEAN_UNIQUE || op == REQ_MAKE_UNIQUE;
     f.return_resp = RESP_I;
     return f;
   endfunction
@@ -152,15 +184,33 @@ class tb_rn;
     mesh.send_req(o.req);
   endfunction
 
-  function void issue(req_op_e op, pa_t addr, int size, int cls, int part);
+  function void issue(req_op_e op, pa_t addr, int size, int cls, int part, bit excl = 0,
+                     logic [63:0] mask = '1);
     ot_t o;
     line_t line = pa_line(addr);
     o = '0;
     o.req = make_req(op, addr, size, cls, part);
+    o.req.excl = excl;
     o.phase = PH_SENT;
+    if (req_kind(op) == KIND_WRITE) begin
+      o.wmask = (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_NO_SNP_FULL) ? '1 : mask & size_window(addr, size);
+      o.wdata = {tb_rng::data256(), tb_rng::data256()};
+    end
+    if (op inside {REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
+      `TB_ASSERT($sformatf("requester %0d sends %s for line %h holding no copy", idx, op.name(), line),
+                 state(line) == ST_I)
+    if (op == REQ_CLEAN_UNIQUE)
+      `TB_ASSERT($sformatf("requester %0d sends CleanUnique for line %h from SC or SD", idx, line),
+                 state(line) inside {ST_SC, ST_SD})
+    if (op == REQ_CLEAN_SHARED)
+      `TB_ASSERT($sformatf("requester %0d sends CleanShared for line %h without a dirty copy", idx, line),
+                 !(state(line) inside {ST_UD, ST_SD, ST_UDP}))
     ot[int'(o.req.txn_id)] = o;
     busy[line] = int'(o.req.txn_id);
     out_per_class[cls]++;
+    if (excl) excl_out++;
+    if (!issued.exists(op)) issued[op] = 0;
+    issued[op]++;
     if (op == REQ_EVICT) set_state(line, ST_I, '0, '0);
     send(o);
   endfunction
@@ -176,12 +226,21 @@ class tb_rn;
     send(o);
   endfunction
 
+  // Bytes of the line that a request of this size and address may write
+  function logic [63:0] size_window(pa_t addr, int size);
+    logic [63:0] w;
+    if (size >= 6) return '1;
+    w = (64'h1 << (1 << size)) - 1;
+    return w << (addr[5:0] & ~((1 << size) - 1));
+  endfunction
+
   function void finish(int txn);
     ot_t o = ot[txn];
     int cls = qos_class(o.req.qos);
     if (!o.raw) begin
       busy.delete(pa_line(o.req.addr));
       out_per_class[cls]--;
+      if (o.req.excl) excl_out--;
       if (count_enable) begin
         done_count++;
         done_part[o.req.part_id]++;
@@ -219,11 +278,19 @@ class tb_rn;
   endfunction
 
   // Pick and issue one request or local action for a random line
+  localparam int ACTIONS = 23;
+
+  // Weight of an action whose request class the release builds
+  function int built_weight(req_op_e op, int weight);
+    return req_supported(op) ? weight : 0;
+  endfunction
+
   function void random_action();
     longint unsigned k;
     line_t line;
     int st, cls, part, total, pick;
-    int w[14];
+    int w[ACTIONS];
+    bit excl_free;
     if (tr.budget == 0) return;
     if (ot.size() >= tr.max_out) return;
     if (tr.issue_percent < 100 && !tb_rng::chance(tr.issue_percent)) return;
@@ -231,22 +298,30 @@ class tb_rn;
     part = tr.pick_part();
     if (out_per_class[cls] >= tr.max_per_class) return;
 
+    // One exclusive at a time, so that the monitor sees them in issue order
+    excl_free = excl_out == 0;
+    w = '{default: 0};
     if (tr.fresh) begin
       k = env.fresh_k();
       line = k_line(k);
-      w = '{default: 0};
       w[0] = tr.w_read_no_snp;
       w[1] = tr.w_read_once;
       w[2] = tr.w_read_clean;
       w[3] = tr.w_read_not_shared_dirty;
       w[4] = tr.w_read_shared;
       w[5] = tr.w_read_unique;
+    end else if (tr.w_no_snp_pool != 0 && tb_rng::below(100) < tr.w_no_snp_pool) begin
+      // Lines no cache holds, for ReadNoSnp and WriteNoSnp only
+      k = tr.no_snp_base + tb_rng::below(tr.no_snp_size);
+      line = k_line(k);
+      if (busy.exists(line)) return;
+      w[22] = built_weight(REQ_WRITE_NO_SNP_FULL, 1);
+      w[0] = 1;
     end else begin
       k = tr.pick_k();
       line = k_line(k);
       if (busy.exists(line)) return;
       st = state(line);
-      w = '{default: 0};
       case (st)
         ST_I: begin
           w[0] = tr.w_read_no_snp;
@@ -255,17 +330,29 @@ class tb_rn;
           w[3] = tr.w_read_not_shared_dirty;
           w[4] = tr.w_read_shared;
           w[5] = tr.w_read_unique;
+          w[15] = built_weight(REQ_MAKE_UNIQUE, tr.w_make_unique);
+          w[16] = built_weight(REQ_CLEAN_SHARED, tr.w_clean_shared);
+          w[17] = built_weight(REQ_CLEAN_INVALID, tr.w_clean_invalid);
+          w[18] = built_weight(REQ_MAKE_INVALID, tr.w_make_invalid);
+          w[19] = built_weight(REQ_WRITE_UNIQUE_FULL, tr.w_write_unique);
+          w[20] = built_weight(REQ_WRITE_UNIQUE_PTL, tr.w_write_unique);
+          if (excl_free) w[21] = tr.w_excl_read;
         end
         ST_SC: begin
           w[6] = tr.w_upgrade;
           w[7] = tr.w_evict;
           w[11] = tr.w_drop;
+          w[13] = built_weight(REQ_CLEAN_UNIQUE, tr.w_clean_unique);
+          if (excl_free) w[14] = built_weight(REQ_CLEAN_UNIQUE, tr.w_clean_unique_excl);
+          w[15] = built_weight(REQ_MAKE_UNIQUE, tr.w_make_unique);
+          w[16] = built_weight(REQ_CLEAN_SHARED, tr.w_clean_shared);
         end
         ST_UC: begin
           w[7] = tr.w_evict;
           w[10] = tr.w_store;
           w[11] = tr.w_drop;
           w[12] = tr.w_to_uce;
+          w[16] = built_weight(REQ_CLEAN_SHARED, tr.w_clean_shared);
         end
         ST_UD: begin
           w[8] = tr.w_write_back;
@@ -275,11 +362,14 @@ class tb_rn;
         ST_SD: begin
           w[8] = tr.w_write_back;
           w[9] = tr.w_write_clean;
+          w[13] = built_weight(REQ_CLEAN_UNIQUE, tr.w_clean_unique);
+          if (excl_free) w[14] = built_weight(REQ_CLEAN_UNIQUE, tr.w_clean_unique_excl);
         end
         ST_UCE: begin
           w[7] = tr.w_evict;
           w[10] = tr.w_store;
           w[11] = tr.w_drop;
+          w[16] = built_weight(REQ_CLEAN_SHARED, tr.w_clean_shared);
         end
         ST_UDP: begin
           w[8] = tr.w_write_back;
@@ -293,19 +383,20 @@ class tb_rn;
     foreach (w[i]) total += w[i];
     if (total == 0) return;
     pick = tb_rng::below(total);
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < ACTIONS; i++) begin
       if (pick < w[i]) begin
-        act(i, line, cls, part);
+        act(i, line, cls, part, excl_free);
         return;
       end
       pick -= w[i];
     end
   endfunction
 
-  function void act(int action, line_t line, int cls, int part);
+  function void act(int action, line_t line, int cls, int part, bit excl_free = 0);
     pa_t pa = {line, 6'b0};
     int st = state(line);
     int size;
+    bit excl;
     case (action)
       0, 1: begin
         size = 6;
@@ -313,7 +404,8 @@ class tb_rn;
           size = tb_rng::below(7);
           pa = pa | pa_t'(tb_rng::below(64) & ~((1 << size) - 1));
         end
-        issue(action == 0 ? REQ_READ_NO_SNP : REQ_READ_ONCE, pa, size, cls, part);
+        excl = action == 0 && excl_free && tr.excl_percent > 0 && tb_rng::chance(tr.excl_percent);
+        issue(action == 0 ? REQ_READ_NO_SNP : REQ_READ_ONCE, pa, size, cls, part, excl);
       end
       2: issue(REQ_READ_CLEAN, pa, 6, cls, part);
       3: issue(REQ_READ_NOT_SHARED_DIRTY, pa, 6, cls, part);
@@ -325,6 +417,29 @@ class tb_rn;
       10: store(line, (st == ST_UCE || st == ST_UDP || tb_rng::chance(50)) ? random_mask() : '1);
       11: set_state(line, ST_I, '0, '0);
       12: set_state(line, ST_UCE, '0, '0);
+      13: issue(REQ_CLEAN_UNIQUE, pa, 6, cls, part);
+      14: issue(REQ_CLEAN_UNIQUE, pa, 6, cls, part, 1);
+      15: issue(REQ_MAKE_UNIQUE, pa, 6, cls, part);
+      16: issue(REQ_CLEAN_SHARED, pa, 6, cls, part);
+      17: issue(REQ_CLEAN_INVALID, pa, 6, cls, part);
+      18: issue(REQ_MAKE_INVALID, pa, 6, cls, part);
+      19: issue(REQ_WRITE_UNIQUE_FULL, pa, 6, cls, part);
+      20, 22: begin
+        req_op_e op = action == 20 ? REQ_WRITE_UNIQUE_PTL : tb_rng::chance(50) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+        logic [63:0] mask = random_mask();
+        size = 6;
+        if (op != REQ_WRITE_NO_SNP_FULL && tb_rng::chance(tr.small_read_percent)) begin
+          size = tb_rng::below(6);
+          pa = pa | pa_t'(tb_rng::below(64) & ~((1 << size) - 1));
+          mask = size_window(pa, size);
+        end
+        excl = action == 22 && excl_free && tb_rng::chance(tr.excl_percent);
+        issue(op, pa, size, cls, part, excl, mask);
+      end
+      21: begin
+        req_op_e reads[3] = '{REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY};
+        issue(reads[tb_rng::below(3)], pa, 6, cls, part, 1);
+      end
       default: ;
     endcase
   endfunction
@@ -337,7 +452,7 @@ class tb_rn;
       CMD_REQ: begin
         if (busy.exists(c.line)) return;
         if (out_per_class[c.cls] >= tr.max_per_class) return;
-        issue(c.op, c.addr, c.size, c.cls, c.part);
+        issue(c.op, c.addr, c.size, c.cls, c.part, c.excl, c.mask);
       end
       CMD_STORE: begin
         if (busy.exists(c.line)) return;
@@ -372,13 +487,33 @@ class tb_rn;
     void'(cmds.pop_front());
   endfunction
 
+  function void send_later(bit is_dat, dat_flit_t d, rsp_flit_t r, int delay);
+    held_t h;
+    if (delay == 0) begin
+      if (is_dat) mesh.send_dat(d);
+      else mesh.send_rsp(r);
+      return;
+    end
+    h.t = tb_ctx::cycle + delay;
+    h.is_dat = is_dat;
+    h.d = d;
+    h.r = r;
+    held.push_back(h);
+  endfunction
+
   function void step();
+    while (held.size() != 0 && held[0].t <= tb_ctx::cycle) begin
+      held_t h = held.pop_front();
+      if (h.is_dat) mesh.send_dat(h.d);
+      else mesh.send_rsp(h.r);
+    end
     if (cmds.size() != 0) run_cmd();
     else if (tr.enable) random_action();
   endfunction
 
   // Directed helpers
-  function void cmd_req(req_op_e op, longint unsigned k, int cls = 0, int part = 0, int size = 6, int offset = 0);
+  function void cmd_req(req_op_e op, longint unsigned k, int cls = 0, int part = 0, int size = 6, int offset = 0,
+                       bit excl = 0, logic [63:0] mask = '1);
     cmd_t c;
     c = '0;
     c.kind = CMD_REQ;
@@ -388,6 +523,8 @@ class tb_rn;
     c.size = size;
     c.cls = cls;
     c.part = part;
+    c.excl = excl;
+    c.mask = mask;
     cmds.push_back(c);
   endfunction
 
@@ -421,9 +558,10 @@ class tb_rn;
         retry_queue.push_back(txn);
       end
       RSP_DBID_RESP: begin
-        if (!ot.exists(txn) || !ot[txn].raw)
+        if (!ot.exists(txn) || (!ot[txn].raw && req_kind(ot[txn].req.opcode) != KIND_WRITE) || ot[txn].data_sent)
           tb_ctx::fail($sformatf("requester %0d got DBIDResp for TxnID 0x%03h", idx, txn));
-        raw_write_data(txn, f);
+        if (ot[txn].raw) raw_write_data(txn, f);
+        else write_data(txn, f);
       end
       RSP_COMP_DBID_RESP: begin
         if (!ot.exists(txn))
@@ -433,10 +571,12 @@ class tb_rn;
       RSP_COMP: begin
         if (!ot.exists(txn))
           tb_ctx::fail($sformatf("requester %0d got Comp for unknown TxnID 0x%03h", idx, txn));
-        if (!ot[txn].raw)
-          `TB_ASSERT($sformatf("requester %0d Comp for TxnID 0x%03h answers an Evict", idx, txn),
-                     ot[txn].req.opcode == REQ_EVICT)
-        finish(txn);
+        if (ot[txn].raw) begin
+          if (ot[txn].req.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE}) send_ack(ot[txn].req.qos, f.dbid);
+          finish(txn);
+        end else begin
+          comp(txn, f);
+        end
       end
       default:
         tb_ctx::fail($sformatf("requester %0d got RSP opcode 0x%02h", idx, f.opcode));
@@ -489,6 +629,79 @@ class tb_rn;
         send(ot[txn]);
       end
     end
+  endfunction
+
+  function void send_ack(qos_t qos, txn_t dbid);
+    rsp_flit_t ack = '0;
+    ack.qos = qos;
+    ack.tgt_id = HOME_NID;
+    ack.src_id = nid;
+    ack.txn_id = dbid;
+    ack.opcode = RSP_COMP_ACK;
+    mesh.send_rsp(ack);
+  endfunction
+
+  // Comp of a dataless request or a write. Its fields were checked against the model on TXRSP.
+  function void comp(int txn, rsp_flit_t f);
+    ot_t o = ot[txn];
+    line_t line = pa_line(o.req.addr);
+    int st = state(line);
+    int next;
+    case (o.req.opcode)
+      REQ_EVICT, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: ;
+      REQ_CLEAN_UNIQUE: begin
+        if (o.req.excl) begin
+          last_excl = f.resp_err;
+          if (f.resp_err == RESPERR_EXOK) excl_pass++;
+          else excl_fail++;
+        end
+        // A copy lost to a crossing snoop comes back as UCE
+        if (f.resp == RESP_UC && st == ST_I) cu_from_i++;
+        if (f.resp == RESP_UC) begin
+          next = st == ST_SD ? ST_UD : st == ST_SC ? ST_UC : st == ST_I ? ST_UCE : st;
+          if (next == ST_UCE) set_state(line, next, '0, '0);
+          else if (next != st) set_state(line, next, cache[line].data, '1);
+        end
+        send_ack(o.req.qos, f.dbid);
+      end
+      REQ_MAKE_UNIQUE: begin
+        // The line is written whole at once, so no old data is needed
+        if (f.resp == RESP_UC) begin
+          set_state(line, ST_UCE, '0, '0);
+          store(line, '1);
+        end
+        send_ack(o.req.qos, f.dbid);
+      end
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
+        `TB_ASSERT($sformatf("requester %0d Comp for %s TxnID 0x%03h after its data", idx, o.req.opcode.name(), txn),
+                   o.data_sent)
+        if (o.req.excl) begin
+          last_excl = f.resp_err;
+          if (f.resp_err == RESPERR_EXOK) excl_pass++;
+          else excl_fail++;
+        end
+      end
+      default:
+        tb_ctx::fail($sformatf("requester %0d got Comp for %s TxnID 0x%03h", idx, o.req.opcode.name(), txn));
+    endcase
+    finish(txn);
+  endfunction
+
+  function void write_data(int txn, rsp_flit_t f);
+    dat_flit_t d = '0;
+    rsp_flit_t none = '0;
+    d.qos = ot[txn].req.qos;
+    d.tgt_id = f.src_id;
+    d.src_id = nid;
+    d.txn_id = f.dbid;
+    d.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    for (int b = 0; b < 2; b++) begin
+      d.data_id = dataid_t'(b);
+      d.be = ot[txn].wmask[b*32+:32];
+      d.data = ot[txn].wdata[b*256+:256];
+      send_later(1, d, none, wr_data_delay);
+    end
+    ot[txn].data_sent = 1;
   endfunction
 
   // Operand of an atomic answered with an error goes to the sink DBID
@@ -641,9 +854,11 @@ class tb_rn;
     int kind = 0;   // 0 SnpResp, 1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded
     logic [1:0] bad = '0;
 
+    // A copyback outstanding changes nothing in the answer; it is only counted
     if (busy.exists(line)) begin
       ot_t o = ot[busy[line]];
       copyback_pending = req_kind(o.req.opcode) == KIND_COPYBACK;
+      if (copyback_pending) copyback_crossed++;
     end
     `TB_ASSERT($sformatf("snoop to requester %0d comes from the home", idx), f.src_id == HOME_NID)
     if (snoop_err_beats.exists(line)) begin
@@ -662,11 +877,7 @@ class tb_rn;
         fwd_state = f.opcode == SNP_ONCE_FWD ? RESP_I : RESP_SC;
         if (full) begin
           forward = 1;
-          if (copyback_pending) begin
-            next = ST_I;
-            if (dirty) begin kind = 4; resp = RESP_I_PD; end
-            else begin kind = 1; resp = RESP_I; end
-          end else if (f.opcode == SNP_ONCE_FWD) begin
+          if (f.opcode == SNP_ONCE_FWD) begin
             kind = 1;
             resp = (st == ST_SD) ? RESP_SD : (st == ST_SC) ? RESP_SC : RESP_UC;
           end else begin
@@ -683,6 +894,13 @@ class tb_rn;
         end else begin
           next = ST_I;
         end
+      end
+      SNP_CLEAN_SHARED: begin
+        if (st == ST_UDP) begin kind = 3; resp = RESP_I_PD; next = ST_I; end
+        else if (st == ST_UD) begin kind = 2; resp = RESP_UC_PD; next = ST_UC; end
+        else if (st == ST_SD) begin kind = 2; resp = RESP_SC_PD; next = ST_SC; end
+        else if (st == ST_UC || st == ST_UCE) resp = RESP_UC;
+        else if (st == ST_SC) resp = RESP_SC;
       end
       SNP_SHARED, SNP_CLEAN, SNP_NOT_SHARED_DIRTY, SNP_ONCE: begin
         if (st == ST_UDP) begin kind = 3; resp = RESP_I_PD; next = ST_I; end
@@ -727,7 +945,7 @@ class tb_rn;
       r.resp = resp;
       r.fwd_state = kind == 1 ? fwd_state : RESP_I;
       r.resp_err = bad != 0 ? RESPERR_NDERR : RESPERR_OK;
-      mesh.send_rsp(r);
+      send_later(0, '0, r, snp_resp_delay);
     end else begin
       dat_flit_t d = '0;
       d.qos = f.qos;
@@ -743,7 +961,7 @@ class tb_rn;
         d.be = (kind == 3) ? mask[b*32+:32] : '1;
         d.data = data[b*256+:256];
         d.resp_err = bad[b] ? RESPERR_DERR : RESPERR_OK;
-        mesh.send_dat(d);
+        send_later(1, d, '0, snp_resp_delay);
       end
     end
   endfunction

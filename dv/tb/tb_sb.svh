@@ -5,10 +5,18 @@ class tb_sb;
   longint retries[NUM_CLASS];
   longint dmt_reads;
 
+  // Back-invalidation snoops per line
+  longint binv_snoops[line_t];
+
   // Home latency of filter-missing reads, RXREQ flit to DMT ReadNoSnp flit
   longint rxreq_cycle[int];
   longint dmt_latency_min = -1;
   longint dmt_latency_sum;
+
+  // The model serves the request classes this release builds, as the package lists them
+  function new();
+    for (int op = 0; op < 128; op++) cm_set_built(op, int'(req_supported(req_op_e'(op))));
+  endfunction
 
   function string req_str(req_flit_t f);
     return $sformatf("%s tgt 0x%02h src 0x%02h txn 0x%03h addr 0x%0h size %0d ret 0x%02h/0x%03h/%s",
@@ -113,6 +121,10 @@ class tb_sb;
                            int'(f.fwd_nid), int'(f.fwd_txn_id), e_op, e_nid, e_txn));
     `TB_CHECK({"TXSNP ", snp_str(f), ": opcode"}, e_op, f.opcode)
     check_qos("TXSNP", int'(f.txn_id), f.qos);
+    if (f.txn_id >= BINV_ID_BASE) begin
+      if (!binv_snoops.exists(f.addr)) binv_snoops[f.addr] = 0;
+      binv_snoops[f.addr]++;
+    end
     `TB_CHECK({"TXSNP ", snp_str(f), ": DoNotGoToSD"}, 0, f.do_not_go_to_sd)
     if (f.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_ONCE_FWD, SNP_NOT_SHARED_DIRTY_FWD,
                          SNP_UNIQUE_FWD}) begin

@@ -688,17 +688,20 @@ class tb_tests;
     env.sub.write_lat_min = 5;
     env.sub.write_lat_max = 200;
     traffic_random(384, 60);
+    mix_all_classes();
     for (int r = 0; r < NUM_RN; r++) env.rn[r].tr.pcrd_return_percent = 5;
     wait_idle();
     env.traffic(0);
     // Lines of one filter set, more than its ways
     traffic_random(48, 25);
+    mix_all_classes();
     for (int r = 0; r < NUM_RN; r++) begin
       env.rn[r].tr.pool_base = 3 << 16;
       env.rn[r].tr.pool_stride = SF_SETS;
     end
     wait_idle();
     env.traffic(0);
+    print_mix();
   endtask
 
   // A read must not overtake a writeback's memory write held back by TXDAT credits
@@ -1103,6 +1106,8 @@ class tb_tests;
     tb_ctx::checks++;
   endtask
 
+  `include "tb_tests_flows.svh"
+
   // ------------------------------------------------------------------
   // Dispatcher
 
@@ -1133,6 +1138,24 @@ class tb_tests;
       "throughput_one_class": t_throughput(0);
       "fairness_saturate": t_fairness_saturate();
       "partition_flood": t_partition_flood();
+      "clean_unique_fields": t_opcode_fields(REQ_CLEAN_UNIQUE);
+      "make_unique_fields": t_opcode_fields(REQ_MAKE_UNIQUE);
+      "clean_shared_fields": t_opcode_fields(REQ_CLEAN_SHARED);
+      "clean_invalid_fields": t_opcode_fields(REQ_CLEAN_INVALID);
+      "make_invalid_fields": t_opcode_fields(REQ_MAKE_INVALID);
+      "write_no_snp_full_fields": t_opcode_fields(REQ_WRITE_NO_SNP_FULL);
+      "write_no_snp_ptl_fields": t_opcode_fields(REQ_WRITE_NO_SNP_PTL);
+      "write_unique_full_fields": t_opcode_fields(REQ_WRITE_UNIQUE_FULL);
+      "write_unique_ptl_fields": t_opcode_fields(REQ_WRITE_UNIQUE_PTL);
+      "excl_livelock": t_excl_livelock();
+      "wu_ptl_merge": t_wu_ptl_merge();
+      "clean_unique_after_back_invalidation": t_clean_unique_after_back_invalidation();
+      "binv_race_chained_read": t_binv_race_chained_read();
+      "writeback_crossing_forwarding_snoop": t_writeback_crossing_forwarding_snoop();
+      "snoop_cross_clean_invalid": t_snoop_cross(0);
+      "snoop_cross_make_invalid": t_snoop_cross(1);
+      "snoop_cross_unique": t_snoop_cross(2);
+      "snoop_cross_clean_shared": t_snoop_cross(3);
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

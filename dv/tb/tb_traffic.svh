@@ -30,6 +30,22 @@ class tb_traffic;
   int w_to_uce = 1;
   int small_read_percent = 20;
 
+  // Dataless requests, writes and exclusives, off unless a test mixes them in
+  int w_clean_unique = 0;
+  int w_clean_unique_excl = 0;
+  int w_make_unique = 0;
+  int w_clean_shared = 0;
+  int w_clean_invalid = 0;
+  int w_make_invalid = 0;
+  int w_write_unique = 0;
+  int w_excl_read = 0;
+  int excl_percent = 0;
+
+  // Percentage of actions on lines that only ReadNoSnp and WriteNoSnp touch
+  int w_no_snp_pool = 0;
+  longint unsigned no_snp_base = (7 << 16) + 5;
+  int no_snp_size = 16;
+
   // QoS classes (bit mask) and partitions used
   int class_mask = 4'b0001;
   int part_lo = 0;
