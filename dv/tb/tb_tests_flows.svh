@@ -498,8 +498,8 @@
         if (tb_ctx::cycle - env.last_progress > 5000) tb_ctx::fail("binv_race_chained_read: no progress");
       end
       wait_idle();
-      $display("binv_race_chained_read: miss %0d cycles after the head: back-invalidation %s the chained read",
-               delays[i], raced ? "ran while the chain held" : "did not run during");
+      $display("binv_race_chained_read: miss %0d cycles after the head: the back-invalidation %s",
+               delays[i], raced ? "ran while the read waited in the chain" : "ran after the read completed");
       if (raced) hits++;
       empty_set(base, SF_WAYS + 1);
       base++;
