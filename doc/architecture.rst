@@ -337,12 +337,26 @@ below their minimum quota replay first.
 Tracker and snoop engine
 ========================
 
-The tracker holds one entry per ID with the request, the lookup result and
-a flow state that covers every request class, so the classes still to be
-built need no change to the entry. Each cycle its schedulers pick at most
-one entry for each output: snoop job, memory request, buffer send, TXRSP
-response and filter update. The 32 exclusive monitors live here and are
-read and changed when a lookup result returns.
+The tracker holds one entry per ID with the request, the lookup result, the
+results gathered so far and two bit sets: work still to issue (snoop job,
+memory request, buffer send, TXRSP response, filter update) and messages
+still owed. The lookup result loads the first step of the flow, and the
+entry takes each later step from its results once no snoop, memory access
+or write data is outstanding. The entry is the same for every request
+class, and only the step rules in ``ahn_trk_pkg`` know the classes.
+
+As an example, a WriteUniquePtl whose line has two other holders starts
+with a SnpUnique job and a DBIDResp and then owes the snoop summary and
+both write beats. Once all three are in, it issues a memory write with the
+union mask, and once the write's Comp is back it sends its Comp, which
+leaves nothing owed, so it retires. Each cycle the schedulers pick at most
+one entry for each output.
+
+The 32 exclusive monitors live here too. They are read and changed when a
+lookup result returns, in the cycle the first step is chosen, so an
+exclusive passes or fails at the line's serialization point. The filter
+never sees the monitor, so a failed exclusive CleanUnique undoes its lookup
+write with an update that puts the old entry back.
 
 The snoop engine takes one job per ID (``snp_job_t``) with a target vector,
 sends one snoop flit per cycle, and collects the responses into one

@@ -1097,12 +1097,15 @@ The testbench models must behave as follows, and the home relies on it.
   including its CompAck. The home does not check this.
 * A requester answers every snoop, even while it has requests outstanding.
 * A requester with a copyback outstanding keeps the line until its
-  CompDBIDResp arrives. A snoop in that time is answered from that copy,
-  the copy becomes I, and dirty data goes to the home (SnpRespData I_PD,
-  SnpRespDataPtl I_PD for a partial line, or SnpRespDataFwded I_PD after a
-  forward). The CopyBackWrData that follows carries Resp I.
-* Otherwise a forwarder keeps a dirty copy as SD and passes no data to the
-  home. A UDP holder cannot forward and answers a forwarding snoop with
+  CompDBIDResp arrives and answers every snoop in that time from its current
+  copy, as it would without the copyback. Its CopyBackWrData then carries
+  the state the copy has when the data is sent, so no dirty data is lost.
+  For example, a UD copy that receives SnpSharedFwd forwards CompData_SC,
+  answers SnpRespFwded SD and sends CopyBackWrData SD_PD, which the home
+  writes to memory. A UD copy that receives SnpUnique answers SnpRespData
+  I_PD and sends CopyBackWrData I, which the home drops.
+* A forwarder keeps a dirty copy as SD and passes no data to the home. A
+  UDP holder cannot forward and answers a forwarding snoop with
   SnpRespDataPtl I_PD. A UCE holder cannot forward either, and answers
   SnpResp.
 * A requester sends CompAck for every CompData, for the Comp of CleanUnique
@@ -1115,6 +1118,8 @@ The testbench models must behave as follows, and the home relies on it.
   CleanInvalid, MakeInvalid, a WriteUnique or an atomic without SnoopMe.
   CleanUnique is sent from SC or SD, CleanShared without a dirty copy, and
   Evict only for a clean copy.
+* A requester whose copy is invalidated by a snoop while its CleanUnique
+  waits takes UCE when Comp_UC arrives.
 * The subordinate never retries, answers a read with both beats of
   CompData, and answers a write with DBIDResp first and Comp after the
   data is written, never combined.
@@ -1262,7 +1267,7 @@ When Q does not forward, the read falls back on what Q returned.
 
    * - Q answered
      - Home action (X is I for ReadOnce, SC for the others)
-   * - SnpRespDataFwded I_PD (Q forwarded with a copyback outstanding)
+   * - SnpRespDataFwded I_PD (Q forwarded and also passed its dirty line)
      - nothing more for R, and a memory write of the full line
    * - SnpResp without data (Q had dropped the line, or holds UCE)
      - DMT read X
@@ -1294,14 +1299,14 @@ Dataless requests
      - H to P SnpCleanInvalid. Dirty data returned gives a memory write
        (full, or the snoop mask), waiting for its Comp. Then H to R Comp_UC
        (RespErr EXOK when Excl), R to H CompAck
-     - none
+     - U, owner R, P + R
      - U, owner R, {R}
    * - CleanUnique, Excl, monitor lost
      - any
      - H to R Comp_SC with RespErr OK, R to H CompAck. R keeps its copy as
        it was
-     - none
-     - none
+     - U, owner R, P + R
+     - the old entry (I after a miss)
    * - MakeUnique
      - any
      - H to P SnpMakeInvalid (dirty data is discarded). H to R Comp_UC, R
@@ -1316,7 +1321,7 @@ Dataless requests
    * - CleanShared
      - O or U with Q
      - H to Q SnpCleanShared. Dirty data gives a memory write, waiting for
-       its Comp. Then H to R Comp_I
+       its Comp. Then H to R Comp_I after Q's response
      - none
      - O becomes S, U stays
    * - CleanShared
@@ -1332,9 +1337,17 @@ Dataless requests
      - I
    * - MakeInvalid
      - any
-     - H to P SnpMakeInvalid. H to R Comp_I
+     - H to P SnpMakeInvalid. H to R Comp_I after every snoop response
      - none
      - I
+
+A request whose P is empty sends no snoop and gets its Comp straight after
+the lookup. The CleanUnique and MakeUnique lookups allocate an entry on a
+miss, so a requester whose copy was back-invalidated before its CleanUnique
+looked up is still recorded once it takes UCE. The filter cannot see the
+monitor, so a failed exclusive CleanUnique writes the same lookup entry and
+its update puts the old entry back before the ID retires. Nothing else can
+look the line up in between, so the filter ends as it was.
 
 The Comp of a cache maintenance request carries no state, and R keeps
 whatever copy it has. A CleanUnique or MakeUnique retires after its CompAck,
@@ -1385,9 +1398,10 @@ Non-copyback writes
    * - WriteNoSnpFull, WriteNoSnpPtl
      - filter not used
      - H to R DBIDResp. R to H two NonCopyBackWrData beats. Memory write
-       with the data's BE. H to R Comp after the write's Comp (RespErr
-       EXOK for a successful exclusive). An exclusive whose monitor was
-       lost drops the data, writes nothing and gets Comp with RespErr OK
+       with the data's BE (WriteNoSnpFull when every BE is set). H to R
+       Comp after the write's Comp (RespErr EXOK for a successful
+       exclusive). An exclusive whose monitor was lost drops the data,
+       writes nothing and gets Comp with RespErr OK
      - none
      - none
    * - WriteUniqueFull
@@ -1401,10 +1415,18 @@ Non-copyback writes
      - any
      - H to P SnpUnique. H to R DBIDResp. R's data and any snooped data
        merge by rank. After the data and every snoop response, a memory
-       write with the union mask (WriteNoSnpFull when complete). H to R
-       Comp after its Comp
+       write with the union mask. H to R Comp after its Comp
      - none
      - I
+
+The DBIDResp and the snoops of a WriteUnique both leave after the lookup,
+in either order. The memory write of a WriteUniquePtl is a WriteNoSnpFull
+when R's data has every BE set or the snooped data is a full line. The
+tracker does not see the buffer masks, so a union of partial data from both
+that happens to cover the line is sent as WriteNoSnpPtl with every BE set.
+For example, R writes bytes 0 to 7 over a UDP holder whose valid bytes are
+0 to 31. The snooped bytes 8 to 31 merge under R's bytes and the memory
+write is a WriteNoSnpPtl with BE set on bytes 0 to 31.
 
 These writes expect no CompAck. The ID retires after the Comp to R is sent
 and its snoops, memory write and update are done.
@@ -1574,11 +1596,11 @@ next request in its chain, and can produce a PCrdGrant.
 Flows built in this release
 ---------------------------
 
-The RTL builds the six reads, Evict, WriteBackFull, WriteBackPtl,
-WriteCleanFull and PCrdReturn. Every other legal opcode (the other dataless
-requests, the non-copyback writes, the atomics and the stash requests) is
-answered by the ingress with ERR_BAD_OPCODE, using the error response of
-its shape and the sink DBID, until its flow is built.
+The RTL builds the six reads, the six dataless requests, the three
+copybacks, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl
+and PCrdReturn. The atomics and the stash requests are answered by the
+ingress with ERR_BAD_OPCODE, using the error response of their shape and
+the sink DBID, until their flows are built.
 
 Retry and protocol credits
 ==========================
@@ -1776,8 +1798,8 @@ order.
    * - CleanUnique or WriteNoSnp with Excl from R, monitor of R holds L
      - success (EXOK). Every other monitor on L and R's own are cleared
    * - CleanUnique or WriteNoSnp with Excl from R, monitor lost
-     - failure (OK). No monitor changes, no snoop is sent, no filter state
-       changes and no data is written
+     - failure (OK). No monitor changes, no snoop is sent, the filter entry
+       ends as it was (see Dataless requests) and no data is written
    * - ReadUnique, MakeUnique, CleanUnique without Excl, WriteUniqueFull,
        WriteUniquePtl, WriteUniqueFullStash, WriteNoSnp without Excl, any
        atomic, from R
@@ -1785,6 +1807,10 @@ order.
    * - anything else (other reads, copybacks, Evict, cache maintenance,
        stash, back-invalidation)
      - no change
+
+An exclusive read completes with RespErr OK like any other read, since a
+DMT CompData has no field that could carry EXOK. Only the exclusive
+CleanUnique or WriteNoSnp reports the outcome.
 
 Because a failed exclusive clears nothing, two requesters that contend for
 one line cannot keep failing each other, so one of them always succeeds.
@@ -1920,13 +1946,15 @@ Errors
    * - Snoop response or snoop data with an error
      - All snooped data of the transaction is treated as bad and never
        written to memory, and R is not served from it without a home read.
-       R's response carries DERR if it has data, NDERR if not
+       A WriteUnique then writes nothing to memory. R's response carries
+       DERR if it has data, NDERR if not (a Comp_UC keeps its state)
      - ERR_SNOOP
    * - Requester write data with an error on either beat
-     - The write data is not written to memory
+     - The write data is not written to memory, and the Comp of a
+       non-copyback write carries NDERR
      - not logged
    * - Response, CompAck or data for an ID or opcode that does not expect
-       it
+       it (a CompAck on a back-invalidation ID included)
      - dropped
      - ERR_UNEXPECTED_RSP or ERR_UNEXPECTED_DAT
    * - Anything on TxnID 0xFFF

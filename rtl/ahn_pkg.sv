@@ -455,10 +455,19 @@ package ahn_pkg;
       REQ_READ_NO_SNP,
       REQ_READ_UNIQUE,
       REQ_READ_NOT_SHARED_DIRTY,
+      REQ_CLEAN_SHARED,
+      REQ_CLEAN_INVALID,
+      REQ_MAKE_INVALID,
+      REQ_CLEAN_UNIQUE,
+      REQ_MAKE_UNIQUE,
       REQ_EVICT,
       REQ_WRITE_CLEAN_FULL,
+      REQ_WRITE_UNIQUE_PTL,
+      REQ_WRITE_UNIQUE_FULL,
       REQ_WRITE_BACK_PTL,
       REQ_WRITE_BACK_FULL,
+      REQ_WRITE_NO_SNP_PTL,
+      REQ_WRITE_NO_SNP_FULL,
       REQ_PCRD_RETURN:
         req_supported = 1'b1;
       default:

@@ -80,7 +80,9 @@ module ahn_sf_next
         end
       end
 
-      REQ_MAKE_UNIQUE: begin
+      // A CleanUnique allocates too, so that a requester whose copy was
+      // back-invalidated before the lookup is still recorded when it takes UCE.
+      REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: begin
         state = SF_U;
         owner = i_req.rn;
         presence = PRESENCE_ADD_R;

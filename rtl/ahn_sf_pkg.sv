@@ -91,7 +91,12 @@ package ahn_sf_pkg;
   // Lookups that may allocate a way on a miss
   function automatic logic sf_opcode_allocates(input req_op_e opcode);
     unique case (opcode)
-      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_MAKE_UNIQUE:
+      REQ_READ_CLEAN,
+      REQ_READ_NOT_SHARED_DIRTY,
+      REQ_READ_SHARED,
+      REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE,
+      REQ_MAKE_UNIQUE:
       sf_opcode_allocates = 1'b1;
       default: sf_opcode_allocates = 1'b0;
     endcase
@@ -104,6 +109,7 @@ package ahn_sf_pkg;
       REQ_READ_NOT_SHARED_DIRTY,
       REQ_READ_SHARED,
       REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE,
       REQ_MAKE_UNIQUE,
       REQ_EVICT,
       REQ_WRITE_BACK_FULL,

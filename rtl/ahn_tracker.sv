@@ -101,12 +101,10 @@ module ahn_tracker
   // Central rules
   trk_req_t alloc_req;
   trk_req_t lookup_req;
+  trk_view_t lookup_result_view;
   trk_view_t start_view;
   trk_step_t start_step;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The monitor result decides the exclusive stores, whose flows are not built yet.
   logic monitor_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
   trk_req_t snooped_req;
   trk_view_t snooped_view;
   trk_action_t snooped_action;
@@ -125,6 +123,7 @@ module ahn_tracker
   logic dat_unexpected;
   logic beat_index;
   logic beat_dirty;
+  logic beat_full;
   logic beat_err;
 
   // Schedulers
@@ -214,8 +213,9 @@ module ahn_tracker
     end
   end
 
-  assign start_view = lookup_view(i_sf_rsp);
-  assign start_step = flow_start(lookup_req, start_view);
+  assign lookup_result_view = lookup_view(i_sf_rsp);
+  assign start_step = flow_start(lookup_req, lookup_result_view, monitor_pass);
+  assign start_view = flow_start_view(lookup_req, lookup_result_view, start_step);
 
   ahn_trk_monitor u_monitor (
       .i_clk   (i_clk),
@@ -252,11 +252,11 @@ module ahn_tracker
       i_dat_sent_valid && (i_dat_sent.client == CLIENT_W'(DB_CLIENT_TRACKER)), txn_t'(i_dat_sent.id)
   );
 
-  // CompAck. IDs of the back-invalidation slots belong to another unit, and
-  // the sink DBID of error responses is dropped without a log entry.
+  // CompAck. A back-invalidation never expects one, so a CompAck on its ID is
+  // logged here like any other stray. The sink DBID of error responses is
+  // dropped without a log entry.
   assign rsp_is_ack = i_rxrsp_valid && (i_rxrsp.opcode == RSP_COMP_ACK);
-  assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID) ||
-      ((i_rxrsp.txn_id >= txn_t'(BINV_ID_BASE)) && (i_rxrsp.txn_id < txn_t'(NUM_ID)));
+  assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID);
   assign rsp_onehot = id_onehot(rsp_is_ack, i_rxrsp.txn_id);
 
   always_comb begin
@@ -279,6 +279,7 @@ module ahn_tracker
   );
   assign beat_index = i_rxdat.data_id[0];
   assign beat_dirty = i_rxdat.resp[2];
+  assign beat_full = (i_rxdat.be == '1);
   assign beat_err = (i_rxdat.resp_err == RESPERR_DERR) || (i_rxdat.resp_err == RESPERR_NDERR);
 
   always_comb begin
@@ -318,6 +319,7 @@ module ahn_tracker
         .i_beat        (beat_hit[n]),
         .i_beat_index  (beat_index),
         .i_beat_dirty  (beat_dirty),
+        .i_beat_full   (beat_full),
         .i_beat_err    (beat_err),
         .i_ack         (ack_hit[n]),
         .i_sent        (sent_hit[n]),
@@ -505,8 +507,9 @@ module ahn_tracker
     o_dat_send.qos = dat_req.qos;
   end
 
-  // Snoop job. A forwarding snoop goes to the recorded owner alone, and the
-  // other snoops go to every possible holder except the requester.
+  // Snoop job. A forwarding snoop and a CleanShared snoop go to the recorded
+  // owner alone, and the other snoops go to every possible holder except the
+  // requester.
   always_comb begin
     o_snp_job = '0;
     o_snp_job.id = snp_index;
@@ -522,7 +525,9 @@ module ahn_tracker
       o_snp_job.fwd_opcode = snp_action.snp_opcode;
     end else if (snp_view.broadcast) begin
       o_snp_job.targets = ~rn_bit(snp_req.rn);
-      o_snp_job.ret_to_src = (snp_action.snp_opcode != SNP_UNIQUE);
+      o_snp_job.ret_to_src = snoop_ret_to_src(snp_action.snp_opcode);
+    end else if (snp_action.snp_opcode == SNP_CLEAN_SHARED) begin
+      o_snp_job.targets = rn_bit(snp_view.owner);
     end else begin
       o_snp_job.targets = snp_view.presence & ~rn_bit(snp_req.rn);
     end

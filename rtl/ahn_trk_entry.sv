@@ -27,6 +27,7 @@ module ahn_trk_entry
     input logic i_beat,
     input logic i_beat_index,
     input logic i_beat_dirty,
+    input logic i_beat_full,
     input logic i_beat_err,
 
     input logic      i_ack,
@@ -129,6 +130,7 @@ module ahn_trk_entry
     end
     if (i_beat) begin
       result_nxt.wdata_dirty = result_r.wdata_dirty || i_beat_dirty;
+      result_nxt.wdata_partial = result_r.wdata_partial || !i_beat_full;
       result_nxt.wdata_err   = result_r.wdata_err || i_beat_err;
     end
   end
@@ -145,6 +147,8 @@ module ahn_trk_entry
     action_nxt = action_r;
     if (i_start) begin
       action_nxt.grant_resp = step.action.grant_resp;
+      action_nxt.grant_err  = step.action.grant_err;
+      action_nxt.excl_fail  = step.action.excl_fail;
     end
     if (todo_set.snp) begin
       action_nxt.snp_opcode = step.action.snp_opcode;

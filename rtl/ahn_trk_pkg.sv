@@ -58,12 +58,15 @@ package ahn_trk_pkg;
     logic mem_write_done;
     logic mem_err;
     logic wdata_dirty;
+    logic wdata_partial;
     logic wdata_err;
   } trk_result_t;
 
   // Message contents, loaded with the to-do bit they belong to
   typedef struct packed {
     resp_e    grant_resp;
+    resperr_e grant_err;
+    logic     excl_fail;
     snp_op_e  snp_opcode;
     logic     snp_fwd;
     mem_op_e  mem_op;
@@ -139,6 +142,36 @@ package ahn_trk_pkg;
     endcase
   endfunction
 
+  // Broadcast read snoops let a clean holder return its copy
+  function automatic logic snoop_ret_to_src(input snp_op_e opcode);
+    unique case (opcode)
+      SNP_SHARED, SNP_CLEAN, SNP_ONCE, SNP_NOT_SHARED_DIRTY: snoop_ret_to_src = 1'b1;
+      default: snoop_ret_to_src = 1'b0;
+    endcase
+  endfunction
+
+  // Requests that leave no copy but the requester's
+  function automatic logic takes_unique(input req_op_e opcode);
+    takes_unique = (opcode == REQ_CLEAN_UNIQUE) || (opcode == REQ_MAKE_UNIQUE);
+  endfunction
+
+  // Requests that leave no copy at all
+  function automatic logic invalidates_all(input req_op_e opcode);
+    unique case (opcode)
+      REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL:
+      invalidates_all = 1'b1;
+      default: invalidates_all = 1'b0;
+    endcase
+  endfunction
+
+  function automatic snp_op_e dataless_snoop(input req_op_e opcode);
+    unique case (opcode)
+      REQ_CLEAN_SHARED: dataless_snoop = SNP_CLEAN_SHARED;
+      REQ_CLEAN_INVALID, REQ_CLEAN_UNIQUE: dataless_snoop = SNP_CLEAN_INVALID;
+      default: dataless_snoop = SNP_MAKE_INVALID;
+    endcase
+  endfunction
+
   function automatic dat_op_e wdata_opcode(input req_op_e opcode);
     if (req_kind(opcode) == KIND_COPYBACK) begin
       wdata_opcode = DAT_COPY_BACK_WR_DATA;
@@ -176,6 +209,12 @@ package ahn_trk_pkg;
     with_rsp.action.rsp_err = err;
   endfunction
 
+  function automatic trk_step_t with_update(input trk_step_t step);
+    with_update = step;
+    with_update.todo.upd = 1'b1;
+    with_update.owed.upd = 1'b1;
+  endfunction
+
   function automatic trk_step_t with_dat(input trk_step_t step, input resp_e resp,
                                          input resperr_e err);
     with_dat = step;
@@ -194,14 +233,26 @@ package ahn_trk_pkg;
     lookup_view.presence = look.hit ? look.presence : '0;
   endfunction
 
-  // First step, taken when the lookup result arrives
-  function automatic trk_step_t flow_start(input trk_req_t req, input trk_view_t view);
+  // First step, taken when the lookup result arrives. The monitor result is
+  // read in the same cycle, which is the serialization point of the line.
+  function automatic trk_step_t flow_start(input trk_req_t req, input trk_view_t view,
+                                           input logic monitor_pass);
     rn_mask_t others;
     logic owned;
+    logic snoop_others;
+    logic snoop_dataless;
+    logic excl_store;
     trk_step_t step;
     others = view.presence & ~rn_bit(req.rn);
-    owned  = ((view.state == SF_O) || (view.state == SF_U)) && (view.owner != req.rn);
-    step   = '0;
+    owned = ((view.state == SF_O) || (view.state == SF_U)) && (view.owner != req.rn);
+    snoop_others = view.broadcast || (others != '0);
+    snoop_dataless = (req.opcode == REQ_CLEAN_SHARED) ? (view.broadcast || owned) : snoop_others;
+    excl_store = req.excl && ((req.opcode == REQ_CLEAN_UNIQUE) ||
+                              (req.opcode == REQ_WRITE_NO_SNP_FULL) ||
+                              (req.opcode == REQ_WRITE_NO_SNP_PTL));
+    step = '0;
+    step.action.grant_err = (excl_store && monitor_pass) ? RESPERR_EXOK : RESPERR_OK;
+    step.action.excl_fail = excl_store && !monitor_pass;
     unique case (req_kind(
         req.opcode
     ))
@@ -231,14 +282,51 @@ package ahn_trk_pkg;
         step.owed.wdata = 1'b1;
       end
       KIND_DATALESS: begin
-        if (req.opcode == REQ_EVICT) begin
+        step.action.grant_resp = takes_unique(req.opcode) ? RESP_UC : RESP_I;
+        step.owed.ack = takes_unique(req.opcode);
+        if (step.action.excl_fail) begin
+          // The lookup wrote U for the requester, so the update puts the old
+          // entry back, or I after a miss.
+          step = with_rsp(step, RSP_COMP, RESP_SC, RESPERR_OK);
+          if (!view.broadcast) begin
+            step = with_update(step);
+          end
+        end else if (req.opcode == REQ_EVICT) begin
           step = with_rsp(step, RSP_COMP, RESP_I, RESPERR_OK);
+        end else if (snoop_dataless) begin
+          step = with_snoop(step, dataless_snoop(req.opcode), 1'b0);
+        end else begin
+          step = with_rsp(step, RSP_COMP, step.action.grant_resp, step.action.grant_err);
+          if (invalidates_all(req.opcode) && (view.state != SF_I)) begin
+            step = with_update(step);
+          end
+        end
+      end
+      KIND_WRITE: begin
+        step = with_rsp(step, RSP_DBID_RESP, RESP_I, RESPERR_OK);
+        step.owed.wdata = 1'b1;
+        if (invalidates_all(req.opcode) && snoop_others) begin
+          step = with_snoop(step, (req.opcode == REQ_WRITE_UNIQUE_FULL) ? SNP_MAKE_INVALID :
+                                                                          SNP_UNIQUE, 1'b0);
+        end else if (invalidates_all(req.opcode) && (view.state != SF_I)) begin
+          step = with_update(step);
         end
       end
       default: begin
       end
     endcase
     flow_start = step;
+  endfunction
+
+  // View an entry keeps from its lookup. An update sent with the first step
+  // of an invalidating request writes I.
+  function automatic trk_view_t flow_start_view(input trk_req_t req, input trk_view_t view,
+                                                input trk_step_t step);
+    flow_start_view = view;
+    if (step.todo.upd && invalidates_all(req.opcode)) begin
+      flow_start_view.state = SF_I;
+      flow_start_view.presence = '0;
+    end
   endfunction
 
   // Narrow a view to the holders that answered a non-forwarding snoop.
@@ -306,6 +394,18 @@ package ahn_trk_pkg;
           info.view.presence = (view.presence | self) & ~(owner_lost ? owner_bit : '0);
         end
       end
+    end else if (takes_unique(req.opcode)) begin
+      info.update = (view.state != SF_I);
+      info.view.state = SF_U;
+      info.view.owner = req.rn;
+      info.view.presence = self;
+    end else if (invalidates_all(req.opcode)) begin
+      info.update = (view.state != SF_I);
+      info.view.state = SF_I;
+      info.view.presence = '0;
+    end else if (req.opcode == REQ_CLEAN_SHARED) begin
+      info.update = !view.broadcast && (view.state == SF_O);
+      info.view.state = SF_S;
     end
     flow_snooped = info;
   endfunction
@@ -316,6 +416,7 @@ package ahn_trk_pkg;
                                           input trk_action_t action);
     logic takes_dirty;
     logic write_back;
+    logic full_line;
     resp_e resp;
     trk_step_t step;
     step = '0;
@@ -359,6 +460,26 @@ package ahn_trk_pkg;
         if (!result.mem_write_done && result.wdata_dirty && !result.wdata_err) begin
           step = with_mem(step, (req.opcode == REQ_WRITE_BACK_PTL) ? MEM_WRITE_PTL : MEM_WRITE_FULL,
                           RESP_I);
+        end
+      end
+      KIND_DATALESS: begin
+        write_back = result.snp_dirty && !result.snp_err;
+        if (write_back && !result.mem_write_done) begin
+          step = with_mem(step, result.snp_full ? MEM_WRITE_FULL : MEM_WRITE_PTL, RESP_I);
+        end else begin
+          step = with_rsp(step, RSP_COMP, action.grant_resp,
+                          (result.snp_err || result.mem_err) ? RESPERR_NDERR : action.grant_err);
+        end
+      end
+      KIND_WRITE: begin
+        write_back = !action.excl_fail && !result.wdata_err && !result.snp_err;
+        full_line = !result.wdata_partial || (result.snp_data && result.snp_full);
+        if (write_back && !result.mem_write_done) begin
+          step = with_mem(step, full_line ? MEM_WRITE_FULL : MEM_WRITE_PTL, RESP_I);
+        end else begin
+          step = with_rsp(step, RSP_COMP, RESP_I,
+                          (result.wdata_err || result.snp_err || result.mem_err) ? RESPERR_NDERR :
+                                                                                    action.grant_err);
         end
       end
       default: begin

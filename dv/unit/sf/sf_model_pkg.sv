@@ -140,7 +140,7 @@ package sf_model_pkg;
           result.presence = (old.state == SF_I || rest == 0) ? me : (old.presence | me);
           return 1;
         end
-        REQ_MAKE_UNIQUE: begin
+        REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: begin
           result.state = SF_U;
           result.owner = requester;
           result.presence = old.presence | me;
@@ -171,7 +171,7 @@ package sf_model_pkg;
 
     static function bit allocates(req_op_e opcode);
       return opcode inside {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
-                            REQ_MAKE_UNIQUE};
+                            REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
     endfunction
 
     // Damage seen by the operation now being serialized on this set

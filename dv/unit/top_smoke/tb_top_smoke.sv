@@ -522,6 +522,101 @@ module tb_top_smoke;
     reads.delete(txn_id);
   endtask
 
+  // Two write data beats on a DBID, with a byte enable mask over the line
+  task automatic send_write_data(input txn_t dbid, input dat_op_e opcode, input resp_e resp,
+                                 input line_data_t data, input logic [2*BE_W-1:0] mask);
+    for (int beat = 0; beat < BEATS; beat++) begin
+      dat_flit_t flit;
+      flit = '0;
+      flit.tgt_id = HOME_NID;
+      flit.src_id = REQUESTER_NID;
+      flit.txn_id = dbid;
+      flit.opcode = opcode;
+      flit.resp = resp;
+      flit.data_id = dataid_t'(beat);
+      flit.be = mask[beat*BE_W+:BE_W];
+      flit.data = data[beat*DATA_W+:DATA_W];
+      rxdat_queue.push_back(flit);
+    end
+  endtask
+
+  function automatic line_data_t pattern(input logic [15:0] seed);
+    for (int word = 0; word < LINE_BYTES / 4; word++) begin
+      pattern[word*32+:32] = {seed, 16'(word)};
+    end
+  endfunction
+
+  function automatic line_data_t merge_bytes(input line_data_t old, input line_data_t data,
+                                             input logic [2*BE_W-1:0] mask);
+    merge_bytes = old;
+    for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      if (mask[byte_index]) begin
+        merge_bytes[byte_index*8+:8] = data[byte_index*8+:8];
+      end
+    end
+  endfunction
+
+  // A non-copyback write with no other holder: DBIDResp, data, one memory
+  // write of exactly the enabled bytes, then Comp once the write is done
+  task automatic write_request(input string name, input req_op_e opcode, input txn_t txn_id,
+                               input pa_t addr, input logic excl, input logic [2*BE_W-1:0] mask,
+                               input logic expect_write, input resperr_e expect_err);
+    rsp_flit_t flit;
+    req_flit_t request;
+    line_data_t data;
+    line_data_t expected;
+    int writes_before;
+    data = pattern(16'(txn_id) ^ 16'h7e00);
+    expected = merge_bytes(memory_line(pa_line(addr)), data, mask);
+    writes_before = memory_writes;
+    request = make_request(opcode, txn_id, addr);
+    request.excl = excl;
+    rxreq_queue.push_back(request);
+    wait_response(RSP_DBID_RESP, txn_id, flit);
+    check({name, " DBIDResp"}, (flit.resp_err == RESPERR_OK) && (flit.dbid < txn_t'(NUM_REQ_ID)),
+          $sformatf("expected OK with a request DBID, seen %s DBID %0h", flit.resp_err.name(),
+                    flit.dbid));
+    send_write_data(flit.dbid, DAT_NON_COPY_BACK_WR_DATA, RESP_I, data, mask);
+    wait_response(RSP_COMP, txn_id, flit);
+    check({name, " Comp"}, (flit.resp_err == expect_err) && (flit.resp == RESP_I), $sformatf(
+          "expected Comp_I %s, seen Comp_%s %s", expect_err.name(), flit.resp.name(),
+          flit.resp_err.name()));
+    if (expect_write) begin
+      check({name, " written before Comp"}, memory_writes == writes_before + 1, $sformatf(
+            "expected one memory write before Comp, seen %0d", memory_writes - writes_before));
+      check({name, " memory opcode"}, txreq_log[$].opcode == ((mask == '1) ?
+            REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL), $sformatf(
+            "mask %h sent as %s", mask, txreq_log[$].opcode.name()));
+      check({name, " memory"}, memory[pa_line(addr)] == expected, $sformatf(
+            "expected %h, seen %h", expected, memory[pa_line(addr)]));
+    end else begin
+      wait_cycles(40);
+      check({name, " nothing written"}, memory_writes == writes_before, $sformatf(
+            "expected no memory write, seen %0d", memory_writes - writes_before));
+    end
+  endtask
+
+  // A dataless request: one Comp with the given state and RespErr, and a
+  // CompAck where the request takes a unique state
+  task automatic dataless_request(input string name, input req_op_e opcode, input txn_t txn_id,
+                                  input pa_t addr, input logic excl, input resp_e expect_resp,
+                                  input resperr_e expect_err);
+    rsp_flit_t flit;
+    req_flit_t request;
+    request = make_request(opcode, txn_id, addr);
+    request.excl = excl;
+    rxreq_queue.push_back(request);
+    wait_response(RSP_COMP, txn_id, flit);
+    check({name, " Comp"}, (flit.resp == expect_resp) && (flit.resp_err == expect_err), $sformatf(
+          "expected Comp_%s %s, seen Comp_%s %s", expect_resp.name(), expect_err.name(),
+          flit.resp.name(), flit.resp_err.name()));
+    if ((opcode == REQ_CLEAN_UNIQUE) || (opcode == REQ_MAKE_UNIQUE)) begin
+      check({name, " DBID"}, flit.dbid < txn_t'(NUM_REQ_ID), $sformatf(
+            "expected a request ID, seen %0h", flit.dbid));
+      rxrsp_queue.push_back(make_ack(flit.dbid));
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // Scenario
   // ------------------------------------------------------------------
@@ -611,6 +706,67 @@ module tb_top_smoke;
     rxrsp_queue.push_back(make_ack(dbid));
     wait_cycles(20);
 
+    // Non-copyback writes, whole and partial
+    write_request("write_no_snp_full", REQ_WRITE_NO_SNP_FULL, 12'h030, line_address(16'h3000),
+                  1'b0, '1, 1'b1, RESPERR_OK);
+    write_request("write_no_snp_ptl", REQ_WRITE_NO_SNP_PTL, 12'h031, line_address(16'h3000),
+                  1'b0, 64'h0000_00ff_0000_ff0f, 1'b1, RESPERR_OK);
+    write_request("write_unique_full", REQ_WRITE_UNIQUE_FULL, 12'h032, line_address(16'h3001),
+                  1'b0, '1, 1'b1, RESPERR_OK);
+    write_request("write_unique_ptl", REQ_WRITE_UNIQUE_PTL, 12'h033, line_address(16'h3001),
+                  1'b0, 64'hf000_0000_0000_0001, 1'b1, RESPERR_OK);
+    write_request("write_no_snp_ptl_every_byte", REQ_WRITE_NO_SNP_PTL, 12'h034,
+                  line_address(16'h3002), 1'b0, '1, 1'b1, RESPERR_OK);
+
+    // Exclusives: a read sets the monitor, the first exclusive passes and
+    // clears it, and the next ones fail without writing
+    rxreq_queue.push_back(make_request(REQ_READ_SHARED, 12'h040, line_address(16'h3003)));
+    begin
+      req_flit_t request;
+      request = make_request(REQ_READ_SHARED, 12'h041, line_address(16'h3004));
+      request.excl = 1'b1;
+      rxreq_queue.push_back(request);
+    end
+    wait_read(12'h040);
+    wait_read(12'h041);
+    rxrsp_queue.push_back(make_ack(reads[12'h040].dbid));
+    rxrsp_queue.push_back(make_ack(reads[12'h041].dbid));
+    reads.delete(12'h040);
+    reads.delete(12'h041);
+    dataless_request("clean_unique_excl_pass", REQ_CLEAN_UNIQUE, 12'h042, line_address(16'h3004),
+                     1'b1, RESP_UC, RESPERR_EXOK);
+    dataless_request("clean_unique_excl_fail", REQ_CLEAN_UNIQUE, 12'h043, line_address(16'h3004),
+                     1'b1, RESP_SC, RESPERR_OK);
+    dataless_request("clean_unique", REQ_CLEAN_UNIQUE, 12'h044, line_address(16'h3003), 1'b0,
+                     RESP_UC, RESPERR_OK);
+    write_request("write_no_snp_excl_fail", REQ_WRITE_NO_SNP_FULL, 12'h045,
+                  line_address(16'h3004), 1'b1, '1, 1'b0, RESPERR_OK);
+    begin
+      req_flit_t request;
+      request = make_request(REQ_READ_NO_SNP, 12'h046, line_address(16'h3005));
+      request.excl = 1'b1;
+      rxreq_queue.push_back(request);
+    end
+    wait_read(12'h046);
+    rxrsp_queue.push_back(make_ack(reads[12'h046].dbid));
+    reads.delete(12'h046);
+    write_request("write_no_snp_excl_pass", REQ_WRITE_NO_SNP_PTL, 12'h047,
+                  line_address(16'h3005), 1'b1, 64'h0000_0000_0000_00f0, 1'b1, RESPERR_EXOK);
+
+    // Upgrades and cache maintenance with no other holder send no snoop
+    dataless_request("make_unique", REQ_MAKE_UNIQUE, 12'h050, line_address(16'h3006), 1'b0,
+                     RESP_UC, RESPERR_OK);
+    dataless_request("clean_shared_owner", REQ_CLEAN_SHARED, 12'h051, line_address(16'h3006),
+                     1'b0, RESP_I, RESPERR_OK);
+    dataless_request("clean_shared_miss", REQ_CLEAN_SHARED, 12'h052, line_address(16'h3007), 1'b0,
+                     RESP_I, RESPERR_OK);
+    dataless_request("clean_invalid", REQ_CLEAN_INVALID, 12'h053, line_address(16'h3007), 1'b0,
+                     RESP_I, RESPERR_OK);
+    dataless_request("make_invalid", REQ_MAKE_INVALID, 12'h054, line_address(16'h3008), 1'b0,
+                     RESP_I, RESPERR_OK);
+    wait_cycles(40);
+    check("new flows no error interrupt", !irq, "interrupt raised");
+
     // Fill the request IDs with reads that hold back their CompAck. A class
     // below the top gets every request ID but the four held for class 3.
     retried = 1'b0;
@@ -676,6 +832,11 @@ module tb_top_smoke;
           "expected at most %0d cycles, seen %0d", ACK_BUDGET, retire_cycle + 1 - ack_cycle));
     check("read miss budget", read_latency <= READ_BUDGET, $sformatf(
           "expected at most %0d cycles, seen %0d", READ_BUDGET, read_latency));
+
+    // A CompAck on a back-invalidation ID is logged as unexpected
+    rxrsp_queue.push_back(make_ack(txn_t'(BINV_ID_BASE + 2)));
+    wait_cycles(20);
+    check("CompAck on a back-invalidation ID logged", irq, "no error interrupt");
 
     $display("tb_top_smoke: %0d passed, 0 failed", passed);
     $finish;
