@@ -1167,7 +1167,9 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
     if (!t) return st;
     if (t->binv) {
       line_rec *L = t->L;
-      if (L->sf_state == SF_I)
+      /* An update that emptied the entry is dropped when the line was chosen as a victim
+         first, so the slot may still work from the entry as written at the last lookup */
+      if (L->sf_state == SF_I && !L->lookup_pres)
         return fail("back-invalidation ID %d of line 0x%llx, which the filter does not hold", txn,
                     (unsigned long long)line);
       t->bound = 1;

@@ -546,6 +546,8 @@ class tb_tests;
     foreach (bad_ops[i]) shapes.push_back(raw_req(req_op_e'(bad_ops[i]), 6, base));
     foreach (unbuilt[i]) begin
       int size = unbuilt[i] >= 7'h20 ? (unbuilt[i] == 7'h31 ? 3 : 2) : 6;
+      // A class built in this release is legal, so its raw request would run its flow
+      if (req_supported(req_op_e'(unbuilt[i]))) continue;
       shapes.push_back(raw_req(req_op_e'(unbuilt[i]), size, base));
     end
     shapes.push_back(raw_req(REQ_READ_SHARED, 5, base));

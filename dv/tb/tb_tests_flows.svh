@@ -329,6 +329,14 @@
       env.rn[r].cmd_req(REQ_READ_SHARED, k, 0, 0, 6, 0, 1);
       wait_rn(r);
       st = env.rn[r].state(k_line(k));
+      // With nobody else holding the line the read returns UC, and the store needs no home
+      if (st == ST_UC) begin
+        attempts++;
+        passed_at = tb_ctx::cycle;
+        env.rn[r].cmd_simple(tb_rn::CMD_STORE, k);
+        wait_rn(r);
+        break;
+      end
       if (!(st inside {ST_SC, ST_SD})) continue;
       env.rn[r].cmd_req(REQ_CLEAN_UNIQUE, k, 0, 0, 6, 0, 1);
       wait_rn(r);
