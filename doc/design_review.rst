@@ -41,7 +41,7 @@ fails is marked "fails", and the README lists it as a known issue.
      - data corruption
      - Merge by source rank, with a requester mask and a snoop mask per
        buffer line.
-     - ``wu_ptl_merge`` (not built: WriteUniquePtl)
+     - ``wu_ptl_merge``
    * - 3
      - A WriteBackFull releases its line on the subordinate's DBIDResp. A
        waiting ReadShared goes to memory by DMT and overtakes the write data,
@@ -67,7 +67,9 @@ fails is marked "fails", and the README lists it as a known issue.
      - data corruption
      - Snooped data counts as complete only with a full mask. Otherwise
        memory is read into the buffer (never by DMT) and merged.
-     - ``udp_snoop_merge`` (reads; atomics and cache maintenance not built)
+     - ``udp_snoop_merge`` for reads, and ``clean_shared_fields``,
+       ``clean_invalid_fields`` and ``write_unique_ptl_fields`` against a
+       UDP holder (atomics not built)
    * - 6
      - One class, and partition P1 with a maximum of 2 holds requesters R0
        to R3. Whenever a P1 tracker frees, the round-robin pointer reaches
@@ -221,7 +223,7 @@ fails is marked "fails", and the README lists it as a known issue.
      - livelock
      - A failed exclusive clears no monitor, sends no snoop and changes no
        filter state.
-     - ``excl_livelock`` (not built: CleanUnique)
+     - ``excl_livelock``
    * - S6
      - An AtomicLoad ADD writes its operand into the buffer line as
        requester data. The snooped or memory value of those bytes ranks

@@ -81,6 +81,11 @@ class tb_rn;
   } held_t;
   held_t held[$];
 
+  // Line of the last exclusive read, for the exclusive store that follows it
+  line_t excl_line;
+  bit excl_pending;
+  bit excl_no_snp;
+
   // Outcome of exclusive stores
   resperr_e last_excl;
   longint excl_pass;
@@ -117,6 +122,7 @@ class tb_rn;
     snoop_err_beats.delete();
     held.delete();
     issued.delete();
+    excl_pending = 0;
     excl_out = 0;
     excl_pass = 0;
     excl_fail = 0;
@@ -291,6 +297,7 @@ class tb_rn;
     int st, cls, part, total, pick;
     int w[ACTIONS];
     bit excl_free;
+    bit no_snp = 0;
     if (tr.budget == 0) return;
     if (ot.size() >= tr.max_out) return;
     if (tr.issue_percent < 100 && !tb_rng::chance(tr.issue_percent)) return;
@@ -301,6 +308,22 @@ class tb_rn;
     // One exclusive at a time, so that the monitor sees them in issue order
     excl_free = excl_out == 0;
     w = '{default: 0};
+
+    // An exclusive read is mostly followed by its exclusive store
+    if (excl_pending && excl_free && !busy.exists(excl_line) && tb_rng::chance(tr.excl_store_percent)) begin
+      pa_t pa = {excl_line, 6'b0};
+      excl_pending = 0;
+      if (excl_no_snp) begin
+        if (req_supported(REQ_WRITE_NO_SNP_FULL))
+          issue(tb_rng::chance(50) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL, pa, 6, cls, part, 1, random_mask());
+        return;
+      end
+      if (state(excl_line) inside {ST_SC, ST_SD} && req_supported(REQ_CLEAN_UNIQUE)) begin
+        issue(REQ_CLEAN_UNIQUE, pa, 6, cls, part, 1);
+        return;
+      end
+    end
+
     if (tr.fresh) begin
       k = env.fresh_k();
       line = k_line(k);
@@ -317,9 +340,21 @@ class tb_rn;
       if (busy.exists(line)) return;
       w[22] = built_weight(REQ_WRITE_NO_SNP_FULL, 1);
       w[0] = 1;
+      no_snp = 1;
     end else begin
       k = tr.pick_k();
       line = k_line(k);
+      // Lines already held, so that stores, copybacks and upgrades come up often
+      if (tr.own_line_percent > 0 && cache.size() != 0 && tb_rng::chance(tr.own_line_percent)) begin
+        int pick_own = tb_rng::below(cache.size());
+        foreach (cache[l]) begin
+          if (pick_own == 0) begin
+            line = l;
+            break;
+          end
+          pick_own--;
+        end
+      end
       if (busy.exists(line)) return;
       st = state(line);
       case (st)
@@ -385,14 +420,14 @@ class tb_rn;
     pick = tb_rng::below(total);
     for (int i = 0; i < ACTIONS; i++) begin
       if (pick < w[i]) begin
-        act(i, line, cls, part, excl_free);
+        act(i, line, cls, part, excl_free, no_snp);
         return;
       end
       pick -= w[i];
     end
   endfunction
 
-  function void act(int action, line_t line, int cls, int part, bit excl_free = 0);
+  function void act(int action, line_t line, int cls, int part, bit excl_free = 0, bit no_snp = 0);
     pa_t pa = {line, 6'b0};
     int st = state(line);
     int size;
@@ -404,7 +439,7 @@ class tb_rn;
           size = tb_rng::below(7);
           pa = pa | pa_t'(tb_rng::below(64) & ~((1 << size) - 1));
         end
-        excl = action == 0 && excl_free && tr.excl_percent > 0 && tb_rng::chance(tr.excl_percent);
+        excl = action == 0 && no_snp && excl_free && tr.excl_percent > 0 && tb_rng::chance(tr.excl_percent);
         issue(action == 0 ? REQ_READ_NO_SNP : REQ_READ_ONCE, pa, size, cls, part, excl);
       end
       2: issue(REQ_READ_CLEAN, pa, 6, cls, part);
@@ -826,6 +861,11 @@ class tb_rn;
         default: next = ST_I;
       endcase
       if (next != ST_I) set_state(line, next, o.data, '1);
+      if (o.req.excl) begin
+        excl_line = line;
+        excl_pending = 1;
+        excl_no_snp = o.req.opcode == REQ_READ_NO_SNP;
+      end
     end
 
     ack = '0;

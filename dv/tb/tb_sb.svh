@@ -8,6 +8,10 @@ class tb_sb;
   // Back-invalidation snoops per line
   longint binv_snoops[line_t];
 
+  // Cycle of the latest requester write data and snoop data beats
+  longint wdata_cycle = -1;
+  longint snp_data_cycle = -1;
+
   // Home latency of filter-missing reads, RXREQ flit to DMT ReadNoSnp flit
   longint rxreq_cycle[int];
   longint dmt_latency_min = -1;
@@ -173,6 +177,8 @@ class tb_sb;
 
   function void rx_dat(dat_flit_t f);
     if (tb_ctx::trace) $display("%0d RXDAT %s", tb_ctx::cycle, dat_str(f));
+    if (f.opcode == DAT_NON_COPY_BACK_WR_DATA) wdata_cycle = tb_ctx::cycle;
+    if (f.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL}) snp_data_cycle = tb_ctx::cycle;
     tb_ctx::model(cm_rxdat(int'(f.src_id), int'(f.txn_id), int'(f.opcode), int'(f.resp_err), int'(f.resp),
                            int'(f.fwd_state), int'(f.dbid), int'(f.data_id), f.be, f.data));
   endfunction

@@ -418,8 +418,14 @@
           // order 0: snooped data first, order 1: write data first
           if (order == 0) env.rn[writer].wr_data_delay = 150;
           else env.rn[owner].snp_resp_delay = 150;
+          env.sb.wdata_cycle = -1;
+          env.sb.snp_data_cycle = -1;
           env.rn[writer].cmd_req(REQ_WRITE_UNIQUE_PTL, k, n % NUM_CLASS, n % NUM_PART, 6, 0, 0, writes[w]);
           wait_idle();
+          `TB_ASSERT($sformatf("%s data reached the home first (write data in cycle %0d, snooped data in cycle %0d)",
+                               order ? "write" : "snooped", env.sb.wdata_cycle, env.sb.snp_data_cycle),
+                     env.sb.wdata_cycle >= 0 && env.sb.snp_data_cycle >= 0 &&
+                     (order ? env.sb.wdata_cycle < env.sb.snp_data_cycle : env.sb.snp_data_cycle < env.sb.wdata_cycle))
           env.rn[writer].wr_data_delay = 0;
           env.rn[owner].snp_resp_delay = 0;
           expect_state(owner, k, ST_I);
@@ -637,6 +643,8 @@
       t.w_write_unique = 1;
       t.w_excl_read = 2;
       t.excl_percent = 30;
+      t.excl_store_percent = 60;
+      t.own_line_percent = 30;
       t.w_no_snp_pool = 6;
     end
   endfunction

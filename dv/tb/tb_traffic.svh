@@ -40,6 +40,8 @@ class tb_traffic;
   int w_write_unique = 0;
   int w_excl_read = 0;
   int excl_percent = 0;
+  int excl_store_percent = 0;
+  int own_line_percent = 0;
 
   // Percentage of actions on lines that only ReadNoSnp and WriteNoSnp touch
   int w_no_snp_pool = 0;
