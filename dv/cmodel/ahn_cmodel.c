@@ -153,6 +153,8 @@ typedef struct txn_rec {
   int comp_after_write;   /* Comp owed to R once the memory write is confirmed */
   int comp_resp, comp_err;
   int wr_ptl;             /* a union of two partial masks that covers the line goes as a partial write */
+  uint8_t sent_gold[NUM_RN][64];   /* coherent value when a requester sent its snoop or copyback data */
+  uint32_t sent_valid;
   rec_ev rec[MAX_REC];
   int nrec;
   long start_seq;
@@ -1084,14 +1086,18 @@ static int handle_snp(txn_rec *t, int r, int opcode, int fwd_nid, int fwd_txn,
 }
 
 /* Requester's snoop response state must match its cache, and its data the coherent value */
+static const uint8_t *sent_value(txn_rec *t, int r) {
+  return ((t->sent_valid >> r) & 1) ? t->sent_gold[r] : t->L->gold;
+}
+
 static int check_snoop_data(txn_rec *t, int r, uint32_t be, int beat, const uint8_t *data) {
-  line_rec *L = t->L;
+  const uint8_t *gold = sent_value(t, r);
   for (int b = 0; b < 32; b++)
     if ((be >> b) & 1) {
       int idx = beat * 32 + b;
-      if (data[b] != L->gold[idx])
+      if (data[b] != gold[idx])
         return fail("requester %d returned byte %d of line 0x%llx as 0x%02x, coherent value 0x%02x",
-                    r, idx, (unsigned long long)t->line, data[b], L->gold[idx]);
+                    r, idx, (unsigned long long)t->line, data[b], gold[idx]);
     }
   return 0;
 }
@@ -1560,11 +1566,12 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
         t->cbwd_data[data_id * 32 + b] = d[b];
         t->cbwd_mask |= 1ULL << (data_id * 32 + b);
       }
+    const uint8_t *gold = sent_value(t, r);
     if (resp_dirty(resp))
       for (int b = 0; b < 32; b++)
-        if (((b32 >> b) & 1) && d[b] != t->L->gold[data_id * 32 + b])
+        if (((b32 >> b) & 1) && d[b] != gold[data_id * 32 + b])
           return fail("requester %d copyback byte %d of line 0x%llx is 0x%02x, coherent value 0x%02x", r,
-                      data_id * 32 + b, (unsigned long long)t->line, d[b], t->L->gold[data_id * 32 + b]);
+                      data_id * 32 + b, (unsigned long long)t->line, d[b], gold[data_id * 32 + b]);
     if (t->cbwd_beats == 3) {
       t->owe_cbwd = 0;
       if (resp_dirty(t->cbwd_resp) && t->cbwd_mask) {
@@ -1758,6 +1765,18 @@ int cm_rn_forwarded(int r, long long line) {
     return fail("requester %d forwarded line 0x%llx, but ID %d expects no forward from it", r, (unsigned long long)line, t->id);
   t->r_from_mem = 1;
   memcpy(t->r_mem, L->gold, 64);
+  return 0;
+}
+
+/* A requester sent snoop or copyback data. A copy left writable may be stored to again before
+   the data reaches the home, so the value it must carry is taken now. */
+int cm_rn_sent(int r, long long line) {
+  line_rec *L = get_line((uint64_t)line);
+  if (L->active < 0)
+    return fail("requester %d sent data for line 0x%llx with no transaction in progress", r, (unsigned long long)line);
+  txn_rec *t = &g_txn[L->active];
+  memcpy(t->sent_gold[r & 31], L->gold, 64);
+  t->sent_valid |= 1u << (r & 31);
   return 0;
 }
 

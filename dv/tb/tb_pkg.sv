@@ -79,6 +79,7 @@ package tb_pkg;
   import "DPI-C" function void cm_set_built(int op, int built);
   import "DPI-C" function int cm_built(int op);
   import "DPI-C" function longint cm_monitor(int rn);
+  import "DPI-C" function int cm_rn_sent(int rn, longint line);
 
   // Checks build their message only when they fail, which keeps busy runs fast
   `define TB_CHECK(what, expected, seen) \

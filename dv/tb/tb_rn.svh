@@ -781,6 +781,7 @@ class tb_rn;
       endcase
     end
 
+    if (!o.raw) tb_ctx::model(cm_rn_sent(idx, longint'(line)));
     d = '0;
     d.qos = o.req.qos;
     d.tgt_id = f.src_id;
@@ -988,6 +989,7 @@ class tb_rn;
       send_later(0, '0, r, snp_resp_delay);
     end else begin
       dat_flit_t d = '0;
+      tb_ctx::model(cm_rn_sent(idx, longint'(line)));
       d.qos = f.qos;
       d.tgt_id = f.src_id;
       d.src_id = nid;
