@@ -551,8 +551,7 @@ static void lookup_write(txn_rec *t) {
     else if (P == 0) L->sf_state = SF_I;
   } else if (op == REQ_WRITE_CLEAN_FULL) {
     if (owner_is_r && L->sf_state == SF_O) L->sf_state = SF_S;
-  } else if (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_CLEAN_UNIQUE_FAIL || t->flow == FLOW_MAKE_UNIQUE) {
-    /* the filter cannot see the monitor, so a failing CleanUnique writes the same entry */
+  } else if ((t->flow == FLOW_CLEAN_UNIQUE && !t->req.excl) || t->flow == FLOW_MAKE_UNIQUE) {
     L->sf_pres = (L->sf_state == SF_I) ? rb : (P | rb);
     L->sf_state = SF_U; L->sf_owner = r;
   }
@@ -586,6 +585,8 @@ static int monitor_event(txn_rec *t) {
   }
   if (excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL)) {
     if (!g_mon_valid[r] || g_mon_line[r] != line) return 0;
+    /* an exclusive CleanUnique also needs the lookup to record R, since it never allocates */
+    if (op == REQ_CLEAN_UNIQUE && (t->L->sf_state == SF_I || !((t->L->sf_pres >> r) & 1))) return 0;
     monitor_clear(line, -1);
     return 1;
   }
@@ -746,8 +747,6 @@ static void final_update(txn_rec *t) {
     }
   } else if (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
-  } else if (t->flow == FLOW_CLEAN_UNIQUE_FAIL) {
-    L->sf_state = t->e_state; L->sf_owner = t->e_owner; L->sf_pres = t->e_pres;
   } else if (t->flow == FLOW_CLEAN_SHARED) {
     if (t->q >= 0 && L->sf_state == SF_O) L->sf_state = SF_S;
   } else if (t->flow == FLOW_CLEAN_INVALID || t->flow == FLOW_MAKE_INVALID || t->flow == FLOW_WRITE_UNIQUE_FULL ||
