@@ -355,8 +355,11 @@ one entry for each output.
 The 32 exclusive monitors live here too. They are read and changed when a
 lookup result returns, in the cycle the first step is chosen, so an
 exclusive passes or fails at the line's serialization point. The filter
-never sees the monitor, so a failed exclusive CleanUnique undoes its lookup
-write with an update that puts the old entry back.
+never sees the monitor, so the tracker marks each exclusive CleanUnique
+(``o_lookup_excl``, folded into the lookup in ``ahn_top``) and the filter
+neither writes nor allocates for it. The exclusive then passes only if the
+lookup records the requester, and its update after the snoops makes the
+requester the owner.
 
 The snoop engine takes one job per ID (``snp_job_t``) with a target vector,
 sends one snoop flit per cycle, and collects the responses into one

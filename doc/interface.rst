@@ -1120,6 +1120,12 @@ The testbench models must behave as follows, and the home relies on it.
   Evict only for a clean copy.
 * A requester whose copy is invalidated by a snoop while its CleanUnique
   waits takes UCE when Comp_UC arrives.
+* WriteNoSnp is sent only for lines that no requester caches, because the
+  home writes it to memory without a snoop. An exclusive WriteNoSnp
+  therefore follows an exclusive ReadNoSnp. The home does not check this.
+* MakeUnique is sent only to write all 64 bytes. The requester writes them
+  as it takes UC from Comp_UC, so its copy is UD before it answers a snoop
+  or gives the line up. Dirty data that other holders had is discarded.
 * The subordinate never retries, answers a read with both beats of
   CompData, and answers a write with DBIDResp first and Comp after the
   data is written, never combined.
@@ -1294,19 +1300,24 @@ Dataless requests
      - Messages
      - Lookup write
      - Update
-   * - CleanUnique (no Excl, or Excl with monitor held)
+   * - CleanUnique without Excl
      - any
      - H to P SnpCleanInvalid. Dirty data returned gives a memory write
-       (full, or the snoop mask), waiting for its Comp. Then H to R Comp_UC
-       (RespErr EXOK when Excl), R to H CompAck
+       (full, or the snoop mask), waiting for its Comp. Then H to R Comp_UC,
+       R to H CompAck
      - U, owner R, P + R
      - U, owner R, {R}
-   * - CleanUnique, Excl, monitor lost
+   * - CleanUnique, Excl, passes
+     - R in presence
+     - as without Excl, with RespErr EXOK on the Comp_UC
+     - none
+     - U, owner R, {R}
+   * - CleanUnique, Excl, fails
      - any
      - H to R Comp_SC with RespErr OK, R to H CompAck. R keeps its copy as
        it was
-     - U, owner R, P + R
-     - the old entry (I after a miss)
+     - none
+     - none
    * - MakeUnique
      - any
      - H to P SnpMakeInvalid (dirty data is discarded). H to R Comp_UC, R
@@ -1344,10 +1355,13 @@ Dataless requests
 A request whose P is empty sends no snoop and gets its Comp straight after
 the lookup. The CleanUnique and MakeUnique lookups allocate an entry on a
 miss, so a requester whose copy was back-invalidated before its CleanUnique
-looked up is still recorded once it takes UCE. The filter cannot see the
-monitor, so a failed exclusive CleanUnique writes the same lookup entry and
-its update puts the old entry back before the ID retires. Nothing else can
-look the line up in between, so the filter ends as it was.
+looked up is still recorded once it takes UCE. The exclusive CleanUnique is
+different, because the filter cannot see the monitor. Its lookup writes
+nothing and never allocates, and it passes only when the monitor holds the
+line and the lookup records R in the presence (or returns broadcast). A
+requester whose copy was back-invalidated therefore fails its exclusive
+and reads the line again, and a failed exclusive leaves the filter as it
+was.
 
 The Comp of a cache maintenance request carries no state, and R keeps
 whatever copy it has. A CleanUnique or MakeUnique retires after its CompAck,
@@ -1406,21 +1420,22 @@ Non-copyback writes
      - none
    * - WriteUniqueFull
      - any
-     - H to P SnpMakeInvalid. H to R DBIDResp. R sends the data. After the
-       data and every snoop response, a full memory write. H to R Comp
-       after its Comp
+     - H to R DBIDResp. R sends the data. Then H to P SnpMakeInvalid, and
+       after every snoop response a full memory write. H to R Comp after
+       its Comp
      - none
      - I
    * - WriteUniquePtl
      - any
-     - H to P SnpUnique. H to R DBIDResp. R's data and any snooped data
-       merge by rank. After the data and every snoop response, a memory
-       write with the union mask. H to R Comp after its Comp
+     - H to R DBIDResp. R sends the data. Then H to P SnpUnique, R's data
+       and any snooped data merge by rank, and after every snoop response
+       a memory write with the union mask. H to R Comp after its Comp
      - none
      - I
 
-The DBIDResp and the snoops of a WriteUnique both leave after the lookup,
-in either order. The memory write of a WriteUniquePtl is a WriteNoSnpFull
+A WriteUnique snoops only after both of R's data beats have arrived
+without an error, so that bad write data never costs another holder its
+dirty line. The memory write of a WriteUniquePtl is a WriteNoSnpFull
 when R's data has every BE set or the snooped data is a full line. The
 tracker does not see the buffer masks, so a union of partial data from both
 that happens to cover the line is sent as WriteNoSnpPtl with every BE set.
@@ -1796,16 +1811,18 @@ order.
        from R
      - R's monitor set to L (replacing any other line)
    * - CleanUnique or WriteNoSnp with Excl from R, monitor of R holds L
+       (and for CleanUnique, the lookup records R, see Dataless requests)
      - success (EXOK). Every other monitor on L and R's own are cleared
-   * - CleanUnique or WriteNoSnp with Excl from R, monitor lost
-     - failure (OK). No monitor changes, no snoop is sent, the filter entry
-       ends as it was (see Dataless requests) and no data is written
-   * - ReadUnique, MakeUnique, CleanUnique without Excl, WriteUniqueFull,
-       WriteUniquePtl, WriteUniqueFullStash, WriteNoSnp without Excl, any
-       atomic, from R
-     - every monitor on L other than R's is cleared
-   * - anything else (other reads, copybacks, Evict, cache maintenance,
-       stash, back-invalidation)
+   * - CleanUnique or WriteNoSnp with Excl from R, otherwise
+     - failure (OK). No monitor changes, no snoop is sent, no filter state
+       changes and no data is written
+   * - ReadUnique, MakeUnique, CleanUnique without Excl, MakeInvalid,
+       WriteUniqueFull, WriteUniquePtl, WriteUniqueFullStash, WriteNoSnp
+       without Excl, any atomic, from R
+     - every monitor on L other than R's is cleared (MakeInvalid can
+       discard dirty data, so it changes the line's value too)
+   * - anything else (other reads, copybacks, Evict, CleanShared,
+       CleanInvalid, stash, back-invalidation)
      - no change
 
 An exclusive read completes with RespErr OK like any other read, since a
@@ -1951,7 +1968,8 @@ Errors
      - ERR_SNOOP
    * - Requester write data with an error on either beat
      - The write data is not written to memory, and the Comp of a
-       non-copyback write carries NDERR
+       non-copyback write carries NDERR. A WriteUnique then sends no
+       snoop, so every other copy stays as it was
      - not logged
    * - Response, CompAck or data for an ID or opcode that does not expect
        it (a CompAck on a back-invalidation ID included)

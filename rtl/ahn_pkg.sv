@@ -552,6 +552,7 @@ package ahn_pkg;
     sf_state_e upd_state;
     rn_t       upd_owner;
     rn_mask_t  upd_presence;
+    logic      excl;
   } sf_req_t;
 
   // sf -> tracker, hazard (no ready): lookup result or update done

@@ -537,7 +537,7 @@ module ahn_sf
   // Lookup outcome
   assign overflow_now = poison_overflow_r || (s4_valid_r && s4_new_double_r && poison_full);
   assign set_poisoned = (|way_poisoned) || new_double;
-  assign s3_allocate = !s3_hit && sf_opcode_allocates(s3_op_r.req.opcode);
+  assign s3_allocate = !s3_hit && sf_lookup_allocates(s3_op_r.req);
   assign s3_broadcast = overflow_now || (!s3_hit && set_poisoned) || (s3_allocate && !alloc_found);
   assign s3_need_victim = s3_allocate && !s3_broadcast && alloc_taken;
   assign s3_park_slot = s3_need_victim && !slot_found;
@@ -552,7 +552,7 @@ module ahn_sf
         s3_park   = (|wait_mask) || s3_park_slot;
         s3_answer = !s3_park;
         if (s3_hit) begin
-          s3_write = s3_answer && !s3_broadcast && sf_opcode_writes(s3_op_r.req.opcode);
+          s3_write = s3_answer && !s3_broadcast && sf_lookup_writes(s3_op_r.req);
         end else begin
           s3_write = s3_answer && !s3_broadcast && s3_allocate;
           s3_write_way = alloc_way;

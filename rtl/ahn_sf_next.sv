@@ -82,6 +82,7 @@ module ahn_sf_next
 
       // A CleanUnique allocates too, so that a requester whose copy was
       // back-invalidated before the lookup is still recorded when it takes UCE.
+      // The exclusive form never gets here.
       REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: begin
         state = SF_U;
         owner = i_req.rn;
@@ -173,6 +174,6 @@ module ahn_sf_next
   end
 
   logic unused_request;
-  assign unused_request = ^{i_req.op, i_req.id, i_req.part_id, i_req.below_min};
+  assign unused_request = ^{i_req.op, i_req.id, i_req.part_id, i_req.below_min, i_req.excl};
 
 endmodule

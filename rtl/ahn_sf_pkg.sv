@@ -120,4 +120,18 @@ package ahn_sf_pkg;
     endcase
   endfunction
 
+  // An exclusive CleanUnique neither allocates nor writes, because only the
+  // tracker knows whether it passes. It passes only on a hit that records R.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic sf_lookup_allocates(input sf_req_t req);
+    sf_lookup_allocates = sf_opcode_allocates(req.opcode) &&
+        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE));
+  endfunction
+
+  function automatic logic sf_lookup_writes(input sf_req_t req);
+    sf_lookup_writes = sf_opcode_writes(req.opcode) &&
+        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

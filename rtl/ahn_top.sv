@@ -145,6 +145,8 @@ module ahn_top
   // Hazard and filter
   logic                          lookup_valid;
   sf_req_t                       lookup;
+  sf_req_t                       sf_lookup;
+  id_mask_t                      lookup_excl;
   logic                          lookup_ready;
   logic                          update_valid;
   sf_req_t                       update;
@@ -365,12 +367,19 @@ module ahn_top
       .o_found       (found)
   );
 
+  // The tracker marks an exclusive CleanUnique, which the filter must not
+  // allocate for, since its pass or fail is decided only at the tracker.
+  always_comb begin
+    sf_lookup = lookup;
+    sf_lookup.excl = lookup_excl[lookup.id];
+  end
+
   // Snoop filter
   ahn_sf u_sf (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_lookup_valid(lookup_valid),
-      .i_lookup      (lookup),
+      .i_lookup      (sf_lookup),
       .o_lookup_ready(lookup_ready),
       .i_update_valid(update_valid),
       .i_update      (update),
@@ -455,6 +464,7 @@ module ahn_top
       .i_rxdat_valid    (rxdat_valid),
       .i_rxdat          (rxdat),
       .o_expect_req_data(expect_req_data),
+      .o_lookup_excl    (lookup_excl),
       .o_err            (err[ERR_SRC_TRACKER])
   );
 

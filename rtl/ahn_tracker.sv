@@ -70,6 +70,7 @@ module ahn_tracker
     /* verilator lint_on UNUSEDSIGNAL */
 
     output id_mask_t   o_expect_req_data,
+    output id_mask_t   o_lookup_excl,
     output err_event_t o_err
 );
 
@@ -104,6 +105,7 @@ module ahn_tracker
   trk_view_t lookup_result_view;
   trk_view_t start_view;
   trk_step_t start_step;
+  logic lookup_held;
   logic monitor_pass;
   trk_req_t snooped_req;
   trk_view_t snooped_view;
@@ -217,6 +219,9 @@ module ahn_tracker
   assign start_step = flow_start(lookup_req, lookup_result_view, monitor_pass);
   assign start_view = flow_start_view(lookup_req, lookup_result_view, start_step);
 
+  assign lookup_held = lookup_result_view.broadcast ||
+      lookup_result_view.presence[lookup_req.rn];
+
   ahn_trk_monitor u_monitor (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -225,6 +230,7 @@ module ahn_tracker
       .i_line  (lookup_req.line),
       .i_opcode(lookup_req.opcode),
       .i_excl  (lookup_req.excl),
+      .i_held  (lookup_held),
       .o_pass  (monitor_pass)
   );
 
@@ -563,6 +569,7 @@ module ahn_tracker
     o_update.upd_state = upd_view.state;
     o_update.upd_owner = upd_view.owner;
     o_update.upd_presence = upd_view.presence;
+    o_update.excl = 1'b0;
   end
 
   // Retire
@@ -575,6 +582,14 @@ module ahn_tracker
     o_expect_req_data = '0;
     for (int n = 0; n < ENTRIES; n++) begin
       o_expect_req_data[n] = entry_owed[n].wdata;
+    end
+  end
+
+  // Exclusive CleanUnique per ID, for the filter's lookup
+  always_comb begin
+    o_lookup_excl = '0;
+    for (int n = 0; n < ENTRIES; n++) begin
+      o_lookup_excl[n] = entry_req[n].excl && (entry_req[n].opcode == REQ_CLEAN_UNIQUE);
     end
   end
 

@@ -79,7 +79,7 @@ module ahn_trk_entry
 
   // Next step from the results
   assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem && !owed_r.wdata;
-  assign next_step = flow_next(req_r, result_r, action_r);
+  assign next_step = flow_next(req_r, view_r, result_r, action_r);
   assign step_valid = i_start || decide_now;
   assign step = i_start ? i_start_step : next_step;
 
@@ -115,6 +115,7 @@ module ahn_trk_entry
   always_comb begin
     result_nxt = result_r;
     if (i_snooped) begin
+      result_nxt.snp_done = 1'b1;
       result_nxt.snp_fwded = i_snooped_info.fwded;
       result_nxt.snp_data = i_snooped_info.data;
       result_nxt.snp_full = i_snooped_info.full;

@@ -11,6 +11,7 @@ module ahn_trk_monitor
     input  line_t   i_line,
     input  req_op_e i_opcode,
     input  logic    i_excl,
+    input  logic    i_held,
     output logic    o_pass
 );
 
@@ -29,7 +30,9 @@ module ahn_trk_monitor
     end
   end
 
-  assign o_pass = match[i_rn];
+  // An exclusive CleanUnique also needs the filter to record the requester,
+  // because the filter made no entry for it on a miss.
+  assign o_pass = match[i_rn] && (i_held || (i_opcode != REQ_CLEAN_UNIQUE));
 
   // Request classes
   // A non-snooped exclusive read sets the monitor too, or a WriteNoSnp with
@@ -46,6 +49,7 @@ module ahn_trk_monitor
     unique case (i_opcode)
       REQ_READ_UNIQUE,
       REQ_MAKE_UNIQUE,
+      REQ_MAKE_INVALID,
       REQ_WRITE_UNIQUE_FULL,
       REQ_WRITE_UNIQUE_PTL,
       REQ_WRITE_UNIQUE_FULL_STASH:

@@ -48,6 +48,7 @@ package ahn_trk_pkg;
 
   // Results gathered from snoops, memory and write data
   typedef struct packed {
+    logic snp_done;
     logic snp_fwded;
     logic snp_data;
     logic snp_full;
@@ -111,6 +112,10 @@ package ahn_trk_pkg;
 
   function automatic logic rn_single(input rn_mask_t mask);
     rn_single = (mask != '0) && ((mask & (mask - 1'b1)) == '0);
+  endfunction
+
+  function automatic snp_op_e write_unique_snoop(input req_op_e opcode);
+    write_unique_snoop = (opcode == REQ_WRITE_UNIQUE_FULL) ? SNP_MAKE_INVALID : SNP_UNIQUE;
   endfunction
 
   // Snoop opcodes of the read classes
@@ -226,6 +231,11 @@ package ahn_trk_pkg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The rules take whole records and read only the fields their class needs.
+  // Other holders a request must snoop
+  function automatic logic snoops_others(input trk_req_t req, input trk_view_t view);
+    snoops_others = view.broadcast || ((view.presence & ~rn_bit(req.rn)) != '0);
+  endfunction
+
   function automatic trk_view_t lookup_view(input sf_rsp_t look);
     lookup_view.broadcast = look.broadcast;
     lookup_view.state = look.hit ? look.state : SF_I;
@@ -245,7 +255,7 @@ package ahn_trk_pkg;
     trk_step_t step;
     others = view.presence & ~rn_bit(req.rn);
     owned = ((view.state == SF_O) || (view.state == SF_U)) && (view.owner != req.rn);
-    snoop_others = view.broadcast || (others != '0);
+    snoop_others = snoops_others(req, view);
     snoop_dataless = (req.opcode == REQ_CLEAN_SHARED) ? (view.broadcast || owned) : snoop_others;
     excl_store = req.excl && ((req.opcode == REQ_CLEAN_UNIQUE) ||
                               (req.opcode == REQ_WRITE_NO_SNP_FULL) ||
@@ -285,30 +295,26 @@ package ahn_trk_pkg;
         step.action.grant_resp = takes_unique(req.opcode) ? RESP_UC : RESP_I;
         step.owed.ack = takes_unique(req.opcode);
         if (step.action.excl_fail) begin
-          // The lookup wrote U for the requester, so the update puts the old
-          // entry back, or I after a miss.
           step = with_rsp(step, RSP_COMP, RESP_SC, RESPERR_OK);
-          if (!view.broadcast) begin
-            step = with_update(step);
-          end
         end else if (req.opcode == REQ_EVICT) begin
           step = with_rsp(step, RSP_COMP, RESP_I, RESPERR_OK);
         end else if (snoop_dataless) begin
           step = with_snoop(step, dataless_snoop(req.opcode), 1'b0);
         end else begin
+          // An exclusive CleanUnique made no lookup write, so it records R as
+          // the owner by update even when there was nothing to snoop.
           step = with_rsp(step, RSP_COMP, step.action.grant_resp, step.action.grant_err);
-          if (invalidates_all(req.opcode) && (view.state != SF_I)) begin
+          if ((invalidates_all(req.opcode) || excl_store) && (view.state != SF_I)) begin
             step = with_update(step);
           end
         end
       end
       KIND_WRITE: begin
+        // A WriteUnique snoops only once its data has arrived without error,
+        // so bad write data never costs another holder its dirty line.
         step = with_rsp(step, RSP_DBID_RESP, RESP_I, RESPERR_OK);
         step.owed.wdata = 1'b1;
-        if (invalidates_all(req.opcode) && snoop_others) begin
-          step = with_snoop(step, (req.opcode == REQ_WRITE_UNIQUE_FULL) ? SNP_MAKE_INVALID :
-                                                                          SNP_UNIQUE, 1'b0);
-        end else if (invalidates_all(req.opcode) && (view.state != SF_I)) begin
+        if (invalidates_all(req.opcode) && !snoop_others && (view.state != SF_I)) begin
           step = with_update(step);
         end
       end
@@ -319,13 +325,18 @@ package ahn_trk_pkg;
   endfunction
 
   // View an entry keeps from its lookup. An update sent with the first step
-  // of an invalidating request writes I.
+  // writes I for an invalidating request and U for the requester alone after
+  // an exclusive CleanUnique.
   function automatic trk_view_t flow_start_view(input trk_req_t req, input trk_view_t view,
                                                 input trk_step_t step);
     flow_start_view = view;
     if (step.todo.upd && invalidates_all(req.opcode)) begin
       flow_start_view.state = SF_I;
       flow_start_view.presence = '0;
+    end else if (step.todo.upd && takes_unique(req.opcode)) begin
+      flow_start_view.state = SF_U;
+      flow_start_view.owner = req.rn;
+      flow_start_view.presence = rn_bit(req.rn);
     end
   endfunction
 
@@ -412,8 +423,8 @@ package ahn_trk_pkg;
 
   // Next step, taken once no snoop, memory access or write data is owed.
   // Results only accumulate, so each branch fires once per flow.
-  function automatic trk_step_t flow_next(input trk_req_t req, input trk_result_t result,
-                                          input trk_action_t action);
+  function automatic trk_step_t flow_next(input trk_req_t req, input trk_view_t view,
+                                          input trk_result_t result, input trk_action_t action);
     logic takes_dirty;
     logic write_back;
     logic full_line;
@@ -474,7 +485,10 @@ package ahn_trk_pkg;
       KIND_WRITE: begin
         write_back = !action.excl_fail && !result.wdata_err && !result.snp_err;
         full_line = !result.wdata_partial || (result.snp_data && result.snp_full);
-        if (write_back && !result.mem_write_done) begin
+        if (write_back && invalidates_all(req.opcode) && snoops_others(req, view) &&
+            !result.snp_done) begin
+          step = with_snoop(step, write_unique_snoop(req.opcode), 1'b0);
+        end else if (write_back && !result.mem_write_done) begin
           step = with_mem(step, full_line ? MEM_WRITE_FULL : MEM_WRITE_PTL, RESP_I);
         end else begin
           step = with_rsp(step, RSP_COMP, RESP_I,

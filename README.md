@@ -88,7 +88,7 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | `partition_flood` (AXI) fails at once | the AXI memory port is not built; the AXI build drives its AXI outputs to zero |
 | `snoop_error` fails: a snoop response with an error is logged with address 0 | the snoop engine keeps no line address per ID; the log's code, status and interrupt are right |
 | Request classes not built: atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
-| Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | `binv_throttle` and `atomic_operand` need the regulator and atomics, which are not built; `wu_ptl_merge` and `excl_livelock` cover built flows, but their directed tests are still to be written |
+| Design review rows without a running test: `binv_throttle`, `atomic_operand` | they need the regulator and atomics, which are not built |
 | Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
 | Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
 | The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
@@ -97,6 +97,4 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | 450 MHz not yet shown for the whole design | synthesis runs of single units in the ASAP7 flow, outside `make` and before placement, gave the hazard CAM a worst path of 939 ps, the register file +664 ps of slack, the memory port +582 ps, and the filter +0.40 ns after a resize pass (-0.10 ns before it, on the net to its 32 macro address pins); the tracker, the ingress (20,500 flops of retry queues) and the memory queue's age matrix were not timed; `make synth`, `make pnr`, coverage and formal are not set up yet |
 | The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
 | The filter pipeline model found that a back-invalidation slot can retire while a lookup that matched it is in S4, so a lookup parked on the retire pulse would wait for ever | found by `make model` on the model, not yet checked against `ahn_sf`; the directed case `sf_park_slot_retires_in_s4` is still to be written |
-| The protocol model found that a requester with a WriteBack outstanding that goes to I on a forwarding snoop loses dirty data | the specification now requires the requester to answer from its current state and write back SD_PD; the directed test `writeback_crossing_forwarding_snoop` is still to be written |
 | Counterexample `stash_pull_filter_miss` has no test | stash is not built |
-| Counterexample `clean_unique_after_back_invalidation` has no directed test yet | CleanUnique is built and its lookup allocates as the protocol model requires, but the directed test is still to be written |
