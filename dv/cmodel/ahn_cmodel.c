@@ -153,6 +153,8 @@ typedef struct txn_rec {
   int comp_after_write;   /* Comp owed to R once the memory write is confirmed */
   int comp_resp, comp_err;
   int wr_ptl;             /* a union of two partial masks that covers the line goes as a partial write */
+  uint32_t wr_snoops;     /* a WriteUnique snoops only once R's data is in */
+  int wdata_err;
   uint8_t sent_gold[NUM_RN][64];   /* coherent value when a requester sent its snoop or copyback data */
   uint32_t sent_valid;
   rec_ev rec[MAX_REC];
@@ -590,7 +592,8 @@ static int monitor_event(txn_rec *t) {
     monitor_clear(line, -1);
     return 1;
   }
-  if (op == REQ_READ_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_UNIQUE_FULL ||
+  if (op == REQ_READ_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_MAKE_INVALID || op == REQ_CLEAN_UNIQUE ||
+      op == REQ_WRITE_UNIQUE_FULL ||
       op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
       (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE))
     monitor_clear(line, r);
@@ -717,7 +720,7 @@ static void serialize(txn_rec *t) {
   } else if (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL) {
     t->flow = op == REQ_WRITE_UNIQUE_FULL ? FLOW_WRITE_UNIQUE_FULL : FLOW_WRITE_UNIQUE_PTL;
     t->owe_wdata = 1;
-    snoop_set(t, P, op == REQ_WRITE_UNIQUE_FULL ? SNP_MAKE_INVALID : SNP_UNIQUE);
+    t->wr_snoops = P;
     add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
   }
   lookup_write(t);
@@ -751,7 +754,8 @@ static void final_update(txn_rec *t) {
     if (t->q >= 0 && L->sf_state == SF_O) L->sf_state = SF_S;
   } else if (t->flow == FLOW_CLEAN_INVALID || t->flow == FLOW_MAKE_INVALID || t->flow == FLOW_WRITE_UNIQUE_FULL ||
              t->flow == FLOW_WRITE_UNIQUE_PTL) {
-    L->sf_state = SF_I;
+    /* bad write data leaves every other copy, so the entry stays unless nothing needed a snoop */
+    if (!(t->wdata_err && t->wr_snoops)) L->sf_state = SF_I;
   }
   if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
 }
@@ -1011,6 +1015,10 @@ static void decide_flow(txn_rec *t) {
     case FLOW_WRITE_NO_SNP:
     case FLOW_WRITE_UNIQUE_FULL:
     case FLOW_WRITE_UNIQUE_PTL:
+      if (t->wdata_err) {
+        add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_NDERR, 0, 0);
+        break;
+      }
       if (t->flow == FLOW_WRITE_NO_SNP && t->req.excl && t->excl_result != RESPERR_EXOK) {
         add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
         break;
@@ -1586,6 +1594,7 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
     uint32_t b32 = be[0];
     if (t->wdata_beats & (1 << data_id)) return fail("write data beat %d repeated on ID %d", data_id, txn);
     t->wdata_beats |= 1 << data_id;
+    if (resp_err != RESPERR_OK) t->wdata_err = 1;
     for (int b = 0; b < 32; b++)
       if ((b32 >> b) & 1) {
         t->req_data[data_id * 32 + b] = d[b];
@@ -1593,6 +1602,8 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       }
     if (t->wdata_beats == 3) {
       t->owe_wdata = 0;
+      if (!t->wdata_err && (t->flow == FLOW_WRITE_UNIQUE_FULL || t->flow == FLOW_WRITE_UNIQUE_PTL))
+        snoop_set(t, t->wr_snoops, t->flow == FLOW_WRITE_UNIQUE_FULL ? SNP_MAKE_INVALID : SNP_UNIQUE);
       decide_flow(t);
     }
     return try_complete(t);

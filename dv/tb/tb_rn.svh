@@ -73,6 +73,9 @@ class tb_rn;
   // Cycles that write data and snoop answers are held back, so either can reach the home first
   int wr_data_delay = 0;
   int snp_resp_delay = 0;
+
+  // DERR on beat 0 of the next write's data
+  bit wr_data_err = 0;
   typedef struct {
     longint t;
     bit is_dat;
@@ -734,8 +737,10 @@ class tb_rn;
       d.data_id = dataid_t'(b);
       d.be = ot[txn].wmask[b*32+:32];
       d.data = ot[txn].wdata[b*256+:256];
+      d.resp_err = (wr_data_err && b == 0) ? RESPERR_DERR : RESPERR_OK;
       send_later(1, d, none, wr_data_delay);
     end
+    wr_data_err = 0;
     ot[txn].data_sent = 1;
   endfunction
 

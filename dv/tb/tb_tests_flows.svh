@@ -172,6 +172,18 @@
       n++;
     end
 
+    // Bad write data: nothing is written, Comp carries NDERR, and an owner keeps its dirty line
+    if (writes) begin
+      if (!no_snp) make_holder(12, 12, k, ST_UD);
+      env.rn[2].wr_data_err = 1;
+      env.rn[2].cmd_req(op, k, 1, 5, 6, 0, 0, 64'h0000_0000_ffff_ffff);
+      wait_idle();
+      if (!no_snp) expect_state(12, k, ST_UD);
+      flush_line(k);
+      check_line(k, 6);
+      k++;
+    end
+
     // Exclusive pass and fail
     if (op == REQ_CLEAN_UNIQUE) excl_clean_unique_cases(k);
     if (no_snp) excl_write_no_snp_cases(op, k);
@@ -402,7 +414,9 @@
   endtask
 
   // ------------------------------------------------------------------
-  // WriteUniquePtl merging with an owner's snooped UD or UDP line, in both arrival orders
+  // WriteUniquePtl merging with an owner's snooped UD or UDP line. A WriteUnique snoops only
+  // once R's data is in, so the snooped data always comes second; we hold back R's data in one
+  // run and the owner's answer in the other, and check that the snoop waited for the data.
 
   task t_wu_ptl_merge();
     logic [63:0] writes[3] = '{64'h0000_0000_0000_000f, 64'hff00_0000_ffff_0000, 64'h8421_8421_8421_8421};
@@ -415,17 +429,16 @@
           int owner = n % NUM_RN;
           int writer = (n + 5) % NUM_RN;
           make_holder(owner, owner, k, owner_state ? ST_UDP : ST_UD);
-          // order 0: snooped data first, order 1: write data first
+          // order 0: R's data held back, order 1: the owner's answer held back
           if (order == 0) env.rn[writer].wr_data_delay = 150;
           else env.rn[owner].snp_resp_delay = 150;
           env.sb.wdata_cycle = -1;
           env.sb.snp_data_cycle = -1;
           env.rn[writer].cmd_req(REQ_WRITE_UNIQUE_PTL, k, n % NUM_CLASS, n % NUM_PART, 6, 0, 0, writes[w]);
           wait_idle();
-          `TB_ASSERT($sformatf("%s data reached the home first (write data in cycle %0d, snooped data in cycle %0d)",
-                               order ? "write" : "snooped", env.sb.wdata_cycle, env.sb.snp_data_cycle),
-                     env.sb.wdata_cycle >= 0 && env.sb.snp_data_cycle >= 0 &&
-                     (order ? env.sb.wdata_cycle < env.sb.snp_data_cycle : env.sb.snp_data_cycle < env.sb.wdata_cycle))
+          `TB_ASSERT($sformatf("write data reached the home before the snooped data (cycles %0d and %0d)",
+                               env.sb.wdata_cycle, env.sb.snp_data_cycle),
+                     env.sb.wdata_cycle >= 0 && env.sb.snp_data_cycle > env.sb.wdata_cycle)
           env.rn[writer].wr_data_delay = 0;
           env.rn[owner].snp_resp_delay = 0;
           expect_state(owner, k, ST_I);
