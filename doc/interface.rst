@@ -1866,9 +1866,11 @@ Where requests meet
        the rest oldest first.
    * - A snoop and the snooped requester's copyback of the same line
      - If the snoop's transaction is ordered first, the requester answers
-       from its copy with the dirty data, and its CopyBackWrData carries
-       Resp I and is dropped. If the copyback is first, its lookup removes
-       the requester, so the later request does not snoop it.
+       from its current copy. An invalidating snoop takes the dirty data,
+       and the CopyBackWrData carries Resp I and is dropped. A forwarding
+       snoop leaves the copy SD, and the CopyBackWrData carries SD_PD and
+       is written. If the copyback is first, its lookup removes the
+       requester, so the later request does not snoop it.
    * - A back-invalidation and a holder's copyback of the victim line
      - The holder answers the back-invalidation snoop from its copy. The
        copyback's lookup parks on the slot, replays after the slot retires
