@@ -95,7 +95,12 @@ package ahn_sf_pkg;
   // Lookups that may allocate a way on a miss
   function automatic logic sf_opcode_allocates(input req_op_e opcode);
     unique case (opcode)
-      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_MAKE_UNIQUE:
+      REQ_READ_CLEAN,
+      REQ_READ_NOT_SHARED_DIRTY,
+      REQ_READ_SHARED,
+      REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE,
+      REQ_MAKE_UNIQUE:
       sf_opcode_allocates = 1'b1;
       default: sf_opcode_allocates = 1'b0;
     endcase
@@ -108,6 +113,7 @@ package ahn_sf_pkg;
       REQ_READ_NOT_SHARED_DIRTY,
       REQ_READ_SHARED,
       REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE,
       REQ_MAKE_UNIQUE,
       REQ_EVICT,
       REQ_WRITE_BACK_FULL,
@@ -117,5 +123,19 @@ package ahn_sf_pkg;
       default: sf_opcode_writes = 1'b0;
     endcase
   endfunction
+
+  // An exclusive CleanUnique neither allocates nor writes, because only the
+  // tracker knows whether it passes. It passes only on a hit that records R.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic sf_lookup_allocates(input sf_req_t req);
+    sf_lookup_allocates = sf_opcode_allocates(req.opcode) &&
+        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE));
+  endfunction
+
+  function automatic logic sf_lookup_writes(input sf_req_t req);
+    sf_lookup_writes = sf_opcode_writes(req.opcode) &&
+        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

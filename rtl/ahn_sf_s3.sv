@@ -204,7 +204,7 @@ module ahn_sf_s3
 
   // Lookup outcome
   assign set_poisoned = (|way_poisoned) || o_new_double;
-  assign o_allocate = !o_hit && sf_opcode_allocates(i_op.req.opcode);
+  assign o_allocate = !o_hit && sf_lookup_allocates(i_op.req);
   assign o_broadcast = i_overflow || (!o_hit && set_poisoned) || (o_allocate && !alloc_found);
   assign o_need_victim = o_allocate && !o_broadcast && alloc_taken;
   assign o_park_slot = o_need_victim && !slot_found;
@@ -219,7 +219,7 @@ module ahn_sf_s3
         o_park   = (|o_wait) || o_park_slot;
         o_answer = !o_park;
         if (o_hit) begin
-          o_write = o_answer && !o_broadcast && sf_opcode_writes(i_op.req.opcode);
+          o_write = o_answer && !o_broadcast && sf_lookup_writes(i_op.req);
         end else begin
           o_write = o_answer && !o_broadcast && o_allocate;
           o_write_way = alloc_way;

@@ -70,6 +70,7 @@ module ahn_tracker
     /* verilator lint_on UNUSEDSIGNAL */
 
     output id_mask_t   o_expect_req_data,
+    output id_mask_t   o_lookup_excl,
     output err_event_t o_err
 );
 
@@ -101,12 +102,11 @@ module ahn_tracker
   // Central rules
   trk_req_t alloc_req;
   trk_req_t lookup_req;
+  trk_view_t lookup_result_view;
   trk_view_t start_view;
   trk_step_t start_step;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The monitor result decides the exclusive stores, whose flows are not built yet.
+  logic lookup_held;
   logic monitor_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
   trk_req_t snooped_req;
   trk_view_t snooped_view;
   trk_action_t snooped_action;
@@ -125,6 +125,7 @@ module ahn_tracker
   logic dat_unexpected;
   logic beat_index;
   logic beat_dirty;
+  logic beat_full;
   logic beat_err;
 
   // Schedulers
@@ -214,8 +215,12 @@ module ahn_tracker
     end
   end
 
-  assign start_view = lookup_view(i_sf_rsp);
-  assign start_step = flow_start(lookup_req, start_view);
+  assign lookup_result_view = lookup_view(i_sf_rsp);
+  assign start_step = flow_start(lookup_req, lookup_result_view, monitor_pass);
+  assign start_view = flow_start_view(lookup_req, lookup_result_view, start_step);
+
+  assign lookup_held = lookup_result_view.broadcast ||
+      lookup_result_view.presence[lookup_req.rn];
 
   ahn_trk_monitor u_monitor (
       .i_clk   (i_clk),
@@ -225,6 +230,7 @@ module ahn_tracker
       .i_line  (lookup_req.line),
       .i_opcode(lookup_req.opcode),
       .i_excl  (lookup_req.excl),
+      .i_held  (lookup_held),
       .o_pass  (monitor_pass)
   );
 
@@ -252,11 +258,11 @@ module ahn_tracker
       i_dat_sent_valid && (i_dat_sent.client == CLIENT_W'(DB_CLIENT_TRACKER)), txn_t'(i_dat_sent.id)
   );
 
-  // CompAck. IDs of the back-invalidation slots belong to another unit, and
-  // the sink DBID of error responses is dropped without a log entry.
+  // CompAck. A back-invalidation never expects one, so a CompAck on its ID is
+  // logged here like any other stray. The sink DBID of error responses is
+  // dropped without a log entry.
   assign rsp_is_ack = i_rxrsp_valid && (i_rxrsp.opcode == RSP_COMP_ACK);
-  assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID) ||
-      ((i_rxrsp.txn_id >= txn_t'(BINV_ID_BASE)) && (i_rxrsp.txn_id < txn_t'(NUM_ID)));
+  assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID);
   assign rsp_onehot = id_onehot(rsp_is_ack, i_rxrsp.txn_id);
 
   always_comb begin
@@ -279,6 +285,7 @@ module ahn_tracker
   );
   assign beat_index = i_rxdat.data_id[0];
   assign beat_dirty = i_rxdat.resp[2];
+  assign beat_full = (i_rxdat.be == '1);
   assign beat_err = (i_rxdat.resp_err == RESPERR_DERR) || (i_rxdat.resp_err == RESPERR_NDERR);
 
   always_comb begin
@@ -318,6 +325,7 @@ module ahn_tracker
         .i_beat        (beat_hit[n]),
         .i_beat_index  (beat_index),
         .i_beat_dirty  (beat_dirty),
+        .i_beat_full   (beat_full),
         .i_beat_err    (beat_err),
         .i_ack         (ack_hit[n]),
         .i_sent        (sent_hit[n]),
@@ -505,8 +513,9 @@ module ahn_tracker
     o_dat_send.qos = dat_req.qos;
   end
 
-  // Snoop job. A forwarding snoop goes to the recorded owner alone, and the
-  // other snoops go to every possible holder except the requester.
+  // Snoop job. A forwarding snoop and a CleanShared snoop go to the recorded
+  // owner alone, and the other snoops go to every possible holder except the
+  // requester.
   always_comb begin
     o_snp_job = '0;
     o_snp_job.id = snp_index;
@@ -522,7 +531,9 @@ module ahn_tracker
       o_snp_job.fwd_opcode = snp_action.snp_opcode;
     end else if (snp_view.broadcast) begin
       o_snp_job.targets = ~rn_bit(snp_req.rn);
-      o_snp_job.ret_to_src = (snp_action.snp_opcode != SNP_UNIQUE);
+      o_snp_job.ret_to_src = snoop_ret_to_src(snp_action.snp_opcode);
+    end else if (snp_action.snp_opcode == SNP_CLEAN_SHARED) begin
+      o_snp_job.targets = rn_bit(snp_view.owner);
     end else begin
       o_snp_job.targets = snp_view.presence & ~rn_bit(snp_req.rn);
     end
@@ -558,6 +569,7 @@ module ahn_tracker
     o_update.upd_state = upd_view.state;
     o_update.upd_owner = upd_view.owner;
     o_update.upd_presence = upd_view.presence;
+    o_update.excl = 1'b0;
   end
 
   // Retire
@@ -570,6 +582,14 @@ module ahn_tracker
     o_expect_req_data = '0;
     for (int n = 0; n < ENTRIES; n++) begin
       o_expect_req_data[n] = entry_owed[n].wdata;
+    end
+  end
+
+  // Exclusive CleanUnique per ID, for the filter's lookup
+  always_comb begin
+    o_lookup_excl = '0;
+    for (int n = 0; n < ENTRIES; n++) begin
+      o_lookup_excl[n] = entry_req[n].excl && (entry_req[n].opcode == REQ_CLEAN_UNIQUE);
     end
   end
 

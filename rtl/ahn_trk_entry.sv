@@ -27,6 +27,7 @@ module ahn_trk_entry
     input logic i_beat,
     input logic i_beat_index,
     input logic i_beat_dirty,
+    input logic i_beat_full,
     input logic i_beat_err,
 
     input logic      i_ack,
@@ -78,7 +79,7 @@ module ahn_trk_entry
 
   // Next step from the results
   assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem && !owed_r.wdata;
-  assign next_step = flow_next(req_r, result_r, action_r);
+  assign next_step = flow_next(req_r, view_r, result_r, action_r);
   assign step_valid = i_start || decide_now;
   assign step = i_start ? i_start_step : next_step;
 
@@ -114,6 +115,7 @@ module ahn_trk_entry
   always_comb begin
     result_nxt = result_r;
     if (i_snooped) begin
+      result_nxt.snp_done = 1'b1;
       result_nxt.snp_fwded = i_snooped_info.fwded;
       result_nxt.snp_data = i_snooped_info.data;
       result_nxt.snp_full = i_snooped_info.full;
@@ -129,6 +131,7 @@ module ahn_trk_entry
     end
     if (i_beat) begin
       result_nxt.wdata_dirty = result_r.wdata_dirty || i_beat_dirty;
+      result_nxt.wdata_partial = result_r.wdata_partial || !i_beat_full;
       result_nxt.wdata_err   = result_r.wdata_err || i_beat_err;
     end
   end
@@ -145,6 +148,8 @@ module ahn_trk_entry
     action_nxt = action_r;
     if (i_start) begin
       action_nxt.grant_resp = step.action.grant_resp;
+      action_nxt.grant_err  = step.action.grant_err;
+      action_nxt.excl_fail  = step.action.excl_fail;
     end
     if (todo_set.snp) begin
       action_nxt.snp_opcode = step.action.snp_opcode;

@@ -70,6 +70,8 @@ typedef struct line_rec {
   uint8_t rn_state[NUM_RN];
   uint64_t rn_mask[NUM_RN];
   int active;
+  int axi_arid;           /* AXI build: ARID of a read seen before its transaction, -1 if none */
+  int axi_beats, axi_err;
   struct line_rec *next;
 } line_rec;
 
@@ -91,6 +93,11 @@ typedef struct exp_msg {
   int opcode, resp, resp_err, beat;
   int fwd;          /* forwarding snoop */
 } exp_msg;
+
+/* Flows of the request classes other than reads and copybacks */
+enum { FLOW_OTHER, FLOW_CLEAN_UNIQUE, FLOW_CLEAN_UNIQUE_FAIL, FLOW_MAKE_UNIQUE, FLOW_CLEAN_SHARED,
+       FLOW_CLEAN_INVALID, FLOW_MAKE_INVALID, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE_FULL,
+       FLOW_WRITE_UNIQUE_PTL };
 
 /* Recorded event of a transaction seen before its requester was known */
 enum { EV_SNP, EV_RSP, EV_DAT, EV_HREAD, EV_SUBDAT };
@@ -138,6 +145,18 @@ typedef struct txn_rec {
   uint8_t r_mem[64];
   int after_hread;        /* what the home does once memory data is in the buffer */
   int upd_pending;
+  int flow;               /* FLOW_* of the request class */
+  int excl_result;        /* RespErr of an exclusive's completion */
+  int owe_wdata, wdata_beats;
+  uint8_t req_data[64];
+  uint64_t req_mask;
+  int comp_after_write;   /* Comp owed to R once the memory write is confirmed */
+  int comp_resp, comp_err;
+  int wr_ptl;             /* a union of two partial masks that covers the line goes as a partial write */
+  uint32_t wr_snoops;     /* a WriteUnique snoops only once R's data is in */
+  int wdata_err;
+  uint8_t sent_gold[NUM_RN][64];   /* coherent value when a requester sent its snoop or copyback data */
+  uint32_t sent_valid;
   rec_ev rec[MAX_REC];
   int nrec;
   long start_seq;
@@ -145,6 +164,7 @@ typedef struct txn_rec {
 
 /* Model state */
 static int g_home, g_sn, g_base, g_slice;
+static int g_axi;
 static uint32_t g_pattern_seed;
 static char g_err[2048];
 static long g_checks;
@@ -160,6 +180,14 @@ static long g_grants[NUM_CLASS];
 static long g_wait_worst[NUM_CLASS];
 static long g_wait_count[NUM_CLASS];
 static long g_retry_overflow;
+
+/* Flows of this release, set by the testbench; reads, copybacks, Evict and PCrdReturn by default */
+static int g_built[128];
+static int g_built_set;
+
+/* Exclusive monitor of each requester */
+static int g_mon_valid[NUM_RN];
+static uint64_t g_mon_line[NUM_RN];
 enum { ERR_BAD_OPCODE = 1, ERR_BAD_SIZE = 2, ERR_BAD_SLICE = 3, ERR_BAD_SOURCE = 4, ERR_MEM_READ = 5,
        ERR_MEM_WRITE = 6, ERR_SNOOP = 7, ERR_NO_CREDIT = 0xa };
 enum { UNIT_INGRESS = 0 };
@@ -218,6 +246,7 @@ static line_rec *get_line(uint64_t line) {
   p->line = line;
   for (int b = 0; b < 64; b++) p->mem[b] = p->gold[b] = pattern_byte(line, b);
   p->active = -1;
+  p->axi_arid = -1;
   p->next = g_hash[h];
   g_hash[h] = p;
   return p;
@@ -282,7 +311,13 @@ static int known_opcode(int op) {
   }
 }
 static int supported_opcode(int op) {
+  if (g_built_set) return op == REQ_PCRD_RETURN || g_built[op & 127];
   return is_read(op) || op == REQ_EVICT || is_copyback(op) || op == REQ_PCRD_RETURN;
+}
+static int is_new_class(int op) {
+  return op == REQ_CLEAN_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_CLEAN_SHARED || op == REQ_CLEAN_INVALID ||
+         op == REQ_MAKE_INVALID || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
+         op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL;
 }
 
 /* Size and alignment rules of the request shapes */
@@ -311,6 +346,15 @@ static const char *op_name(int op) {
     case REQ_WRITE_BACK_FULL: return "WriteBackFull";
     case REQ_WRITE_BACK_PTL: return "WriteBackPtl";
     case REQ_WRITE_CLEAN_FULL: return "WriteCleanFull";
+    case REQ_CLEAN_UNIQUE: return "CleanUnique";
+    case REQ_MAKE_UNIQUE: return "MakeUnique";
+    case REQ_CLEAN_SHARED: return "CleanShared";
+    case REQ_CLEAN_INVALID: return "CleanInvalid";
+    case REQ_MAKE_INVALID: return "MakeInvalid";
+    case REQ_WRITE_NO_SNP_FULL: return "WriteNoSnpFull";
+    case REQ_WRITE_NO_SNP_PTL: return "WriteNoSnpPtl";
+    case REQ_WRITE_UNIQUE_FULL: return "WriteUniqueFull";
+    case REQ_WRITE_UNIQUE_PTL: return "WriteUniquePtl";
     default: snprintf(buf, sizeof(buf), "op%02x", op); return buf;
   }
 }
@@ -326,8 +370,19 @@ void cm_setup(int home_nid, int sn_nid, int rn_base, int slice, int pattern_seed
   g_pattern_seed = (uint32_t)pattern_seed;
 }
 
+void cm_set_built(int op, int built) {
+  g_built[op & 127] = built != 0;
+  g_built_set = 1;
+}
+
+int cm_built(int op) { return supported_opcode(op & 127); }
+
+/* Monitor of a requester: the line it holds, or -1 */
+long long cm_monitor(int r) { return g_mon_valid[r & 31] ? (long long)g_mon_line[r & 31] : -1; }
+
 void cm_reset(void) {
   free_lines();
+  memset(g_mon_valid, 0, sizeof(g_mon_valid));
   memset(g_pend, 0, sizeof(g_pend));
   memset(g_txn, 0, sizeof(g_txn));
   memset(g_credit, 0, sizeof(g_credit));
@@ -363,6 +418,15 @@ static pend_req *find_pend(int src, int txn) {
   for (int i = 0; i < 4096; i++)
     if (g_pend[i].used && g_pend[i].src == src && g_pend[i].txn == txn) return &g_pend[i];
   return 0;
+}
+
+static pend_req *oldest_pend(uint64_t line) {
+  pend_req *best = 0;
+  for (int i = 0; i < 4096; i++) {
+    pend_req *p = &g_pend[i];
+    if (p->used && !p->error && p->line == line && (!best || p->seq < best->seq)) best = p;
+  }
+  return best;
 }
 
 static pend_req *new_pend(void) {
@@ -489,6 +553,9 @@ static void lookup_write(txn_rec *t) {
     else if (P == 0) L->sf_state = SF_I;
   } else if (op == REQ_WRITE_CLEAN_FULL) {
     if (owner_is_r && L->sf_state == SF_O) L->sf_state = SF_S;
+  } else if ((t->flow == FLOW_CLEAN_UNIQUE && !t->req.excl) || t->flow == FLOW_MAKE_UNIQUE) {
+    L->sf_pres = (L->sf_state == SF_I) ? rb : (P | rb);
+    L->sf_state = SF_U; L->sf_owner = r;
   }
   if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
   L->lookup_pres = L->sf_pres;
@@ -503,6 +570,44 @@ static int dmt_resp(txn_rec *t) {
   if (t->e_state == SF_I || P == 0) return RESP_UC;
   return RESP_SC;
 }
+
+/* Monitors at the serialization point. Returns whether an exclusive store succeeds. */
+static void monitor_clear(uint64_t line, int keep) {
+  for (int i = 0; i < NUM_RN; i++)
+    if (i != keep && g_mon_valid[i] && g_mon_line[i] == line) g_mon_valid[i] = 0;
+}
+
+static int monitor_event(txn_rec *t) {
+  int op = t->req.opcode, r = t->req.rn, excl = t->req.excl;
+  uint64_t line = t->line;
+  if (excl && (is_shared_read(op) || op == REQ_READ_NO_SNP)) {
+    g_mon_valid[r] = 1;
+    g_mon_line[r] = line;
+    return 1;
+  }
+  if (excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL)) {
+    if (!g_mon_valid[r] || g_mon_line[r] != line) return 0;
+    /* an exclusive CleanUnique also needs the lookup to record R, since it never allocates */
+    if (op == REQ_CLEAN_UNIQUE && (t->L->sf_state == SF_I || !((t->L->sf_pres >> r) & 1))) return 0;
+    monitor_clear(line, -1);
+    return 1;
+  }
+  if (op == REQ_READ_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_MAKE_INVALID || op == REQ_CLEAN_UNIQUE ||
+      op == REQ_WRITE_UNIQUE_FULL ||
+      op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
+      (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE))
+    monitor_clear(line, r);
+  return 1;
+}
+
+static void snoop_set(txn_rec *t, uint32_t targets, int opcode) {
+  t->snp_op = opcode;
+  t->snp_targets = targets;
+  for (int i = 0; i < NUM_RN; i++)
+    if (targets & (1u << i)) add_exp(t, X_SNP, i, opcode, 0, 0, 0, 0);
+}
+
+static void decide_flow(txn_rec *t);
 
 static void serialize(txn_rec *t) {
   line_rec *L = t->L;
@@ -574,7 +679,52 @@ static void serialize(txn_rec *t) {
     add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
     t->decided = 1;
   }
+
+  /* Dataless requests and non-copyback writes */
+  int excl_ok = monitor_event(t);
+  int excl_form = t->req.excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL);
+  t->excl_result = excl_form ? (excl_ok ? RESPERR_EXOK : RESPERR_OK) : RESPERR_OK;
+  t->comp_err = t->excl_result;
+  t->comp_resp = RESP_I;
+  if (op == REQ_CLEAN_UNIQUE) {
+    t->owe_compack = 1;
+    if (!excl_ok) {
+      t->flow = FLOW_CLEAN_UNIQUE_FAIL;
+      add_exp(t, X_RSP, r, RSP_COMP, RESP_SC, RESPERR_OK, 0, 0);
+      t->decided = 1;
+    } else {
+      t->flow = FLOW_CLEAN_UNIQUE;
+      t->comp_resp = RESP_UC;
+      snoop_set(t, P, SNP_CLEAN_INVALID);
+    }
+  } else if (op == REQ_MAKE_UNIQUE) {
+    t->flow = FLOW_MAKE_UNIQUE;
+    t->owe_compack = 1;
+    t->comp_resp = RESP_UC;
+    snoop_set(t, P, SNP_MAKE_INVALID);
+  } else if (op == REQ_CLEAN_SHARED) {
+    t->flow = FLOW_CLEAN_SHARED;
+    snoop_set(t, t->q >= 0 ? 1u << t->q : 0, SNP_CLEAN_SHARED);
+  } else if (op == REQ_CLEAN_INVALID) {
+    t->flow = FLOW_CLEAN_INVALID;
+    snoop_set(t, P, SNP_CLEAN_INVALID);
+  } else if (op == REQ_MAKE_INVALID) {
+    /* dirty copies are discarded, so the line falls back to memory */
+    t->flow = FLOW_MAKE_INVALID;
+    snoop_set(t, P, SNP_MAKE_INVALID);
+    memcpy(L->gold, L->mem, 64);
+  } else if (op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL) {
+    t->flow = FLOW_WRITE_NO_SNP;
+    t->owe_wdata = 1;
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+  } else if (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL) {
+    t->flow = op == REQ_WRITE_UNIQUE_FULL ? FLOW_WRITE_UNIQUE_FULL : FLOW_WRITE_UNIQUE_PTL;
+    t->owe_wdata = 1;
+    t->wr_snoops = P;
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+  }
   lookup_write(t);
+  if (t->flow) decide_flow(t);
   g_checks++;
 }
 
@@ -598,13 +748,22 @@ static void final_update(txn_rec *t) {
       L->sf_pres &= ~(1u << q);
       L->sf_state = L->sf_pres ? SF_S : SF_I;
     }
+  } else if (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (t->flow == FLOW_CLEAN_SHARED) {
+    if (t->q >= 0 && L->sf_state == SF_O) L->sf_state = SF_S;
+  } else if (t->flow == FLOW_CLEAN_INVALID || t->flow == FLOW_MAKE_INVALID || t->flow == FLOW_WRITE_UNIQUE_FULL ||
+             t->flow == FLOW_WRITE_UNIQUE_PTL) {
+    /* bad write data leaves every other copy, so the entry stays unless nothing needed a snoop */
+    if (!(t->wdata_err && t->wr_snoops)) L->sf_state = SF_I;
   }
   if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
 }
 
 static int try_complete(txn_rec *t) {
   if (!t->active || !t->bound) return 0;
-  if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread)
+  if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread ||
+      t->owe_wdata || t->comp_after_write)
     return 0;
   if (t->binv) {
     if (t->snp_resp != t->snp_sent || (t->snp_sent & t->snp_targets) != t->snp_targets) return 0;
@@ -648,6 +807,24 @@ static txn_rec *start_txn(int id, uint64_t line, int *status) {
   t->binv = id >= NUM_REQ_ID;
   t->start_seq = g_seq++;
   L->active = id;
+  if (L->axi_arid >= 0) {
+    if (L->axi_arid != id % 64) {
+      *status = fail("AXI read of line 0x%llx on ARID %d, but its transaction is on home ID %d", (unsigned long long)line,
+                     L->axi_arid, id);
+      return 0;
+    }
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_HREAD;
+    for (int b = 0; b < 2; b++)
+      if ((L->axi_beats >> b) & 1) {
+        e = &t->rec[t->nrec++];
+        memset(e, 0, sizeof(*e));
+        e->kind = EV_SUBDAT; e->data_id = b; e->resp_err = ((L->axi_err >> b) & 1) ? RESPERR_DERR : RESPERR_OK;
+      }
+    L->axi_arid = -1;
+    L->axi_beats = L->axi_err = 0;
+  }
   return t;
 }
 
@@ -657,6 +834,44 @@ static int sub_data(txn_rec *t, int data_id, int resp_err);
 static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err);
 static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err,
                       int data_id, uint32_t be, const uint8_t *data);
+
+/* A memory read into the buffer was issued. In AXI every memory read is a home read, so a
+   read the MESH build would serve by DMT is met by a home read and a buffer send. */
+static int home_read(txn_rec *t) {
+  int h = find_exp(t, X_HREAD, -1, -1);
+  int i = g_axi ? find_exp(t, X_DMT, -1, -1) : -1;
+  if (h >= 0) {
+    del_exp(t, h);
+  } else if (i >= 0) {
+    t->r_resp = t->exp[i].resp;
+    t->after_hread = 0;
+    del_exp(t, i);
+  } else {
+    return fail("home read on ID %d (line 0x%llx) not expected for %s from requester %d", t->id,
+                (unsigned long long)t->line, op_name(t->req.opcode), t->req.rn);
+  }
+  t->owe_hread = 1;
+  t->hread_beats = 0;
+  g_checks++;
+  return 0;
+}
+
+/* The memory confirmed a write: Comp from the subordinate, or B in AXI */
+static int try_complete(txn_rec *t);
+/* A memory write is confirmed (subordinate Comp or AXI B); R's Comp is owed from here */
+static int mem_write_done(txn_rec *t, int error) {
+  if (error) {
+    log_error(ERR_MEM_WRITE, -1, -1, t->line << 6, -1);
+    t->comp_err = RESPERR_NDERR;
+  }
+  t->owe_sub_comp = 0;
+  t->wr_issued = 0;
+  if (t->comp_after_write) {
+    t->comp_after_write = 0;
+    add_exp(t, X_RSP, t->req.rn, RSP_COMP, t->comp_resp, t->comp_err, 0, 0);
+  }
+  return try_complete(t);
+}
 
 static int bind_txn(txn_rec *t, int src, int txn) {
   pend_req *p = find_pend(src, txn);
@@ -686,10 +901,7 @@ static int bind_txn(txn_rec *t, int src, int txn) {
     } else if (e->kind == EV_RSP) {
       st = handle_rsp(t, e->src, e->opcode, e->resp, e->fwd_state, e->resp_err);
     } else if (e->kind == EV_HREAD) {
-      int h = find_exp(t, X_HREAD, -1, -1);
-      if (h < 0) st = fail("home read on ID %d (line 0x%llx) not expected for %s from requester %d", t->id,
-                           (unsigned long long)t->line, op_name(t->req.opcode), t->req.rn);
-      else { del_exp(t, h); t->owe_hread = 1; t->hread_beats = 0; }
+      st = home_read(t);
     } else if (e->kind == EV_SUBDAT) {
       st = sub_data(t, e->data_id, e->resp_err);
     } else {
@@ -771,6 +983,63 @@ static void decide_binv(txn_rec *t) {
   }
 }
 
+/* The rest of a dataless request or write, once its snoop responses and write data are in.
+   Dirty snooped data is written to memory before R's Comp. A write lays R's bytes over the
+   coherent line, which then goes to memory with the union of R's and the snooped bytes. */
+static void decide_flow(txn_rec *t) {
+  int r = t->req.rn;
+  line_rec *L = t->L;
+  if (t->decided || t->snp_resp != t->snp_targets || t->owe_wdata) return;
+  for (int i = 0; i < NUM_RN; i++)
+    if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
+  t->decided = 1;
+  switch (t->flow) {
+    case FLOW_CLEAN_UNIQUE:
+    case FLOW_CLEAN_SHARED:
+    case FLOW_CLEAN_INVALID:
+      if (t->snp_dirty && t->snp_mask) {
+        memcpy(t->wr_data, t->snp_data, 64);
+        t->wr_mask = t->snp_mask;
+        add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+        t->comp_after_write = 1;
+      } else {
+        add_exp(t, X_RSP, r, RSP_COMP, t->comp_resp, t->comp_err, 0, 0);
+      }
+      break;
+    case FLOW_MAKE_UNIQUE:
+      add_exp(t, X_RSP, r, RSP_COMP, RESP_UC, RESPERR_OK, 0, 0);
+      break;
+    case FLOW_MAKE_INVALID:
+      add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+      break;
+    case FLOW_WRITE_NO_SNP:
+    case FLOW_WRITE_UNIQUE_FULL:
+    case FLOW_WRITE_UNIQUE_PTL:
+      if (t->wdata_err) {
+        add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_NDERR, 0, 0);
+        break;
+      }
+      if (t->flow == FLOW_WRITE_NO_SNP && t->req.excl && t->excl_result != RESPERR_EXOK) {
+        add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+        break;
+      }
+      for (int b = 0; b < 64; b++)
+        if ((t->req_mask >> b) & 1) L->gold[b] = t->req_data[b];
+      memcpy(t->wr_data, L->gold, 64);
+      t->wr_mask = t->req_mask | (t->flow == FLOW_WRITE_NO_SNP ? 0 : t->snp_mask);
+      t->wr_ptl = t->wr_mask == FULL_MASK && t->req_mask != FULL_MASK && t->snp_mask != FULL_MASK;
+      if (t->wr_mask) {
+        add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+        t->comp_after_write = 1;
+      } else {
+        add_exp(t, X_RSP, r, RSP_COMP, RESP_I, t->comp_err, 0, 0);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
 /* A snoop response or snoop data beat carried an error. The specification leaves R's
    response open where R would be served by DMT or from a full snooped line, so those
    cases stop the run rather than pass unpredicted. */
@@ -824,14 +1093,18 @@ static int handle_snp(txn_rec *t, int r, int opcode, int fwd_nid, int fwd_txn,
 }
 
 /* Requester's snoop response state must match its cache, and its data the coherent value */
+static const uint8_t *sent_value(txn_rec *t, int r) {
+  return ((t->sent_valid >> r) & 1) ? t->sent_gold[r] : t->L->gold;
+}
+
 static int check_snoop_data(txn_rec *t, int r, uint32_t be, int beat, const uint8_t *data) {
-  line_rec *L = t->L;
+  const uint8_t *gold = sent_value(t, r);
   for (int b = 0; b < 32; b++)
     if ((be >> b) & 1) {
       int idx = beat * 32 + b;
-      if (data[b] != L->gold[idx])
+      if (data[b] != gold[idx])
         return fail("requester %d returned byte %d of line 0x%llx as 0x%02x, coherent value 0x%02x",
-                    r, idx, (unsigned long long)t->line, data[b], L->gold[idx]);
+                    r, idx, (unsigned long long)t->line, data[b], gold[idx]);
     }
   return 0;
 }
@@ -853,7 +1126,7 @@ static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == RSP_SNP_RESP_FWDED ? 2 : 1;
   if (resp_err != RESPERR_OK && snoop_error(t, r, t->resp_kind[r])) return 1;
-  if (t->binv) decide_binv(t); else decide_read(t);
+  if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
   return try_complete(t);
 }
 
@@ -886,7 +1159,7 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   if (resp_dirty(resp)) t->snp_dirty = 1;
   if (t->resp_beats[r] == 3) {
     t->snp_resp |= rb;
-    if (t->binv) decide_binv(t); else decide_read(t);
+    if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
   }
   return try_complete(t);
 }
@@ -907,7 +1180,9 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
     if (!t) return st;
     if (t->binv) {
       line_rec *L = t->L;
-      if (L->sf_state == SF_I)
+      /* An update that emptied the entry is dropped when the line was chosen as a victim
+         first, so the slot may still work from the entry as written at the last lookup */
+      if (L->sf_state == SF_I && !L->lookup_pres)
         return fail("back-invalidation ID %d of line 0x%llx, which the filter does not hold", txn,
                     (unsigned long long)line);
       t->bound = 1;
@@ -917,6 +1192,12 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
     } else if (opcode == SNP_SHARED_FWD || opcode == SNP_CLEAN_FWD || opcode == SNP_ONCE_FWD ||
                opcode == SNP_NOT_SHARED_DIRTY_FWD || opcode == SNP_UNIQUE_FWD) {
       if (bind_txn(t, fwd_nid, fwd_txn)) return 1;
+    } else {
+      /* Requests on one line run in acceptance order, so a snoop that names no requester
+         belongs to the oldest legal request waiting for the line. Reads keep binding on
+         their data as before; the other classes bind here, which also checks the order. */
+      pend_req *p = oldest_pend((uint64_t)line);
+      if (p && is_new_class(p->opcode) && bind_txn(t, p->src, p->txn)) return 1;
     }
   } else if (t->line != (uint64_t)line) {
     return fail("home ID %d snooped line 0x%llx while working on line 0x%llx", txn,
@@ -963,9 +1244,7 @@ int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int r
     int h = find_exp(t, X_HREAD, -1, -1);
     if (return_nid == g_home && h >= 0) {
       *e_return_txn = txn;
-      del_exp(t, h);
-      t->owe_hread = 1;
-      t->hread_beats = 0;
+      if (home_read(t)) return 1;
     } else if (return_nid != g_home && i >= 0) {
       *e_return_nid = t->req.src;
       *e_return_txn = t->req.txn;
@@ -986,7 +1265,7 @@ int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int r
                   (unsigned long long)line, (unsigned long long)t->line);
     int i = find_exp(t, X_MEMWR, -1, -1);
     if (i < 0) return fail("memory write on ID %d (line 0x%llx) not expected", txn, (unsigned long long)line);
-    int want = t->wr_mask == FULL_MASK ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+    int want = (t->wr_mask == FULL_MASK && !t->wr_ptl) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
     if (opcode != want)
       return fail("memory write opcode on ID %d: expected 0x%02x seen 0x%02x (byte mask 0x%016llx)", txn,
                   want, opcode, (unsigned long long)t->wr_mask);
@@ -1174,7 +1453,7 @@ int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int
   *e_resp_err = t->exp[i].resp_err;
   e_be[0] = 0xffffffffu;
   /* a DERR beat carries data that must not be used, so its bytes are not compared */
-  if (t->exp[i].resp_err != RESPERR_DERR) memcpy(ed, t->L->gold + 32 * data_id, 32);
+  if (t->exp[i].resp_err != RESPERR_DERR) memcpy(ed, (t->r_from_mem ? t->r_mem : t->L->gold) + 32 * data_id, 32);
   bytes_to_bits(ed, e_data);
   del_exp(t, i);
   g_checks++;
@@ -1242,12 +1521,8 @@ int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       add_exp(t, X_NCB, -1, DAT_NON_COPY_BACK_WR_DATA, 0, 0, 1, 0);
       return 0;
     }
-    if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0) {
-      if (resp_err != RESPERR_OK) log_error(ERR_MEM_WRITE, -1, -1, t->line << 6, -1);
-      t->owe_sub_comp = 0;
-      t->wr_issued = 0;
-      return try_complete(t);
-    }
+    if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0)
+      return mem_write_done(t, resp_err != RESPERR_OK);
     return 0;
   }
   if (r < 0 || txn >= NUM_ID) return 0;
@@ -1298,11 +1573,12 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
         t->cbwd_data[data_id * 32 + b] = d[b];
         t->cbwd_mask |= 1ULL << (data_id * 32 + b);
       }
+    const uint8_t *gold = sent_value(t, r);
     if (resp_dirty(resp))
       for (int b = 0; b < 32; b++)
-        if (((b32 >> b) & 1) && d[b] != t->L->gold[data_id * 32 + b])
+        if (((b32 >> b) & 1) && d[b] != gold[data_id * 32 + b])
           return fail("requester %d copyback byte %d of line 0x%llx is 0x%02x, coherent value 0x%02x", r,
-                      data_id * 32 + b, (unsigned long long)t->line, d[b], t->L->gold[data_id * 32 + b]);
+                      data_id * 32 + b, (unsigned long long)t->line, d[b], gold[data_id * 32 + b]);
     if (t->cbwd_beats == 3) {
       t->owe_cbwd = 0;
       if (resp_dirty(t->cbwd_resp) && t->cbwd_mask) {
@@ -1313,9 +1589,136 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
     }
     return try_complete(t);
   }
+  if (opcode == DAT_NON_COPY_BACK_WR_DATA) {
+    if (!t->bound || t->req.rn != r || !t->owe_wdata) return 0;
+    uint32_t b32 = be[0];
+    if (t->wdata_beats & (1 << data_id)) return fail("write data beat %d repeated on ID %d", data_id, txn);
+    t->wdata_beats |= 1 << data_id;
+    if (resp_err != RESPERR_OK) t->wdata_err = 1;
+    for (int b = 0; b < 32; b++)
+      if ((b32 >> b) & 1) {
+        t->req_data[data_id * 32 + b] = d[b];
+        t->req_mask |= 1ULL << (data_id * 32 + b);
+      }
+    if (t->wdata_beats == 3) {
+      t->owe_wdata = 0;
+      if (!t->wdata_err && (t->flow == FLOW_WRITE_UNIQUE_FULL || t->flow == FLOW_WRITE_UNIQUE_PTL))
+        snoop_set(t, t->wr_snoops, t->flow == FLOW_WRITE_UNIQUE_FULL ? SNP_MAKE_INVALID : SNP_UNIQUE);
+      decide_flow(t);
+    }
+    return try_complete(t);
+  }
   if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_PTL || opcode == DAT_SNP_RESP_DATA_FWDED)
     return handle_dat(t, r, opcode, resp, fwd_state, resp_err, data_id, be[0], d);
   return 0;
+}
+
+/* ------------------------------------------------------------------ */
+/* AXI memory port. The AXI ID is the home ID modulo 64 or 32, so events are matched to their
+   transaction by line, which has one transaction at a time. */
+
+void cm_axi_build(int on) { g_axi = on; }
+
+static txn_rec *axi_txn(uint64_t line) {
+  line_rec *L = get_line(line);
+  return L->active >= 0 ? &g_txn[L->active] : 0;
+}
+
+int cm_axi_ar(int arid, long long addr, int *e_qos) {
+  uint64_t line = (uint64_t)addr >> 6;
+  txn_rec *t = axi_txn(line);
+  *e_qos = -1;
+  if (!t) {
+    line_rec *L = get_line(line);
+    if (L->axi_arid >= 0) return fail("AXI read of line 0x%llx on ARID %d while its read on ARID %d is still unmatched",
+                                      (unsigned long long)line, arid, L->axi_arid);
+    L->axi_arid = arid;
+    L->axi_beats = L->axi_err = 0;
+    return 0;
+  }
+  if (t->binv) return fail("AXI read of line 0x%llx during its back-invalidation on ID %d", (unsigned long long)line, t->id);
+  if (t->id % 64 != arid)
+    return fail("AXI read of line 0x%llx on ARID %d, but its transaction is on home ID %d", (unsigned long long)line,
+                arid, t->id);
+  if (!t->bound) {
+    if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_HREAD;
+    return 0;
+  }
+  *e_qos = t->req.qos;
+  if (home_read(t)) return 1;
+  return try_complete(t);
+}
+
+int cm_axi_r(long long line, int beat, int error) {
+  txn_rec *t = axi_txn((uint64_t)line);
+  int resp_err = error ? RESPERR_DERR : RESPERR_OK;
+  if (!t) {
+    line_rec *L = get_line((uint64_t)line);
+    if (L->axi_arid < 0 || ((L->axi_beats >> beat) & 1))
+      return fail("AXI read beat %d of line 0x%llx with no read outstanding", beat, line);
+    L->axi_beats |= 1 << beat;
+    if (error) L->axi_err |= 1 << beat;
+    return 0;
+  }
+  if (!t->bound) {
+    if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_SUBDAT; e->data_id = beat; e->resp_err = resp_err;
+    return 0;
+  }
+  if (sub_data(t, beat, resp_err)) return 1;
+  return try_complete(t);
+}
+
+int cm_axi_aw(int awid, long long addr, int *e_qos) {
+  uint64_t line = (uint64_t)addr >> 6;
+  txn_rec *t = axi_txn(line);
+  *e_qos = -1;
+  if (!t) return fail("AXI write of line 0x%llx with no transaction in progress", (unsigned long long)line);
+  if (t->id % 32 != awid)
+    return fail("AXI write of line 0x%llx on AWID %d, but its transaction is on home ID %d", (unsigned long long)line,
+                awid, t->id);
+  int i = find_exp(t, X_MEMWR, -1, -1);
+  if (i < 0 || t->owe_sub_comp) return fail("AXI write on ID %d (line 0x%llx) not expected", t->id, (unsigned long long)line);
+  del_exp(t, i);
+  t->owe_sub_comp = 1;
+  t->wr_issued = 1;
+  add_exp(t, X_NCB, -1, 0, 0, 0, 0, 0);
+  add_exp(t, X_NCB, -1, 0, 0, 0, 1, 0);
+  *e_qos = t->binv ? 0xc : t->bound ? t->req.qos : -1;
+  g_checks++;
+  return 0;
+}
+
+/* A W beat: the expected strobes are the write's byte mask, and the strobed bytes its data */
+int cm_axi_w(long long line, int beat, const svBitVecVal *data, svBitVecVal *e_strb, svBitVecVal *e_data) {
+  txn_rec *t = axi_txn((uint64_t)line);
+  uint8_t d[32], ed[32];
+  if (!t || !t->owe_sub_comp) return fail("AXI write beat %d of line 0x%llx with no write outstanding", beat, line);
+  int i = find_exp(t, X_NCB, -1, beat);
+  if (i < 0) return fail("AXI write beat %d of line 0x%llx on ID %d repeated or out of order", beat, line, t->id);
+  del_exp(t, i);
+  bits_to_bytes(data, d);
+  uint32_t strb = (uint32_t)(t->wr_mask >> (32 * beat));
+  e_strb[0] = strb;
+  for (int b = 0; b < 32; b++) {
+    ed[b] = ((strb >> b) & 1) ? t->wr_data[beat * 32 + b] : d[b];
+    if ((strb >> b) & 1) t->L->mem[beat * 32 + b] = t->wr_data[beat * 32 + b];
+  }
+  bytes_to_bits(ed, e_data);
+  g_checks++;
+  return 0;
+}
+
+int cm_axi_b(long long line, int error) {
+  txn_rec *t = axi_txn((uint64_t)line);
+  if (!t || !t->owe_sub_comp || find_exp(t, X_NCB, -1, -1) >= 0)
+    return fail("AXI write response for line 0x%llx with no complete write outstanding", line);
+  return mem_write_done(t, error);
 }
 
 /* ------------------------------------------------------------------ */
@@ -1372,6 +1775,18 @@ int cm_rn_forwarded(int r, long long line) {
     return fail("requester %d forwarded line 0x%llx, but ID %d expects no forward from it", r, (unsigned long long)line, t->id);
   t->r_from_mem = 1;
   memcpy(t->r_mem, L->gold, 64);
+  return 0;
+}
+
+/* A requester sent snoop or copyback data. A copy left writable may be stored to again before
+   the data reaches the home, so the value it must carry is taken now. */
+int cm_rn_sent(int r, long long line) {
+  line_rec *L = get_line((uint64_t)line);
+  if (L->active < 0)
+    return fail("requester %d sent data for line 0x%llx with no transaction in progress", r, (unsigned long long)line);
+  txn_rec *t = &g_txn[L->active];
+  memcpy(t->sent_gold[r & 31], L->gold, 64);
+  t->sent_valid |= 1u << (r & 31);
   return 0;
 }
 

@@ -5,10 +5,22 @@ class tb_sb;
   longint retries[NUM_CLASS];
   longint dmt_reads;
 
+  // Back-invalidation snoops per line
+  longint binv_snoops[line_t];
+
+  // Cycle of the latest requester write data and snoop data beats
+  longint wdata_cycle = -1;
+  longint snp_data_cycle = -1;
+
   // Home latency of filter-missing reads, RXREQ flit to DMT ReadNoSnp flit
   longint rxreq_cycle[int];
   longint dmt_latency_min = -1;
   longint dmt_latency_sum;
+
+  // The model serves the request classes this release builds, as the package lists them
+  function new();
+    for (int op = 0; op < 128; op++) cm_set_built(op, int'(req_supported(req_op_e'(op))));
+  endfunction
 
   function string req_str(req_flit_t f);
     return $sformatf("%s tgt 0x%02h src 0x%02h txn 0x%03h addr 0x%0h size %0d ret 0x%02h/0x%03h/%s",
@@ -113,6 +125,10 @@ class tb_sb;
                            int'(f.fwd_nid), int'(f.fwd_txn_id), e_op, e_nid, e_txn));
     `TB_CHECK({"TXSNP ", snp_str(f), ": opcode"}, e_op, f.opcode)
     check_qos("TXSNP", int'(f.txn_id), f.qos);
+    if (f.txn_id >= BINV_ID_BASE) begin
+      if (!binv_snoops.exists(f.addr)) binv_snoops[f.addr] = 0;
+      binv_snoops[f.addr]++;
+    end
     `TB_CHECK({"TXSNP ", snp_str(f), ": DoNotGoToSD"}, 0, f.do_not_go_to_sd)
     if (f.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_ONCE_FWD, SNP_NOT_SHARED_DIRTY_FWD,
                          SNP_UNIQUE_FWD}) begin
@@ -161,6 +177,8 @@ class tb_sb;
 
   function void rx_dat(dat_flit_t f);
     if (tb_ctx::trace) $display("%0d RXDAT %s", tb_ctx::cycle, dat_str(f));
+    if (f.opcode == DAT_NON_COPY_BACK_WR_DATA) wdata_cycle = tb_ctx::cycle;
+    if (f.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL}) snp_data_cycle = tb_ctx::cycle;
     tb_ctx::model(cm_rxdat(int'(f.src_id), int'(f.txn_id), int'(f.opcode), int'(f.resp_err), int'(f.resp),
                            int'(f.fwd_state), int'(f.dbid), int'(f.data_id), f.be, f.data));
   endfunction

@@ -42,12 +42,12 @@ Built and tested at the top level (MESH build):
 - Hazard CAM with per-line wait chains in arrival order and insert bypass.
 - Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
 - Eight back-invalidation slots on IDs 88 to 95.
-- Tracker flows for ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique (DMT, DCT, fallback to memory, partial snooped data merged through the buffer), WriteBackFull, WriteBackPtl, WriteCleanFull, Evict and PCrdReturn, with the 32 exclusive monitors.
+- Tracker flows for ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique (DMT, DCT, fallback to memory, partial snooped data merged through the buffer), CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl (partial data merged with snooped data by rank) and PCrdReturn, with the 32 exclusive monitors and exclusive CleanUnique and WriteNoSnp.
 - Snoop engine with multicast and response collection, data buffer with merge by source rank, MESH memory port with the memory slot limit.
 - APB4 register file with quotas, class weights, counters, error log and interrupt, and the C header `sw/ahn_regs.h`.
 - Error responses with the reserved sink DBID for malformed requests and for request classes not yet built.
 
-Not built yet: the dataless requests other than Evict, WriteUnique and WriteNoSnp, atomics, stash, the bandwidth regulator and monitors, and the AXI memory port. Ingress answers the missing request classes with an error response, and the AXI build drives its AXI outputs to zero.
+Not built yet: atomics, stash, the bandwidth regulator and monitors, and the AXI memory port. Ingress answers the missing request classes with an error response, and the AXI build drives its AXI outputs to zero.
 
 ## Building and testing
 
@@ -99,17 +99,15 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | `partition_flood` (MESH): the protected partition keeps 56.4% of its solo throughput against the 90% target | the bandwidth regulator (token buckets) is not built, so memory is served oldest first |
 | `partition_flood` (AXI) fails at once | the AXI memory port is not built; the AXI build drives its AXI outputs to zero |
 | `snoop_error` fails: a snoop response with an error is logged with address 0 | the snoop engine keeps no line address per ID; the log's code, status and interrupt are right |
-| Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
-| Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
+| Request classes not built: atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
+| Design review rows without a running test: `binv_throttle`, `atomic_operand` | they need the regulator and atomics, which are not built |
 | Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
 | The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
 | The memory port logs DBIDResp or Comp on the sink DBID | the specification says such responses are dropped without a log entry |
-| A CompAck on IDs 88 to 95 is dropped without a log entry | no unit owns it |
 | Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
 | 450 MHz not yet shown for the whole design | `make synth` of the whole design has not been run to completion (ABC's timing-driven mapping took over an hour for each large unit on a shared machine), so only the unit runs in the synthesis table were measured; the ingress as a whole (its 128 retry queues alone come to about 265,000 cells), the back-invalidation unit, the tracker, snoop engine, data buffer, memory port and registers were not timed with `make synth`; `make pnr`, coverage and formal are not set up yet |
 | The credit arbiter fails as a unit: -940 ps with 1,333 ps of the path in the port budgets | the path runs from a queue's candidate through the class pick into the 32-way age compare; a per-class pairwise tree was slower (-1,662 ps), and the arbiter as committed, with the admission masks moved off the compare, has not been synthesized |
 | Admission fails as a unit: -478 ps with 1,333 ps of the path in the port budgets | the path is the 88-entry credit match from the head's partition to the credit's below-minimum flag; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
 | The filter's macro row address fails before repair (-103 ps) | the row address of a bank drives 32 macros from one driver; it meets timing once the resizer sizes or buffers that net (+400 ps), as placement will |
 | The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
-| The protocol model found that a requester with a WriteBack outstanding that goes to I on a forwarding snoop loses dirty data | the rule it needs (answer from the current state and write back SD_PD) is not yet checked against the specification and the requester model; `writeback_crossing_forwarding_snoop` is still to be written |
-| Counterexamples for flows not built yet: `clean_unique_after_back_invalidation`, `stash_pull_filter_miss` | CleanUnique and stash are not built |
+| Counterexample `stash_pull_filter_miss` has no test | stash is not built |
