@@ -709,10 +709,8 @@ static void serialize(txn_rec *t) {
     t->flow = FLOW_CLEAN_INVALID;
     snoop_set(t, P, SNP_CLEAN_INVALID);
   } else if (op == REQ_MAKE_INVALID) {
-    /* dirty copies are discarded, so the line falls back to memory */
     t->flow = FLOW_MAKE_INVALID;
     snoop_set(t, P, SNP_MAKE_INVALID);
-    memcpy(L->gold, L->mem, 64);
   } else if (op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL) {
     t->flow = FLOW_WRITE_NO_SNP;
     t->owe_wdata = 1;
@@ -1010,6 +1008,9 @@ static void decide_flow(txn_rec *t) {
       add_exp(t, X_RSP, r, RSP_COMP, RESP_UC, RESPERR_OK, 0, 0);
       break;
     case FLOW_MAKE_INVALID:
+      /* A holder may store until the snoop reaches it, and every copy is gone once all have
+         answered, so only now does the line fall back to memory */
+      memcpy(L->gold, L->mem, 64);
       add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
       break;
     case FLOW_WRITE_NO_SNP:
