@@ -1,12 +1,10 @@
 // Memory port to the subordinate on the fabric
 //
-// Requests from the tracker and from back-invalidation leave on TXREQ oldest
-// first while fewer than mem_slots requests are outstanding, straight away when
-// nothing waits and otherwise through the memory request queue. A write sends
-// its line through the data buffer when the subordinate's DBIDResp arrives and
-// is done once its Comp has come and its last beat has left. A home read is
-// done when both CompData beats are in, and a DMT read keeps its slot until its
-// ID retires.
+// Requests from the tracker and from back-invalidation leave on TXREQ in the
+// order the scheduler gives. A write sends its line through the data buffer
+// when the subordinate's DBIDResp arrives and is done once its Comp has come
+// and its last beat has left. A home read is done when both CompData beats are
+// in, and a DMT read keeps its slot until its ID retires.
 module ahn_memport_mesh
   import ahn_pkg::*;
 (
@@ -49,24 +47,22 @@ module ahn_memport_mesh
     input  dat_sent_t i_sent,
 
     input logic    i_retire_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the ID of a retirement frees a DMT slot
     input retire_t i_retire,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Heads that back-invalidation waits on
+    input logic          i_found_valid,
+    input hazard_found_t i_found,
+
+    // Requests as they leave, for the partition monitors
+    output logic     o_issue_valid,
+    output mem_req_t o_issue,
 
     output id_mask_t   o_expect_mem_data,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the memory slot limit is read here
     input  cfg_t       i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     output err_event_t o_err
 );
 
   localparam int unsigned SEND_W = ID_W + TXN_W;
-  localparam int unsigned SLOT_W = ID_W + 1;
-
-  typedef enum logic {
-    SRC_TRACKER = 1'b0,
-    SRC_BINV    = 1'b1
-  } req_source_e;
 
   typedef struct packed {
     id_t  id;
@@ -86,86 +82,56 @@ module ahn_memport_mesh
   } sn_rsp_t;
 
   // ------------------------------------------------------------------
-  // Request intake
+  // Scheduling
   // ------------------------------------------------------------------
 
-  req_source_e source_pointer_r;
-  req_source_e source;
-  logic        push;
-  mem_req_t    push_req;
-
-  always_comb begin
-    if (i_trk_req_valid && i_binv_req_valid) begin
-      source = source_pointer_r;
-    end else if (i_binv_req_valid) begin
-      source = SRC_BINV;
-    end else begin
-      source = SRC_TRACKER;
-    end
-  end
-
-  assign o_trk_req_ready = i_trk_req_valid && (source == SRC_TRACKER);
-  assign o_binv_req_ready = i_binv_req_valid && (source == SRC_BINV);
-  assign push = o_trk_req_ready || o_binv_req_ready;
-  assign push_req = (source == SRC_BINV) ? i_binv_req : i_trk_req;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      source_pointer_r <= SRC_TRACKER;
-    end else if (push) begin
-      source_pointer_r <= (source == SRC_TRACKER) ? SRC_BINV : SRC_TRACKER;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Queue and issue
-  // ------------------------------------------------------------------
-
+  logic                  push;
+  /* verilator lint_off UNUSEDSIGNAL */  // the port keeps only the operation and QoS of a request
+  mem_req_t              push_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   id_mask_t              pending;
-  logic                  pick_valid;
-  id_t                   pick_id;
-  mem_req_t              pick;
   logic                  txreq_free;
-  logic                  direct;
-  logic                  queue_pop;
+  logic                  issue_valid;
   logic                  issue;
   id_t                   issue_id;
   id_mask_t              issue_hit;
-  /* verilator lint_off UNUSEDSIGNAL */  // bypass_tokens is read only by a bandwidth regulator
   mem_req_t              issue_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [SLOT_W-1:0] slots_used_r;
-  logic                  slot_free;
+  logic     [       1:0] slots_freed;
+  logic     [    ID_W:0] slots_used;
   id_t                   err_line_id;
   line_t                 err_line;
 
-  ahn_mem_queue u_queue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_push_valid (push),
-      .i_push       (push_req),
-      .i_push_direct(direct),
-      .i_eligible   ('1),
-      .o_pending    (pending),
-      .o_pick_valid (pick_valid),
-      .o_pick_id    (pick_id),
-      .o_pick       (pick),
-      .i_pop        (queue_pop),
-      .i_line_id    (err_line_id),
-      .o_line       (err_line)
+  ahn_mem_sched u_sched (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_trk_req_valid (i_trk_req_valid),
+      .i_trk_req       (i_trk_req),
+      .o_trk_req_ready (o_trk_req_ready),
+      .i_binv_req_valid(i_binv_req_valid),
+      .i_binv_req      (i_binv_req),
+      .o_binv_req_ready(o_binv_req_ready),
+      .o_push_valid    (push),
+      .o_push          (push_req),
+      .i_found_valid   (i_found_valid),
+      .i_found         (i_found),
+      .i_retire_valid  (i_retire_valid),
+      .i_retire        (i_retire),
+      .o_issue_valid   (issue_valid),
+      .o_issue_id      (issue_id),
+      .o_issue         (issue_req),
+      .i_issue_ready   (txreq_free),
+      .i_slots_freed   (slots_freed),
+      .o_pending       (pending),
+      .o_slots_used    (slots_used),
+      .i_line_id       (err_line_id),
+      .o_line          (err_line)
   );
 
-  assign slot_free = (slots_used_r < SLOT_W'(i_cfg.mem_slots));
   assign txreq_free = !o_txreq_valid || i_txreq_ready;
-
-  // Direct issue
-  // A request taken while nothing waits in the queue is the oldest, so we send
-  // it without the round trip through the queue.
-  assign direct = push && (pending == '0) && slot_free && txreq_free;
-  assign queue_pop = pick_valid && slot_free && txreq_free;
-  assign issue = direct || queue_pop;
-  assign issue_id = direct ? push_req.id : pick_id;
-  assign issue_req = direct ? push_req : pick;
+  assign issue = issue_valid && txreq_free;
+  assign o_issue_valid = issue;
+  assign o_issue = issue_req;
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
@@ -224,7 +190,8 @@ module ahn_memport_mesh
   logic    dat_err_r;
   logic    dat_take;
 
-  assign rsp_take = i_rxrsp_valid &&
+  // Responses on the sink DBID are dropped without a log entry
+  assign rsp_take = i_rxrsp_valid && (i_rxrsp.txn_id != SINK_DBID) &&
                     ((i_rxrsp.opcode == RSP_DBID_RESP) || (i_rxrsp.opcode == RSP_COMP));
   assign dat_take = i_rxdat_valid && (i_rxdat.opcode == DAT_COMP_DATA) &&
                     (i_rxdat.txn_id < TXN_W'(NUM_ID));
@@ -289,7 +256,6 @@ module ahn_memport_mesh
   logic                  retire_match;
   logic                  done_pick;
   id_t                   done_pick_id;
-  logic     [       1:0] slots_freed;
 
   assign dbid_match = rsp_r.valid && !rsp_r.is_comp && rsp_r.id_ok && rsp_r.from_sn &&
                       write_dbid_r[rsp_r.id];
@@ -412,21 +378,9 @@ module ahn_memport_mesh
 
   assign o_expect_mem_data = read_wait_r;
 
-  // ------------------------------------------------------------------
-  // Memory slots
-  // ------------------------------------------------------------------
-
   // A DMT read frees its slot on retirement, a home read on its second beat
   // and a write on its Comp, so up to three slots free in one cycle.
   assign slots_freed = 2'(retire_match) + 2'(read_last) + 2'(comp_match);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slots_used_r <= '0;
-    end else begin
-      slots_used_r <= slots_used_r + SLOT_W'(issue) - SLOT_W'(slots_freed);
-    end
-  end
 
   // ------------------------------------------------------------------
   // Write data
@@ -546,18 +500,6 @@ module ahn_memport_mesh
 
   assign busy = pending | read_wait_r | write_active_r | done_r;
 
-  a_trk_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_trk_req_valid && !o_trk_req_ready |=> i_trk_req_valid && $stable(
-      i_trk_req
-  ));
-  a_binv_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_binv_req_valid && !o_binv_req_ready |=> i_binv_req_valid && $stable(
-      i_binv_req
-  ));
-  a_one_req_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_req_ready && o_binv_req_ready));
   a_req_id_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !busy[push_req.id]);
   a_issue_id_idle :
@@ -578,22 +520,14 @@ module ahn_memport_mesh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dbid_match |-> !send_full);
   a_send_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(send_count) <= NUM_ID);
-  a_slots_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used_r) <= NUM_ID);
-  a_slots_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(slots_freed) <= 32'(slots_used_r) + 32'(issue));
   a_slots_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used_r) == $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used) == $countones(
       dmt_slot_r
   ) + $countones(
       read_wait_r
   ) + $countones(
       write_comp_r
   ));
-  a_issue_under_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> slots_used_r < SLOT_W'(i_cfg.mem_slots));
   a_done_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_pick |-> !read_wait_r[done_pick_id] && !write_active_r[done_pick_id]);

@@ -3,9 +3,8 @@
 // Every transfer completes with no wait state. Read data, the refusal checks and
 // the error response are decided in the setup phase and held in flops for the
 // access phase, and a write that is accepted takes effect at the end of that
-// phase. Error events
-// from the units set status bits and fill a one-entry log that keeps the first
-// error until software clears it.
+// phase. Error events from the units set status bits and fill a one-entry log
+// that keeps the first error until software clears it.
 module ahn_regs
   import ahn_pkg::*;
 (
@@ -28,7 +27,16 @@ module ahn_regs
     input  ingress_stat_t i_ingress_stat,
     input  sf_stat_t      i_sf_stat,
     output sf_ctrl_t      o_sf_ctrl,
-    output logic          o_irq
+
+    // Partition monitors
+    input  logic [NUM_PART-1:0][ID_W-1:0] i_mon_trackers,
+    input  logic [NUM_PART-1:0][ID_W-1:0] i_mon_trackers_peak,
+    input  logic [NUM_PART-1:0][    31:0] i_mon_reads,
+    input  logic [NUM_PART-1:0][    31:0] i_mon_writes,
+    output logic                          o_mon_snapshot,
+    output logic                          o_mon_clear,
+
+    output logic o_irq
 );
 
   // Register offsets
@@ -56,13 +64,18 @@ module ahn_regs
   localparam logic [APB_ADDR_W-1:0] ERR_LOG_ADDR_LO_ADDR = 12'h410;
   localparam logic [APB_ADDR_W-1:0] ERR_LOG_ADDR_HI_ADDR = 12'h414;
   localparam logic [APB_ADDR_W-1:0] ERR_LOG_TXN_ADDR = 12'h418;
+  localparam logic [APB_ADDR_W-1:0] MON_TRACKERS_BASE = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] MON_READS_BASE = 12'h840;
+  localparam logic [APB_ADDR_W-1:0] MON_WRITES_BASE = 12'h880;
+  localparam logic [APB_ADDR_W-1:0] MON_CONTROL_ADDR = 12'h8c0;
 
   // Reset values
   localparam logic [ID_W-1:0] QUOTA_MAX_RESET = ID_W'(MIN_QUOTA_SUM_MAX);
   localparam logic [3:0] CLASS_WEIGHT_RESET = 4'd1;
   localparam logic [7:0] CLASS_AGE_LIMIT_RESET = 8'd16;
   localparam logic [ID_W-1:0] MEM_SLOTS_RESET = ID_W'(NUM_ID);
-  localparam logic [15:0] BUCKET_RATE_RESET = 16'hffff;
+  localparam logic [15:0] BUCKET_MIN_RATE_RESET = 16'h0000;
+  localparam logic [15:0] BUCKET_MAX_RATE_RESET = 16'hffff;
   localparam logic [7:0] BUCKET_DEPTH_RESET = 8'hff;
   localparam int unsigned NUM_ERR_CODE = 16;
   localparam logic [NUM_ERR_CODE-1:0] ERR_ENABLE_RESET = 16'hfffe;
@@ -127,6 +140,7 @@ module ahn_regs
   logic hit_sf_poison_clear;
   logic hit_err_enable;
   logic hit_err_clear;
+  logic hit_mon_control;
   logic mapped;
   logic read_only;
   logic [31:0] read_data;
@@ -176,6 +190,7 @@ module ahn_regs
   assign hit_sf_poison_clear = address == SF_POISON_CLEAR_ADDR;
   assign hit_err_enable = address == ERR_ENABLE_ADDR;
   assign hit_err_clear = address == ERR_CLEAR_ADDR;
+  assign hit_mon_control = address == MON_CONTROL_ADDR;
 
   // Read mux
   // Write-only registers read as zero, and their entry here only marks them mapped.
@@ -211,7 +226,8 @@ module ahn_regs
     end else if (address == SF_UNCORRECTABLE_COUNT_ADDR) begin
       read_data = sf_uncorrectable_count_r;
       read_only = 1'b1;
-    end else if (hit_count_clear || hit_sf_reinit || hit_sf_poison_clear || hit_err_clear) begin
+    end else if (hit_count_clear || hit_sf_reinit || hit_sf_poison_clear || hit_err_clear ||
+                 hit_mon_control) begin
       read_data = '0;
     end else if (address == SF_STATUS_ADDR) begin
       read_data[1:0] = {i_sf_stat.poison_overflow, i_sf_stat.init_done};
@@ -241,6 +257,16 @@ module ahn_regs
       read_only = 1'b1;
     end else if (address == ERR_LOG_TXN_ADDR) begin
       read_data[TXN_W-1:0] = log_txn_id_r;
+      read_only = 1'b1;
+    end else if (in_block(address, MON_TRACKERS_BASE, NUM_PART)) begin
+      read_data[16+:ID_W] = i_mon_trackers_peak[part];
+      read_data[ID_W-1:0] = i_mon_trackers[part];
+      read_only = 1'b1;
+    end else if (in_block(address, MON_READS_BASE, NUM_PART)) begin
+      read_data = i_mon_reads[part];
+      read_only = 1'b1;
+    end else if (in_block(address, MON_WRITES_BASE, NUM_PART)) begin
+      read_data = i_mon_writes[part];
       read_only = 1'b1;
     end else begin
       mapped = 1'b0;
@@ -308,8 +334,8 @@ module ahn_regs
       for (int p = 0; p < NUM_PART; p++) begin
         quota_min_r[p] <= '0;
         quota_max_r[p] <= QUOTA_MAX_RESET;
-        bucket_min_rate_r[p] <= BUCKET_RATE_RESET;
-        bucket_max_rate_r[p] <= BUCKET_RATE_RESET;
+        bucket_min_rate_r[p] <= BUCKET_MIN_RATE_RESET;
+        bucket_max_rate_r[p] <= BUCKET_MAX_RATE_RESET;
         bucket_min_depth_r[p] <= BUCKET_DEPTH_RESET;
         bucket_max_depth_r[p] <= BUCKET_DEPTH_RESET;
       end
@@ -462,6 +488,17 @@ module ahn_regs
   end
 
   assign o_sf_ctrl = sf_ctrl_r;
+
+  // Monitor commands
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_mon_snapshot <= 1'b0;
+      o_mon_clear <= 1'b0;
+    end else begin
+      o_mon_snapshot <= write_commit && hit_mon_control && write_value_r[0];
+      o_mon_clear <= write_commit && hit_mon_control && write_value_r[1];
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Protection attributes are not checked, and the byte offset of a word access is ignored.

@@ -190,6 +190,8 @@ module ahn_top
   logic                          binv_mem_req_ready;
   logic                          mem_done_valid;
   mem_done_t                     mem_done;
+  logic                          mem_issue_valid;
+  mem_req_t                      mem_issue;
 
   // Data buffer
   logic                          db_send_valid      [ DB_CLIENTS];
@@ -203,8 +205,14 @@ module ahn_top
   id_mask_t                      expect_snp_data;
   id_mask_t                      expect_mem_data;
 
-  // Registers and errors
+  // Registers, errors and monitors
   cfg_t                          cfg;
+  logic [NUM_PART-1:0][ID_W-1:0] mon_trackers;
+  logic [NUM_PART-1:0][ID_W-1:0] mon_trackers_peak;
+  logic [NUM_PART-1:0][    31:0] mon_reads;
+  logic [NUM_PART-1:0][    31:0] mon_writes;
+  logic                          mon_snapshot;
+  logic                          mon_clear;
   err_event_t                    err                [NUM_ERR_SRC];
 
   // RXREQ takes no request until the filter has initialized.
@@ -536,6 +544,10 @@ module ahn_top
       .i_sent           (db_sent),
       .i_retire_valid   (retire_valid),
       .i_retire         (retire),
+      .i_found_valid    (found_valid),
+      .i_found          (found),
+      .o_issue_valid    (mem_issue_valid),
+      .o_issue          (mem_issue),
       .o_expect_mem_data(expect_mem_data),
       .i_cfg            (cfg),
       .o_err            (err[ERR_SRC_MEMPORT])
@@ -560,7 +572,31 @@ module ahn_top
       .i_ingress_stat(ingress_stat),
       .i_sf_stat     (sf_stat),
       .o_sf_ctrl     (sf_ctrl),
+      .i_mon_trackers     (mon_trackers),
+      .i_mon_trackers_peak(mon_trackers_peak),
+      .i_mon_reads        (mon_reads),
+      .i_mon_writes       (mon_writes),
+      .o_mon_snapshot     (mon_snapshot),
+      .o_mon_clear        (mon_clear),
       .o_irq         (o_irq)
+  );
+
+  // Partition monitors
+  ahn_part_mon u_part_mon (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc_valid  (alloc_valid),
+      .i_alloc        (alloc),
+      .i_retire_valid (retire_valid),
+      .i_retire       (retire),
+      .i_issue_valid  (mem_issue_valid),
+      .i_issue        (mem_issue),
+      .i_snapshot     (mon_snapshot),
+      .i_clear        (mon_clear),
+      .o_trackers     (mon_trackers),
+      .o_trackers_peak(mon_trackers_peak),
+      .o_reads        (mon_reads),
+      .o_writes       (mon_writes)
   );
 
   // AXI4 manager, not built in this release. Its outputs are held at zero.

@@ -1,4 +1,7 @@
 ahn_snoop.sv
 ahn_databuf.sv
 ahn_mem_queue.sv
+ahn_bwreg.sv
+ahn_mem_sched.sv
 ahn_memport_mesh.sv
+ahn_part_mon.sv

@@ -30,7 +30,8 @@
 #define AHN_BUCKET_MIN_RATE(p)           (0x100u + 4u * (p))
 #define AHN_BUCKET_MAX_RATE(p)           (0x140u + 4u * (p))
 #define AHN_BUCKET_RATE_MASK             0xffffu
-#define AHN_BUCKET_RATE_RESET            0xffffu
+#define AHN_BUCKET_MIN_RATE_RESET        0x0000u
+#define AHN_BUCKET_MAX_RATE_RESET        0xffffu
 #define AHN_BUCKET_DEPTH(p)              (0x180u + 4u * (p))
 #define AHN_BUCKET_DEPTH_MIN_SHIFT       0u
 #define AHN_BUCKET_DEPTH_MAX_SHIFT       8u
@@ -108,8 +109,15 @@
 #define AHN_ERR_UNIT_SF                  4u
 #define AHN_ERR_UNIT_DATABUF             5u
 
-/* Monitor registers */
-#define AHN_MONITOR_BASE                 0x800u
-#define AHN_MONITOR_LAST                 0xffcu
+/* Partition monitors, read from the last snapshot */
+#define AHN_MON_TRACKERS(p)              (0x800u + 4u * (p))
+#define AHN_MON_TRACKERS_CURRENT_SHIFT   0u
+#define AHN_MON_TRACKERS_PEAK_SHIFT      16u
+#define AHN_MON_TRACKERS_MASK            0x7fu
+#define AHN_MON_READS(p)                 (0x840u + 4u * (p))
+#define AHN_MON_WRITES(p)                (0x880u + 4u * (p))
+#define AHN_MON_CONTROL                  0x8c0u
+#define AHN_MON_CONTROL_SNAPSHOT         (1u << 0)
+#define AHN_MON_CONTROL_CLEAR            (1u << 1)
 
 #endif /* AHN_REGS_H */

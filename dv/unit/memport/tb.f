@@ -1,4 +1,6 @@
 -F rtl/common.f
 rtl/ahn_mem_queue.sv
+rtl/ahn_bwreg.sv
+rtl/ahn_mem_sched.sv
 rtl/ahn_memport_mesh.sv
 dv/unit/memport/tb_memport.sv

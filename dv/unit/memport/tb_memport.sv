@@ -39,6 +39,10 @@ module tb_memport;
   dat_sent_t  sent;
   logic       retire_valid;
   retire_t    retire;
+  logic       found_valid;
+  hazard_found_t found;
+  logic       issue_valid;
+  mem_req_t   issue;
   id_mask_t   expect_mem;
   cfg_t       cfg;
   err_event_t err;
@@ -70,6 +74,10 @@ module tb_memport;
       .i_sent           (sent),
       .i_retire_valid   (retire_valid),
       .i_retire         (retire),
+      .i_found_valid    (found_valid),
+      .i_found          (found),
+      .o_issue_valid    (issue_valid),
+      .o_issue          (issue),
       .o_expect_mem_data(expect_mem),
       .i_cfg            (cfg),
       .o_err            (err)
@@ -333,8 +341,15 @@ module tb_memport;
     sent = '0;
     retire_valid = 1'b0;
     retire = '0;
+    found_valid = 1'b0;
+    found = '0;
     cfg = '0;
     cfg.mem_slots = 7'd8;
+    for (int p = 0; p < NUM_PART; p++) begin
+      cfg.bucket_max_rate[p] = 16'hffff;
+      cfg.bucket_min_depth[p] = 8'hff;
+      cfg.bucket_max_depth[p] = 8'hff;
+    end
     for (int id = 0; id < NUM_ID; id++) txreq_first[id] = -1;
     step(4);
     rst_n <= 1'b1;
@@ -437,6 +452,7 @@ module tb_memport;
       queued[2] = make_req(77, MEM_READ_DMT, 46'h12);
       queued[3] = make_req(10, MEM_READ_HOME, 46'h13);
       queued[4] = make_req(60, MEM_WRITE_FULL, 46'h14);
+      queued[4].qos = 4'h8;
       push(1'b0, queued[0]);
       push(1'b1, queued[1]);
       push(1'b0, queued[2]);
@@ -556,6 +572,137 @@ module tb_memport;
       subordinate_rsp(RSP_COMP, 90, SN, 12'h000, RESPERR_OK);
       data_sent(90, DB_CLIENT_MEMPORT);
       check_done(90, MEM_WRITE_FULL, 1'b0, 4);
+    end
+    check_quiet();
+
+    // Responses on the sink DBID are dropped without a log entry
+    phase = "sink_dbid_dropped";
+    subordinate_rsp(RSP_COMP, 12'hfff, SN, 12'h000, RESPERR_OK);
+    subordinate_rsp(RSP_DBID_RESP, 12'hfff, SN, 12'h004, RESPERR_OK);
+    subordinate_rsp(RSP_COMP, 12'hfff, SN, 12'h000, RESPERR_NDERR);
+    check_quiet();
+
+    // Partitions with minimum tokens go ahead of older requests of others
+    phase = "regulator_minimum_first";
+    cfg.mem_slots <= 7'd1;
+    cfg.bucket_min_rate[1] <= 16'hffff;
+    step(4);
+    begin
+      mem_req_t blocker;
+      mem_req_t older;
+      mem_req_t newer;
+      blocker = make_req(64, MEM_READ_DMT, 46'h50);
+      older = make_req(66, MEM_READ_DMT, 46'h51);
+      newer = make_req(81, MEM_READ_DMT, 46'h52);
+      older.qos = 4'h4;
+      newer.qos = 4'h4;
+      push(1'b0, blocker);
+      push(1'b0, older);
+      push(1'b0, newer);
+      check_txreq(blocker);
+      step(4);
+      retire_id(64);
+      check_txreq(newer);
+      retire_id(81);
+      check_txreq(older);
+      retire_id(66);
+    end
+    cfg.bucket_min_rate[1] <= 16'h0000;
+    check_quiet();
+
+    // Class 3 goes first within a group
+    phase = "regulator_top_class_first";
+    begin
+      mem_req_t blocker;
+      mem_req_t low;
+      mem_req_t top;
+      blocker = make_req(64, MEM_READ_DMT, 46'h53);
+      low = make_req(67, MEM_READ_DMT, 46'h54);
+      top = make_req(68, MEM_READ_DMT, 46'h55);
+      low.qos = 4'h4;
+      top.qos = 4'hd;
+      push(1'b0, blocker);
+      push(1'b0, low);
+      push(1'b0, top);
+      check_txreq(blocker);
+      step(4);
+      retire_id(64);
+      check_txreq(top);
+      retire_id(68);
+      check_txreq(low);
+      retire_id(67);
+    end
+    check_quiet();
+
+    // A partition out of tokens waits for its refill: rate 1/16 line, depth 2
+    phase = "regulator_token_wait";
+    cfg.mem_slots <= 7'd8;
+    cfg.bucket_max_rate[5] <= 16'h1000;
+    cfg.bucket_max_depth[5] <= 8'd2;
+    step(4);
+    begin
+      mem_req_t paced[4];
+      longint issued[4];
+      paced[0] = make_req(69, MEM_READ_DMT, 46'h60);
+      paced[1] = make_req(85, MEM_READ_DMT, 46'h61);
+      paced[2] = make_req(53, MEM_READ_DMT, 46'h62);
+      paced[3] = make_req(21, MEM_READ_DMT, 46'h63);
+      // A gap after each push, because back-to-back pushes on one port would
+      // schedule two updates of the valid in one time step.
+      for (int index = 0; index < 4; index++) begin
+        push(1'b0, paced[index]);
+        step();
+      end
+      for (int index = 0; index < 4; index++) begin
+        int waited;
+        waited = 0;
+        while (txreq_log.size() == 0) begin
+          step();
+          if (++waited > 40) $fatal(1, "%s: request %0d never issued", phase, index);
+        end
+        issued[index] = txreq_log[0].cycle;
+        check_txreq(paced[index]);
+      end
+      expect_true(issued[1] - issued[0] <= 3, "the two tokens of the depth spent at once");
+      expect_true(issued[2] - issued[1] >= 16 && issued[2] - issued[1] <= 20,
+                  $sformatf("third request one refill later (%0d cycles)", issued[2] - issued[1]));
+      expect_true(issued[3] - issued[2] >= 16 && issued[3] - issued[2] <= 20,
+                  $sformatf("fourth request one refill later (%0d cycles)", issued[3] - issued[2]));
+
+      // Back-invalidation writes and heads a back-invalidation waits on skip the buckets
+      phase = "regulator_bypass";
+      request = make_req(91, MEM_WRITE_FULL, 46'h64);
+      request.part_id = 4'd5;
+      request.bypass_tokens = 1'b1;
+      push(1'b1, request);
+      check_txreq(request);
+      found_valid <= 1'b1;
+      found.slot <= 3'd2;
+      found.hit <= 1'b1;
+      found.id <= id_t'(37);
+      step();
+      found_valid <= 1'b0;
+      request = make_req(37, MEM_READ_HOME, 46'h65);
+      push(1'b0, request);
+      check_txreq(request);
+      read_beat(37, 0, RESPERR_OK);
+      read_beat(37, 1, RESPERR_OK);
+      check_done(37, MEM_READ_HOME, 1'b0, 4);
+      request = make_req(5, MEM_READ_DMT, 46'h66);
+      push(1'b0, request);
+      step(10);
+      expect_true(txreq_log.size() == 0, "partition 5 in debt waits");
+      retire_id(37);
+      cfg.bucket_max_rate[5] <= 16'hffff;
+      cfg.bucket_max_depth[5] <= 8'hff;
+      check_txreq(request);
+      subordinate_rsp(RSP_DBID_RESP, 91, SN, 12'h005, RESPERR_OK);
+      check_send(91, 12'h005, DAT_BE_ALL, make_req(91, MEM_WRITE_FULL, 46'h64).qos);
+      data_sent(91, DB_CLIENT_MEMPORT);
+      subordinate_rsp(RSP_COMP, 91, SN, 12'h000, RESPERR_OK);
+      check_done(91, MEM_WRITE_FULL, 1'b0, 4);
+      for (int index = 0; index < 4; index++) retire_id(paced[index].id);
+      retire_id(5);
     end
     check_quiet();
 

@@ -39,7 +39,11 @@ module tb_regs;
     R_ERR_LOG_INFO,
     R_ERR_LOG_ADDR_LO,
     R_ERR_LOG_ADDR_HI,
-    R_ERR_LOG_TXN
+    R_ERR_LOG_TXN,
+    R_MON_TRACKERS,
+    R_MON_READS,
+    R_MON_WRITES,
+    R_MON_CONTROL
   } reg_kind_e;
 
   logic                           clk;
@@ -59,6 +63,12 @@ module tb_regs;
   ingress_stat_t                  ingress_stat;
   sf_stat_t                       sf_stat;
   sf_ctrl_t                       sf_ctrl;
+  logic [NUM_PART-1:0][ID_W-1:0]  mon_trackers;
+  logic [NUM_PART-1:0][ID_W-1:0]  mon_trackers_peak;
+  logic [NUM_PART-1:0][    31:0]  mon_reads;
+  logic [NUM_PART-1:0][    31:0]  mon_writes;
+  logic                           mon_snapshot;
+  logic                           mon_clear;
   logic                           irq;
 
   ahn_regs dut (
@@ -79,6 +89,12 @@ module tb_regs;
       .i_ingress_stat(ingress_stat),
       .i_sf_stat     (sf_stat),
       .o_sf_ctrl     (sf_ctrl),
+      .i_mon_trackers     (mon_trackers),
+      .i_mon_trackers_peak(mon_trackers_peak),
+      .i_mon_reads        (mon_reads),
+      .i_mon_writes       (mon_writes),
+      .o_mon_snapshot     (mon_snapshot),
+      .o_mon_clear        (mon_clear),
       .o_irq         (irq)
   );
 
@@ -104,7 +120,7 @@ module tb_regs;
   int unsigned QUOTA_MASK, QUOTA_MIN_RESET, QUOTA_MAX_RESET, QUOTA_MIN_SUM_MAX;
   int unsigned CLASS_WEIGHT_MASK, CLASS_WEIGHT_RESET, CLASS_AGE_LIMIT_MASK, CLASS_AGE_LIMIT_RESET;
   int unsigned MEM_SLOTS_MASK, MEM_SLOTS_RESET;
-  int unsigned BUCKET_RATE_MASK, BUCKET_RATE_RESET;
+  int unsigned BUCKET_RATE_MASK, BUCKET_MIN_RATE_RESET, BUCKET_MAX_RATE_RESET;
   int unsigned
       BUCKET_DEPTH_MIN_SHIFT, BUCKET_DEPTH_MAX_SHIFT, BUCKET_DEPTH_MASK, BUCKET_DEPTH_RESET;
   int unsigned COUNT_CLEAR_INGRESS, COUNT_CLEAR_SF;
@@ -115,7 +131,8 @@ module tb_regs;
   int unsigned LOG_CODE_SHIFT, LOG_CODE_MASK, LOG_UNIT_SHIFT, LOG_UNIT_MASK;
   int unsigned LOG_SRC_ID_SHIFT, LOG_SRC_ID_MASK, LOG_OVERFLOW, LOG_VALID;
   int unsigned LOG_ADDR_HI_MASK, LOG_TXN_MASK;
-  int unsigned MONITOR_BASE, MONITOR_LAST;
+  int unsigned MON_CURRENT_SHIFT, MON_PEAK_SHIFT, MON_TRACKERS_MASK;
+  int unsigned MON_CONTROL, MON_CONTROL_SNAPSHOT, MON_CONTROL_CLEAR;
   int unsigned                      CLASS_WEIGHT_SHIFT  [  NUM_CLASS];
 
   // Shadow model
@@ -141,6 +158,8 @@ module tb_regs;
   longint unsigned                  log_addr;
   int unsigned                      log_txn;
   bit                               expect_reinit;
+  bit                               expect_mon_snapshot;
+  bit                               expect_mon_clear;
   bit                               expect_poison_clear;
   int unsigned                      expect_poison_index;
 
@@ -185,7 +204,7 @@ module tb_regs;
   // Map construction
   task automatic add_register(input reg_kind_e kind, input int unsigned offset,
                               input int unsigned index);
-    require(offset % 4 == 0 && offset < MONITOR_BASE, $sformatf("offset %h", offset));
+    require(offset % 4 == 0 && offset < 4 * WORDS, $sformatf("offset %h", offset));
     require(kind_at[offset/4] == R_NONE, $sformatf("offset %h mapped twice", offset));
     kind_at[offset/4]  = kind;
     index_at[offset/4] = index;
@@ -213,7 +232,8 @@ module tb_regs;
     MEM_SLOTS_MASK = ahn_reg_constant("AHN_MEM_SLOTS_MASK");
     MEM_SLOTS_RESET = ahn_reg_constant("AHN_MEM_SLOTS_RESET");
     BUCKET_RATE_MASK = ahn_reg_constant("AHN_BUCKET_RATE_MASK");
-    BUCKET_RATE_RESET = ahn_reg_constant("AHN_BUCKET_RATE_RESET");
+    BUCKET_MIN_RATE_RESET = ahn_reg_constant("AHN_BUCKET_MIN_RATE_RESET");
+    BUCKET_MAX_RATE_RESET = ahn_reg_constant("AHN_BUCKET_MAX_RATE_RESET");
     BUCKET_DEPTH_MIN_SHIFT = ahn_reg_constant("AHN_BUCKET_DEPTH_MIN_SHIFT");
     BUCKET_DEPTH_MAX_SHIFT = ahn_reg_constant("AHN_BUCKET_DEPTH_MAX_SHIFT");
     BUCKET_DEPTH_MASK = ahn_reg_constant("AHN_BUCKET_DEPTH_MASK");
@@ -242,8 +262,12 @@ module tb_regs;
     LOG_VALID = ahn_reg_constant("AHN_ERR_LOG_VALID");
     LOG_ADDR_HI_MASK = ahn_reg_constant("AHN_ERR_LOG_ADDR_HI_MASK");
     LOG_TXN_MASK = ahn_reg_constant("AHN_ERR_LOG_TXN_MASK");
-    MONITOR_BASE = ahn_reg_constant("AHN_MONITOR_BASE");
-    MONITOR_LAST = ahn_reg_constant("AHN_MONITOR_LAST");
+    MON_CURRENT_SHIFT = ahn_reg_constant("AHN_MON_TRACKERS_CURRENT_SHIFT");
+    MON_PEAK_SHIFT = ahn_reg_constant("AHN_MON_TRACKERS_PEAK_SHIFT");
+    MON_TRACKERS_MASK = ahn_reg_constant("AHN_MON_TRACKERS_MASK");
+    MON_CONTROL = ahn_reg_constant("AHN_MON_CONTROL");
+    MON_CONTROL_SNAPSHOT = ahn_reg_constant("AHN_MON_CONTROL_SNAPSHOT");
+    MON_CONTROL_CLEAR = ahn_reg_constant("AHN_MON_CONTROL_CLEAR");
     for (int c = 0; c < NUM_CLASS; c++) begin
       CLASS_WEIGHT_SHIFT[c] = ahn_reg_offset("AHN_CLASS_WEIGHT_SHIFT", c);
     end
@@ -272,6 +296,10 @@ module tb_regs;
     add_register(R_ERR_LOG_ADDR_LO, ahn_reg_constant("AHN_ERR_LOG_ADDR_LO"), 0);
     add_register(R_ERR_LOG_ADDR_HI, ahn_reg_constant("AHN_ERR_LOG_ADDR_HI"), 0);
     add_register(R_ERR_LOG_TXN, ahn_reg_constant("AHN_ERR_LOG_TXN"), 0);
+    add_indexed(R_MON_TRACKERS, "AHN_MON_TRACKERS", NUM_PART);
+    add_indexed(R_MON_READS, "AHN_MON_READS", NUM_PART);
+    add_indexed(R_MON_WRITES, "AHN_MON_WRITES", NUM_PART);
+    add_register(R_MON_CONTROL, ahn_reg_constant("AHN_MON_CONTROL"), 0);
 
     for (int word = 0; word < WORDS; word++) begin
       if (kind_at[word] == R_NONE) begin
@@ -319,11 +347,12 @@ module tb_regs;
   function automatic bit is_read_only(input reg_kind_e kind);
     return kind inside {R_RETRY_COUNT, R_GRANT_COUNT, R_SF_CORRECTED_COUNT, R_SF_UNCORRECTABLE_COUNT,
                         R_SF_STATUS, R_SF_POISON, R_ERR_STATUS, R_ERR_LOG_INFO, R_ERR_LOG_ADDR_LO,
-                        R_ERR_LOG_ADDR_HI, R_ERR_LOG_TXN};
+                        R_ERR_LOG_ADDR_HI, R_ERR_LOG_TXN, R_MON_TRACKERS, R_MON_READS,
+                        R_MON_WRITES};
   endfunction
 
   function automatic bit is_write_only(input reg_kind_e kind);
-    return kind inside {R_COUNT_CLEAR, R_SF_REINIT, R_SF_POISON_CLEAR, R_ERR_CLEAR};
+    return kind inside {R_COUNT_CLEAR, R_SF_REINIT, R_SF_POISON_CLEAR, R_ERR_CLEAR, R_MON_CONTROL};
   endfunction
 
   // Model
@@ -331,8 +360,8 @@ module tb_regs;
     for (int p = 0; p < NUM_PART; p++) begin
       quota_min[p] = QUOTA_MIN_RESET;
       quota_max[p] = QUOTA_MAX_RESET;
-      bucket_min_rate[p] = BUCKET_RATE_RESET;
-      bucket_max_rate[p] = BUCKET_RATE_RESET;
+      bucket_min_rate[p] = BUCKET_MIN_RATE_RESET;
+      bucket_max_rate[p] = BUCKET_MAX_RATE_RESET;
       bucket_depth[p] = BUCKET_DEPTH_RESET;
     end
     class_weight = CLASS_WEIGHT_RESET;
@@ -355,6 +384,8 @@ module tb_regs;
     log_txn = 0;
     expect_reinit = 1'b0;
     expect_poison_clear = 1'b0;
+    expect_mon_snapshot = 1'b0;
+    expect_mon_clear = 1'b0;
   endfunction
 
   function automatic int unsigned model_read(input reg_kind_e kind, input int unsigned index);
@@ -387,6 +418,11 @@ module tb_regs;
       R_ERR_LOG_ADDR_LO: return log_addr[31:0];
       R_ERR_LOG_ADDR_HI: return int'(log_addr >> 32) & LOG_ADDR_HI_MASK;
       R_ERR_LOG_TXN: return log_txn;
+      R_MON_TRACKERS:
+      return (int'(mon_trackers[index]) << MON_CURRENT_SHIFT)
+          | (int'(mon_trackers_peak[index]) << MON_PEAK_SHIFT);
+      R_MON_READS: return mon_reads[index];
+      R_MON_WRITES: return mon_writes[index];
       default: return 0;
     endcase
   endfunction
@@ -468,6 +504,10 @@ module tb_regs;
         pending_clear_sf = (merged & COUNT_CLEAR_SF) != 0;
       end
       R_SF_REINIT: expect_reinit = (merged & SF_REINIT_START) != 0;
+      R_MON_CONTROL: begin
+        expect_mon_snapshot = (merged & MON_CONTROL_SNAPSHOT) != 0;
+        expect_mon_clear = (merged & MON_CONTROL_CLEAR) != 0;
+      end
       R_SF_POISON_CLEAR: begin
         expect_poison_clear = strb[0];
         if (strb[0]) begin
@@ -586,8 +626,14 @@ module tb_regs;
     if (expect_poison_clear) begin
       check(sf_ctrl.poison_clear_index == expect_poison_index, "poison clear index");
     end
+    check(mon_snapshot == expect_mon_snapshot, $sformatf(
+          "monitor snapshot pulse expected %0b seen %0b", expect_mon_snapshot, mon_snapshot));
+    check(mon_clear == expect_mon_clear, $sformatf(
+          "monitor clear pulse expected %0b seen %0b", expect_mon_clear, mon_clear));
     expect_reinit = 1'b0;
     expect_poison_clear = 1'b0;
+    expect_mon_snapshot = 1'b0;
+    expect_mon_clear = 1'b0;
     checks = checks_before + 1;
   endtask
 
@@ -837,8 +883,6 @@ module tb_regs;
       apb_write(unmapped_offsets[index], $urandom());
       check(seen_error, $sformatf("write of unmapped offset %h", unmapped_offsets[index]));
     end
-    check(kind_of(MONITOR_BASE) == R_NONE && kind_of(MONITOR_LAST) == R_NONE,
-          "monitor space unmapped");
   endtask
 
   task automatic case_counters();
@@ -1003,6 +1047,41 @@ module tb_regs;
     idle(2);
   endtask
 
+  // Monitor registers return the unit's snapshot, and the control register
+  // pulses its commands in the cycle after the access phase.
+  task automatic randomize_monitors();
+    for (int p = 0; p < NUM_PART; p++) begin
+      mon_trackers[p] = ID_W'($urandom());
+      mon_trackers_peak[p] = ID_W'($urandom());
+      mon_reads[p] = $urandom();
+      mon_writes[p] = $urandom();
+    end
+  endtask
+
+  task automatic case_monitors();
+    case_name = "monitors";
+    reset_for(2);
+    for (int round = 0; round < 4; round++) begin
+      randomize_monitors();
+      for (int p = 0; p < NUM_PART; p++) begin
+        apb_read(ahn_reg_offset("AHN_MON_TRACKERS", p));
+        apb_read(ahn_reg_offset("AHN_MON_READS", p));
+        apb_read(ahn_reg_offset("AHN_MON_WRITES", p));
+      end
+      expect_write(ahn_reg_offset("AHN_MON_READS", round), 0, 1'b1);
+      expect_write(ahn_reg_offset("AHN_MON_TRACKERS", round), 0, 1'b1);
+    end
+    expect_write(MON_CONTROL, MON_CONTROL_SNAPSHOT, 1'b0);
+    expect_write(MON_CONTROL, MON_CONTROL_CLEAR, 1'b0);
+    expect_write(MON_CONTROL, MON_CONTROL_SNAPSHOT | MON_CONTROL_CLEAR, 1'b0);
+    expect_write(MON_CONTROL, 0, 1'b0);
+    apb_transfer(1'b1, MON_CONTROL, MON_CONTROL_SNAPSHOT, 4'b1110);
+    check(!seen_error, "monitor control without strobe");
+    apb_read(MON_CONTROL);
+    check(!seen_error && seen_rdata == 0, "monitor control reads as zero");
+    idle(2);
+  endtask
+
   // Random accesses and events, with resets in mid-traffic
   task automatic case_random();
     case_name = "random";
@@ -1035,6 +1114,9 @@ module tb_regs;
       next_ingress.retry = 1'($urandom());
       next_ingress.retry_class = class_t'($urandom());
       next_corrected = $urandom_range(7) == 0;
+      if ($urandom_range(15) == 0) begin
+        randomize_monitors();
+      end
       apb_transfer($urandom_range(2) != 0, offset, data, strb);
       if ($urandom_range(3) == 0) begin
         next_ingress.grant = 1'b1;
@@ -1059,6 +1141,7 @@ module tb_regs;
     pending_status_clear = 0;
     pending_log_clear = 1'b0;
     sf_stat = '0;
+    randomize_monitors();
     clear_events();
     load_map();
     model_reset();
@@ -1072,6 +1155,7 @@ module tb_regs;
     case_counters();
     case_error_log();
     case_filter();
+    case_monitors();
     case_random();
 
     $display("tb_regs: %0d cycles", cycle);

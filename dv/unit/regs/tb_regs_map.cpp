@@ -29,7 +29,8 @@ const Constant kConstants[] = {
     CONSTANT(AHN_MEM_SLOTS_MASK),
     CONSTANT(AHN_MEM_SLOTS_RESET),
     CONSTANT(AHN_BUCKET_RATE_MASK),
-    CONSTANT(AHN_BUCKET_RATE_RESET),
+    CONSTANT(AHN_BUCKET_MIN_RATE_RESET),
+    CONSTANT(AHN_BUCKET_MAX_RATE_RESET),
     CONSTANT(AHN_BUCKET_DEPTH_MIN_SHIFT),
     CONSTANT(AHN_BUCKET_DEPTH_MAX_SHIFT),
     CONSTANT(AHN_BUCKET_DEPTH_MASK),
@@ -91,8 +92,12 @@ const Constant kConstants[] = {
     CONSTANT(AHN_ERR_UNIT_MEMPORT),
     CONSTANT(AHN_ERR_UNIT_SF),
     CONSTANT(AHN_ERR_UNIT_DATABUF),
-    CONSTANT(AHN_MONITOR_BASE),
-    CONSTANT(AHN_MONITOR_LAST),
+    CONSTANT(AHN_MON_TRACKERS_CURRENT_SHIFT),
+    CONSTANT(AHN_MON_TRACKERS_PEAK_SHIFT),
+    CONSTANT(AHN_MON_TRACKERS_MASK),
+    CONSTANT(AHN_MON_CONTROL),
+    CONSTANT(AHN_MON_CONTROL_SNAPSHOT),
+    CONSTANT(AHN_MON_CONTROL_CLEAR),
 };
 
 }  // namespace
@@ -119,6 +124,9 @@ extern "C" unsigned ahn_reg_offset(const char *name, int index) {
   if (std::strcmp(name, "AHN_GRANT_COUNT") == 0) return AHN_GRANT_COUNT(i);
   if (std::strcmp(name, "AHN_SF_POISON") == 0) return AHN_SF_POISON(i);
   if (std::strcmp(name, "AHN_ERR_BIT") == 0) return AHN_ERR_BIT(i);
+  if (std::strcmp(name, "AHN_MON_TRACKERS") == 0) return AHN_MON_TRACKERS(i);
+  if (std::strcmp(name, "AHN_MON_READS") == 0) return AHN_MON_READS(i);
+  if (std::strcmp(name, "AHN_MON_WRITES") == 0) return AHN_MON_WRITES(i);
   std::fprintf(stderr, "tb_regs: %s is not an indexed name of the register header\n", name);
   std::abort();
 }

@@ -1,0 +1,285 @@
+// Bandwidth regulator. Each partition has a minimum and a maximum token
+// bucket, refilled every cycle by its rate up to its depth and charged one
+// line per memory request. Every cycle we sort the waiting requests into
+// priority levels (back-invalidation work, then partitions holding minimum
+// tokens, then partitions holding maximum tokens, class 3 first inside each)
+// and register the first non-empty level as the eligible mask, from which the
+// memory queue picks the oldest.
+module ahn_bwreg
+  import ahn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */  // only the bucket rates and depths are read here
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Requests taken by the memory port
+    input logic     i_push_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the memory operation and return fields are not graded
+    input mem_req_t i_push,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     i_push_wait,
+
+    // Heads that a back-invalidation slot waits on
+    input logic          i_found_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the slot number does not matter here
+    input hazard_found_t i_found,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          i_retire_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // a retirement is matched by ID alone
+    input retire_t       i_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Issue decisions
+    input  id_mask_t i_pending,
+    output id_mask_t o_eligible,
+    output logic     o_push_allowed,
+    input  logic     i_issue,
+    input  id_t      i_issue_id
+);
+
+  localparam int unsigned FRAC_W = 16;
+  localparam int unsigned INT_W = 10;
+  localparam int unsigned BUCKET_W = INT_W + FRAC_W;
+  localparam int unsigned LEVELS = 5;
+
+  typedef logic signed [BUCKET_W-1:0] bucket_t;
+  typedef logic signed [INT_W-1:0] whole_t;
+
+  // A bucket never drops below this many lines, so the debt of a partition
+  // that keeps issuing on its other bucket stays bounded.
+  localparam whole_t FLOOR = -whole_t'(256);
+
+  // Per-ID request attributes
+  part_t    [NUM_ID-1:0] part_r;
+  id_mask_t              top_r;
+  id_mask_t              bypass_r;
+  id_mask_t              binv_head_r;
+  id_mask_t              push_hit;
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      push_hit[id] = i_push_valid && (i_push.id == id_t'(id));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (push_hit[id]) begin
+        part_r[id]   <= i_push.part_id;
+        top_r[id]    <= i_push.qos[QOS_W-1-:CLASS_W] == CLASS_W'(TOP_CLASS);
+        bypass_r[id] <= i_push.bypass_tokens;
+      end
+    end
+  end
+
+  // Back-invalidation heads
+  // A head found by a slot search keeps its mark until it retires, so any
+  // memory request it makes meanwhile skips the token test.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      binv_head_r <= '0;
+    end else begin
+      for (int id = 0; id < NUM_ID; id++) begin
+        if (i_retire_valid && (i_retire.id == id_t'(id))) begin
+          binv_head_r[id] <= 1'b0;
+        end else if (i_found_valid && i_found.hit && (i_found.id == id_t'(id))) begin
+          binv_head_r[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Buckets
+  // ------------------------------------------------------------------
+
+  bucket_t [NUM_PART-1:0] min_bucket_r;
+  bucket_t [NUM_PART-1:0] max_bucket_r;
+  logic    [NUM_PART-1:0] charge_r;
+  logic    [NUM_PART-1:0] charge;
+  logic    [NUM_PART-1:0] min_token;
+  logic    [NUM_PART-1:0] max_token;
+  logic    [NUM_PART-1:0] min_last_r;
+  logic    [NUM_PART-1:0] max_last_r;
+  logic                   issue_charged;
+
+  function automatic bucket_t refill(input bucket_t level, input logic [15:0] rate,
+                                     input logic [7:0] depth, input logic take);
+    bucket_t sum;
+    bucket_t sum_taken;
+    whole_t  cap;
+    logic    full;
+
+    sum = level + bucket_t'({{INT_W{1'b0}}, rate});
+    sum_taken = level + bucket_t'({{INT_W{1'b1}}, rate});
+    cap = whole_t'({2'b00, depth});
+    full = !sum[BUCKET_W-1] && (sum[BUCKET_W-1-:INT_W] >= cap);
+    if (full) begin
+      refill = {take ? cap - whole_t'(1) : cap, FRAC_W'(0)};
+    end else begin
+      refill = take ? sum_taken : sum;
+    end
+  endfunction
+
+  // Whole tokens left after the charge that is still on its way in
+  function automatic logic has_tokens(input whole_t whole, input logic charged, input whole_t count);
+    has_tokens = whole >= count + whole_t'(charged);
+  endfunction
+
+  // Back-invalidation writes are charged to no partition. A request sent in
+  // the cycle it arrives has no attributes stored yet.
+  part_t issue_part;
+  logic  issue_bypass;
+
+  assign issue_part = push_hit[i_issue_id] ? i_push.part_id : part_r[i_issue_id];
+  assign issue_bypass = push_hit[i_issue_id] ? i_push.bypass_tokens : bypass_r[i_issue_id];
+  assign issue_charged = i_issue && !issue_bypass;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      charge[p] = issue_charged && (issue_part == part_t'(p));
+    end
+  end
+
+  // The charge reaches the buckets a cycle after the issue, which keeps the
+  // refill adders off the pick path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_r <= '0;
+      min_bucket_r <= '0;
+      max_bucket_r <= '0;
+    end else begin
+      charge_r <= charge;
+      for (int p = 0; p < NUM_PART; p++) begin
+        min_bucket_r[p] <= refill(min_bucket_r[p], i_cfg.bucket_min_rate[p], i_cfg.bucket_min_depth[p],
+                                  charge_r[p] && (min_bucket_r[p][BUCKET_W-1-:INT_W] != FLOOR));
+        max_bucket_r[p] <= refill(max_bucket_r[p], i_cfg.bucket_max_rate[p], i_cfg.bucket_max_depth[p],
+                                  charge_r[p] && (max_bucket_r[p][BUCKET_W-1-:INT_W] != FLOOR));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      min_token[p] = has_tokens(min_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1);
+      max_token[p] = has_tokens(max_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1);
+    end
+  end
+
+  // Partitions down to their last whole token, for the correction below
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      min_last_r <= '0;
+      max_last_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        min_last_r[p] <= min_token[p] && !has_tokens(min_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 2);
+        max_last_r[p] <= max_token[p] && !has_tokens(max_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 2);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Priority levels
+  // ------------------------------------------------------------------
+
+  id_mask_t              waiting;
+  id_mask_t              min_ok;
+  id_mask_t              max_ok;
+  id_mask_t              top;
+  id_mask_t              skip;
+  id_mask_t [LEVELS-1:0] level;
+  id_mask_t              eligible_nxt;
+  id_mask_t              eligible_r;
+  logic     [       2:0] level_nxt;
+  logic     [       2:0] level_r;
+  logic     [NUM_PART-1:0] spent;
+  id_mask_t              spent_id;
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      part_t part;
+
+      part = push_hit[id] ? i_push.part_id : part_r[id];
+      waiting[id] = i_pending[id] || (push_hit[id] && i_push_wait);
+      min_ok[id] = min_token[part];
+      max_ok[id] = max_token[part];
+      top[id] = push_hit[id] ? (i_push.qos[QOS_W-1-:CLASS_W] == CLASS_W'(TOP_CLASS)) : top_r[id];
+      skip[id] = binv_head_r[id] || (push_hit[id] ? i_push.bypass_tokens : bypass_r[id]);
+    end
+
+    level[0] = waiting & skip;
+    level[1] = waiting & min_ok & top;
+    level[2] = waiting & min_ok & ~top;
+    level[3] = waiting & max_ok & top;
+    level[4] = waiting & max_ok & ~top;
+
+    eligible_nxt = '0;
+    level_nxt = '0;
+    for (int l = LEVELS - 1; l >= 0; l--) begin
+      if (level[l] != '0) begin
+        eligible_nxt = level[l];
+        level_nxt = 3'(l);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eligible_r <= '0;
+      level_r <= '0;
+    end else begin
+      eligible_r <= eligible_nxt;
+      level_r <= level_nxt;
+    end
+  end
+
+  // The registered mask does not know of the issue in the cycle it was built.
+  // A partition that spent its last whole token of the mask's bucket then is
+  // held back for this cycle, so no bucket is overdrawn.
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      unique case (level_r)
+        3'd1, 3'd2: spent[p] = charge_r[p] && min_last_r[p];
+        3'd3, 3'd4: spent[p] = charge_r[p] && max_last_r[p];
+        default: spent[p] = 1'b0;
+      endcase
+    end
+    for (int id = 0; id < NUM_ID; id++) begin
+      spent_id[id] = spent[part_r[id]];
+    end
+  end
+
+  assign o_eligible = eligible_r & ~spent_id;
+
+  // A request that arrives while nothing waits may go at once if it passes
+  // the token test.
+  assign o_push_allowed = i_push.bypass_tokens || binv_head_r[i_push.id] ||
+                          min_token[i_push.part_id] || max_token[i_push.part_id];
+
+`ifndef SYNTHESIS
+  a_charge_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charge));
+  a_eligible_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (eligible_nxt & ~waiting) == '0);
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_bucket_checks
+    a_min_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $signed(min_bucket_r[p][BUCKET_W-1-:INT_W]) >= FLOOR);
+    a_max_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $signed(max_bucket_r[p][BUCKET_W-1-:INT_W]) >= FLOOR);
+    a_min_depth :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |=> min_bucket_r[p] <= bucket_t'({2'b00, $past(i_cfg.bucket_min_depth[p]), FRAC_W'(0)}));
+    a_max_depth :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |=> max_bucket_r[p] <= bucket_t'({2'b00, $past(i_cfg.bucket_max_depth[p]), FRAC_W'(0)}));
+  end
+`endif
+
+endmodule
