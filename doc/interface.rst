@@ -255,9 +255,20 @@ at a line-aligned address.
 
 Home IDs that share an AXI ID are kept in issue order by the home, so the
 memory must return responses in order per ID, as AXI requires. Responses of
-different IDs may come in any order. W beats follow AW order and never
-precede their AW. The home may hold ``o_axi_rready`` and ``o_axi_bready``
-low at any time.
+different IDs may come in any order, and R beats of different bursts may be
+interleaved. W beats follow AW order, and the first W beat of a burst is
+never accepted before its AW (the same cycle is allowed). The home may hold
+``o_axi_rready`` and ``o_axi_bready`` low at any time. Every valid and ready
+of the port is low while ``i_rst_n`` is low.
+
+The home counts R beats and ignores RLAST, and it reads only bit 1 of RRESP
+and BRESP (OKAY and EXOKAY are treated alike). A read whose line the tracker
+would have sent by DMT in MESH becomes a home read, and the home then sends
+the CompData to R from its buffer with the fields the subordinate would have
+used (TxnID R's, DBID the home ID, Resp as requested). An R or B beat on an
+AXI ID with nothing outstanding is dropped and logged. Memory errors of the AXI
+port are logged with source node 0 and TxnID the home ID, and an
+unexpected R or B with TxnID the AXI ID.
 
 APB4 and interrupt
 ------------------
@@ -1717,44 +1728,84 @@ Memory slots
 
 At most ``mem_slots`` memory requests are outstanding. A read holds its
 slot until its data has reached the buffer, or for a DMT read until its ID
-retires, and a write holds its slot until it is confirmed. Back-invalidation
-writes use slots too, which cannot deadlock because memory always answers.
-The reset value of 96 covers every ID, so the limit holds nothing back
-until software lowers it.
+retires, and a write holds its slot until it is confirmed (Comp in MESH, B
+in AXI). In AXI every read holds its slot until its second R beat has been
+taken. Back-invalidation writes use slots too, which cannot deadlock because
+memory always answers. The reset value of 96 covers every ID, so the limit
+holds nothing back until software lowers it.
 
 Bandwidth regulation
 --------------------
 
-The bandwidth regulator is not built yet. Until it is, memory requests
-issue oldest first within the memory slot limit, with no token check. The
-intended rules follow.
-
 Each partition has a minimum and a maximum token bucket counted in lines,
 with 16 fractional bits. Every cycle each bucket gains its rate (in units of
-2\ :sup:`-16` lines per cycle) up to its depth (in whole lines). Every memory
-request costs one line from both buckets of its partition, and a bucket
-charged below zero stays negative until refilled. Each cycle, if a memory
-slot is free, the scheduler issues the oldest request of the first group
-that has one:
+2\ :sup:`-16` lines per cycle) up to its depth (in whole lines). Buckets are
+empty after reset, and a bucket above a lowered depth drops to the depth in
+the next cycle. Every memory request costs one line from both buckets of its
+partition when it is sent, and a bucket charged below zero stays negative
+until refilled, but never falls below -256 lines (a charge that would take
+it lower is not taken).
+
+Each cycle, if a memory slot is free, the scheduler sends the oldest
+request of the first of these levels that has one:
 
 1. back-invalidation writes, and requests of a head that a
-   back-invalidation slot waits on (these skip the token check, and a head's
-   request still charges its partition as debt),
-2. requests whose partition holds at least one minimum token,
-3. requests whose partition holds at least one maximum token.
+   back-invalidation slot waits on,
+2. class 3 requests of partitions holding at least one minimum token,
+3. other requests of partitions holding at least one minimum token,
+4. class 3 requests of partitions holding at least one maximum token,
+5. other requests of partitions holding at least one maximum token.
 
-Within groups 2 and 3, class 3 goes ahead of the others. A partition with
-fewer than one token in both buckets waits. A maximum rate of 0 and a
-maximum depth of 0 are refused by the registers. A partition cannot be shut
-out of memory, because a maximum quota of 0 is refused as well.
+A partition with less than one whole token in both buckets waits. Level 1
+skips the token test. Back-invalidation writes are charged to no partition,
+and a head's request is charged to its partition as debt. A head stays in
+level 1 from the moment a back-invalidation slot finds it until it retires.
+
+The scheduler sorts the waiting requests into levels one cycle ahead, so a
+request sent while others wait leaves at least one cycle after it arrived,
+and a level that has just emptied can leave one cycle without a send. A
+request that arrives while nothing waits and a slot is free is sent at
+once if its partition has a token. A bucket is tested after the charges of
+earlier cycles, so a partition never sends on a token it has already spent.
+
+For example, a partition with a maximum rate of 0x1000 (1/16 line per
+cycle) and a maximum depth of 2, and no minimum rate, can send two requests
+back to back from a full bucket, and then one every 16 cycles. A request
+waits at most four cycles beyond the cycle in which its bucket reaches one
+whole line, if a slot is free.
+
+The reset values give no partition a minimum (rate 0) and every partition a
+maximum rate just below one line per cycle with a depth of 255 lines, so
+memory is served oldest first, class 3 ahead, until software programs the
+buckets. A maximum rate of 0 and a maximum depth of 0 are refused by the
+registers. A partition cannot be shut out of memory, because a maximum
+quota of 0 is refused as well.
 
 Monitors
 --------
 
-Each partition has four monitors, readable over APB: trackers in use (u[p],
-credits held included), integrated occupancy (u[p] summed every cycle),
-memory lines read and memory lines written. A memory request counts one
-line, partial or not. Back-invalidation writes are charged to no partition.
+Each partition has three monitors, read over APB from a snapshot that
+software takes (see the register chapter):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Monitor
+     - Counts
+   * - trackers held, current and peak
+     - IDs held by the partition's transactions, from the cycle after the
+       ingress accepts a request to the cycle after it retires. Credits
+       granted but not yet spent are not counted, although admission counts
+       them in u[p]. The peak is the highest count since reset or the last
+       clear.
+   * - memory lines read
+     - memory read requests of the partition, DMT or home, when sent
+   * - memory lines written
+     - memory write requests of the partition, full or partial, when sent
+
+Back-invalidation writes are charged to no partition. A request from a head
+that a back-invalidation slot waits on counts for its partition.
 
 Exclusive monitors
 ==================
@@ -1850,6 +1901,9 @@ Where requests meet
      - Responses return in issue order per AXI ID, and the home matches
        them in that order. A read and a write of one line are never
        outstanding together.
+   * - A requester data beat and an AXI R beat for the buffer in one cycle
+     - The RXDAT beat is taken and RREADY is low in the next cycle. Order
+       is free, because the merge rank decides each byte.
    * - A freed ID, a waiting retry and a new arrival
      - An admissible arrival takes the ID first, because the head request
        is decided before the grant. The grant waits for the next free ID.
@@ -1926,9 +1980,11 @@ Errors
      - The write data is not written to memory
      - not logged
    * - Response, CompAck or data for an ID or opcode that does not expect
-       it
-     - dropped
-     - ERR_UNEXPECTED_RSP or ERR_UNEXPECTED_DAT
+       it, a data beat with DataID 2 or 3, write data from a node other
+       than the requester, a repeated write data or memory data beat, and
+       an AXI R or B on an AXI ID with nothing outstanding
+     - dropped, and never merged into the buffer
+     - ERR_UNEXPECTED_RSP (B) or ERR_UNEXPECTED_DAT (R)
    * - Anything on TxnID 0xFFF
      - dropped
      - not logged

@@ -62,7 +62,7 @@ the poisoned-way table entry (0 to 3).
    * - 0x100 + 4p
      - BUCKET_MIN_RATE(p)
      - RW
-     - 0xFFFF
+     - 0
      - [15:0] minimum bucket refill, 2\ :sup:`-16` lines per cycle
    * - 0x140 + 4p
      - BUCKET_MAX_RATE(p)
@@ -155,11 +155,29 @@ the poisoned-way table entry (0 to 3).
      - RO
      - 0
      - [11:0] TxnID
+   * - 0x800 + 4p
+     - MON_TRACKERS(p)
+     - RO
+     - 0
+     - [6:0] CURRENT, [22:16] PEAK trackers held by partition p
+   * - 0x840 + 4p
+     - MON_READS(p)
+     - RO
+     - 0
+     - memory lines read by partition p
+   * - 0x880 + 4p
+     - MON_WRITES(p)
+     - RO
+     - 0
+     - memory lines written by partition p
+   * - 0x8C0
+     - MON_CONTROL
+     - WO
+     -
+     - [0] SNAPSHOT, [1] CLEAR
 
-Offsets 0x800 to 0xFFC are kept for the partition monitors. Until those
-registers exist, an access there answers PSLVERR like every other unmapped
-offset. The software header ``sw/ahn_regs.h`` carries the same offsets,
-field positions and reset values.
+The software header ``sw/ahn_regs.h`` carries the same offsets, field
+positions and reset values.
 
 Refused writes
 --------------
@@ -208,6 +226,28 @@ reports a corrected or an uncorrectable error.
 Writing COUNT_CLEAR with INGRESS or SF set clears that group. An event in
 the cycle of the clearing access phase is counted after the clear, so the
 counter then reads 1.
+
+Partition monitors
+------------------
+
+The monitor registers show a snapshot, not the live counts, so that all 16
+partitions can be read as of one cycle. A write to MON_CONTROL with
+SNAPSHOT set copies the live values into the snapshot in the cycle after
+its access phase. The snapshot holds the values at the start of that cycle,
+and it is all zero after reset.
+
+A write with CLEAR set acts in the same cycle as SNAPSHOT: the live line
+counts restart from the events of that cycle (so an event there counts 1),
+and PEAK restarts from the current tracker count at the end of that cycle.
+CURRENT is never cleared. With both bits set, the snapshot takes the values
+from before the clear. The line counts are 32 bits wide and wrap to zero
+past 0xFFFFFFFF. What the monitors count is given under Monitors in the
+Partitions section.
+
+For example, software that wants the lines read by every partition over a
+period writes SNAPSHOT and CLEAR together at its start (discarding the
+snapshot), then SNAPSHOT at its end, and reads MON_READS(0) to
+MON_READS(15).
 
 Snoop filter control
 --------------------

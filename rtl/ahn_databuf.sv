@@ -2,21 +2,24 @@
 //
 // Each ID owns one 64-byte line, kept as two 256-bit beats in two 1R1W banks
 // (beat 0 and beat 1) with the requester, snoop and memory byte masks of every
-// line in flops. Every RXDAT beat that its owner expects is merged by source
-// rank, and a beat that does not rewrite its whole word reads the old word in
-// the cycle after it arrives, ahead of any send, and writes the merged word one
-// cycle later. Sends from three clients are read beat 0 then beat 1 and leave on
-// TXDAT in the order they were accepted.
+// line in flops. Every RXDAT beat that its owner expects, and in AXI every R
+// beat, is merged by source rank. A beat that does not rewrite its whole word
+// reads the old word in the cycle after it arrives, ahead of any send, and
+// writes the merged word one cycle later. Sends from three clients are read
+// beat 0 then beat 1 and leave on TXDAT, or on AXI W for memory writes, in the
+// order they were accepted.
 module ahn_databuf
   import ahn_pkg::*;
-(
+#(
+    parameter mem_port_e MEM_PORT = MEM_PORT_MESH
+) (
     input logic  i_clk,
     input logic  i_rst_n,
     input node_t i_home_nid,
 
     // Line clears
     input logic   i_alloc_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the ID of an allocation clears a line
+    /* verilator lint_off UNUSEDSIGNAL */  // only the ID and requester of an allocation are kept
     input alloc_t i_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   i_binv_clear_valid,
@@ -31,6 +34,13 @@ module ahn_databuf
     input id_mask_t  i_expect_snp_data,
     input id_mask_t  i_expect_mem_data,
 
+    // Memory read beats, AXI build
+    input  logic  i_mem_valid,
+    input  id_t   i_mem_id,
+    input  logic  i_mem_beat,
+    input  data_t i_mem_data,
+    output logic  o_mem_ready,
+
     // Send port
     input  logic      i_send_valid[DB_CLIENTS],
     input  dat_send_t i_send      [DB_CLIENTS],
@@ -42,6 +52,13 @@ module ahn_databuf
     output logic      o_dat_valid,
     output dat_flit_t o_dat,
     input  logic      i_dat_ready,
+
+    // AXI write data
+    output logic  o_w_valid,
+    output data_t o_w_data,
+    output be_t   o_w_strb,
+    output logic  o_w_last,
+    input  logic  i_w_ready,
 
     output err_event_t o_err
 );
@@ -73,6 +90,12 @@ module ahn_databuf
     client_t   client;
     logic      last;
   } out_entry_t;
+
+  typedef struct packed {
+    data_t data;
+    be_t   strb;
+    logic  last;
+  } w_entry_t;
 
   function automatic rank_e rank_of(input dat_op_e opcode);
     unique case (opcode)
@@ -118,21 +141,43 @@ module ahn_databuf
   logic                    head_in_range;
   logic                    head_sink;
   logic                    head_expected;
+  logic                    head_beat_ok;
   logic                    head_owned;
   logic                    head_accept;
   logic                    head_unexpected;
   logic                    head_beat;
   be_t                     head_be;
-  be_t                     head_req_bytes;
-  be_t                     head_snp_bytes;
-  logic                    head_after_w1;
-  logic                    head_whole;
-  logic                    head_need_old;
+
+  // Requester of each line and the beats already merged, for the beat checks
+  node_t    [NUM_ID-1:0]   requester_r;
+  logic     [NUM_ID-1:0][BEATS-1:0] req_seen_r;
+  logic     [NUM_ID-1:0][BEATS-1:0] mem_seen_r;
 
   assign head_rank = rank_of(i_rxdat.opcode);
   assign head_id = i_rxdat.txn_id[ID_W-1:0];
   assign head_in_range = (i_rxdat.txn_id < TXN_W'(NUM_ID));
   assign head_sink = (i_rxdat.txn_id == SINK_DBID);
+  assign head_beat = i_rxdat.data_id[0];
+
+  // A beat is merged only if it is beat 0 or 1, write data comes from the
+  // line's requester, and neither write data nor memory data repeats a beat.
+  // Snoop data may come from several holders, so it is not checked for repeats.
+  // A line allocated in this cycle counts as already clear.
+  logic  head_fresh;
+  node_t head_requester;
+
+  assign head_fresh = i_alloc_valid && (i_alloc.id == head_id);
+  assign head_requester = head_fresh ? i_alloc.src_id : requester_r[head_id];
+
+  always_comb begin
+    head_beat_ok = (i_rxdat.data_id[1] == 1'b0);
+    unique case (head_rank)
+      RANK_REQ: head_beat_ok &= (i_rxdat.src_id == head_requester) &&
+                                 (line_clear[head_id] || !req_seen_r[head_id][head_beat]);
+      RANK_MEM: head_beat_ok &= line_clear[head_id] || !mem_seen_r[head_id][head_beat];
+      default:  ;
+    endcase
+  end
 
   always_comb begin
     unique case (head_rank)
@@ -141,6 +186,7 @@ module ahn_databuf
       RANK_MEM: head_expected = head_in_range && i_expect_mem_data[head_id];
       default:  head_expected = 1'b0;
     endcase
+    head_expected &= head_beat_ok;
   end
 
   // The tracker logs stray write data and the snoop engine stray snoop data,
@@ -150,26 +196,52 @@ module ahn_databuf
                       (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA) || (head_rank == RANK_SNP);
   assign head_accept = i_rxdat_valid && head_expected;
   assign head_unexpected = i_rxdat_valid && !head_expected && !head_sink && !head_owned;
+  assign head_be = (i_rxdat.opcode == DAT_WRITE_DATA_CANCEL) ? '0 : i_rxdat.be;
+
+  // ------------------------------------------------------------------
+  // Write input: the RXDAT head, or else an AXI read beat
+  // ------------------------------------------------------------------
+
+  // RXDAT cannot wait, so a read beat goes in only when RXDAT brings nothing.
+  logic  mem_take;
+  logic  in_valid;
+  id_t   in_id;
+  logic  in_beat;
+  rank_e in_rank;
+  be_t   in_be;
+  data_t in_data;
+  be_t   in_req_bytes;
+  be_t   in_snp_bytes;
+  logic  in_after_w1;
+  logic  in_whole;
+  logic  in_need_old;
+
+  assign o_mem_ready = !head_accept;
+  assign mem_take = i_mem_valid && !head_accept;
+  assign in_valid = head_accept || mem_take;
+  assign in_id = head_accept ? head_id : i_mem_id;
+  assign in_beat = head_accept ? head_beat : i_mem_beat;
+  assign in_rank = head_accept ? head_rank : RANK_MEM;
+  assign in_be = head_accept ? head_be : '1;
+  assign in_data = head_accept ? i_rxdat.data : i_mem_data;
 
   // Old word needed unless the beat rewrites all of it. The masks do not yet
   // hold a beat of the same word in write stage 1, so such a beat counts as
   // data already there.
-  assign head_beat = i_rxdat.data_id[0];
-  assign head_be = (i_rxdat.opcode == DAT_WRITE_DATA_CANCEL) ? '0 : i_rxdat.be;
-  assign head_req_bytes = req_mask_r[head_id][head_beat*BE_W+:BE_W];
-  assign head_snp_bytes = snp_mask_r[head_id][head_beat*BE_W+:BE_W];
-  assign head_after_w1 = w1_valid_r && (w1_id_r == head_id) && (w1_beat_r == head_beat);
+  assign in_req_bytes = req_mask_r[in_id][in_beat*BE_W+:BE_W];
+  assign in_snp_bytes = snp_mask_r[in_id][in_beat*BE_W+:BE_W];
+  assign in_after_w1 = w1_valid_r && (w1_id_r == in_id) && (w1_beat_r == in_beat);
 
   always_comb begin
-    unique case (head_rank)
-      RANK_REQ: head_whole = 1'b1;
-      RANK_SNP: head_whole = (head_req_bytes == '0) && !head_after_w1;
-      RANK_MEM: head_whole = ((head_req_bytes | head_snp_bytes) == '0) && !head_after_w1;
-      default:  head_whole = 1'b0;
+    unique case (in_rank)
+      RANK_REQ: in_whole = 1'b1;
+      RANK_SNP: in_whole = (in_req_bytes == '0) && !in_after_w1;
+      RANK_MEM: in_whole = ((in_req_bytes | in_snp_bytes) == '0) && !in_after_w1;
+      default:  in_whole = 1'b0;
     endcase
   end
 
-  assign head_need_old = (head_be != '0) && !(head_whole && (head_be == '1));
+  assign in_need_old = (in_be != '0) && !(in_whole && (in_be == '1));
 
   // Unexpected data log
   always_ff @(posedge i_clk) begin
@@ -193,19 +265,19 @@ module ahn_databuf
       w1_valid_r <= 1'b0;
       w1_need_old_r <= 1'b0;
     end else begin
-      w1_valid_r <= head_accept;
-      w1_need_old_r <= head_accept && head_need_old;
+      w1_valid_r <= in_valid;
+      w1_need_old_r <= in_valid && in_need_old;
     end
   end
 
   // A write-data cancel carries no bytes, so it only closes the beat.
   always_ff @(posedge i_clk) begin
-    if (head_accept) begin
-      w1_id_r   <= head_id;
-      w1_beat_r <= head_beat;
-      w1_rank_r <= head_rank;
-      w1_be_r   <= head_be;
-      w1_data_r <= i_rxdat.data;
+    if (in_valid) begin
+      w1_id_r   <= in_id;
+      w1_beat_r <= in_beat;
+      w1_rank_r <= in_rank;
+      w1_be_r   <= in_be;
+      w1_data_r <= in_data;
     end
   end
 
@@ -316,6 +388,39 @@ module ahn_databuf
     end
   end
 
+  // Beats seen per line while its source is expected, set when a beat enters
+  // write stage 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_seen_r <= '0;
+      mem_seen_r <= '0;
+    end else begin
+      for (int line = 0; line < NUM_ID; line++) begin
+        for (int beat = 0; beat < BEATS; beat++) begin
+          logic hit;
+
+          hit = in_valid && (in_id == id_t'(line)) && (in_beat == 1'(beat));
+          if (hit && (in_rank == RANK_REQ)) begin
+            req_seen_r[line][beat] <= 1'b1;
+          end else if (line_clear[line] || !i_expect_req_data[line]) begin
+            req_seen_r[line][beat] <= 1'b0;
+          end
+          if (hit && (in_rank == RANK_MEM)) begin
+            mem_seen_r[line][beat] <= 1'b1;
+          end else if (line_clear[line] || !i_expect_mem_data[line]) begin
+            mem_seen_r[line][beat] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      requester_r[i_alloc.id] <= i_alloc.src_id;
+    end
+  end
+
   // ------------------------------------------------------------------
   // Send arbitration
   // ------------------------------------------------------------------
@@ -404,7 +509,10 @@ module ahn_databuf
   line_mask_t                   issue_line_be;
   logic       [OUT_COUNT_W-1:0] out_count;
 
+  logic                         issue_to_w;
+  logic       [OUT_COUNT_W-1:0] w_count;
   logic                         s2_valid_r;
+  logic                         s2_to_w_r;
   job_t                         s2_job_r;
   logic                         s2_beat_r;
   be_t                          s2_be_r;
@@ -412,7 +520,12 @@ module ahn_databuf
 
   // A beat in write stage 1 that reads the old word holds its bank's read port.
   assign issue_bank_free = !(w1_need_old_r && (w1_beat_r == issue_beat_r));
-  assign issue_room = (32'(out_count) + 32'(s2_valid_r)) < OUT_DEPTH;
+  // Memory writes of the AXI build leave on W, through a queue of their own
+  assign issue_to_w = (MEM_PORT == MEM_PORT_AXI) && (job_head.client == client_t'(DB_CLIENT_MEMPORT)) &&
+                      (job_head.send.opcode == DAT_NON_COPY_BACK_WR_DATA);
+  assign issue_room = issue_to_w ?
+      ((32'(w_count) + 32'(s2_valid_r && s2_to_w_r)) < OUT_DEPTH) :
+      ((32'(out_count) + 32'(s2_valid_r && !s2_to_w_r)) < OUT_DEPTH);
   assign issue = !job_empty && issue_room && (job_head.send.zero_data || issue_bank_free);
   assign job_pop = issue && issue_beat_r;
 
@@ -443,6 +556,7 @@ module ahn_databuf
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
+      s2_to_w_r <= issue_to_w;
       s2_job_r <= job_head;
       s2_beat_r <= issue_beat_r;
       s2_be_r <= issue_be;
@@ -531,7 +645,7 @@ module ahn_databuf
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (s2_valid_r),
+      .i_push (s2_valid_r && !s2_to_w_r),
       .i_data (out_in),
       .i_pop  (out_pop),
       .o_data (out_head),
@@ -539,6 +653,36 @@ module ahn_databuf
       .o_full (out_full),
       .o_count(out_count)
   );
+
+  // AXI write data
+  w_entry_t w_in;
+  w_entry_t w_head;
+  logic     w_empty;
+  logic     w_full;
+
+  assign w_in.data = s2_data;
+  assign w_in.strb = s2_be_r;
+  assign w_in.last = s2_beat_r;
+
+  ahn_fifo #(
+      .WIDTH($bits(w_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_w_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (s2_valid_r && s2_to_w_r),
+      .i_data (w_in),
+      .i_pop  (o_w_valid && i_w_ready),
+      .o_data (w_head),
+      .o_empty(w_empty),
+      .o_full (w_full),
+      .o_count(w_count)
+  );
+
+  assign o_w_valid = !w_empty && i_rst_n;
+  assign o_w_data = w_head.data;
+  assign o_w_strb = w_head.strb;
+  assign o_w_last = w_head.last;
 
   assign o_dat_valid = !out_empty;
   assign o_dat = out_head.flit;
@@ -560,6 +704,11 @@ module ahn_databuf
   end
 
 `ifndef SYNTHESIS
+  if (MEM_PORT == MEM_PORT_MESH) begin : g_mesh_check
+    a_no_read_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_mem_valid);
+  end
+
   logic masks_grow;
 
   always_comb begin
@@ -599,7 +748,21 @@ module ahn_databuf
       o_dat
   ));
   a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> !out_full || out_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && !s2_to_w_r |-> !out_full || out_pop);
+  a_w_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && s2_to_w_r |-> !w_full || (o_w_valid && i_w_ready));
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      {o_w_data, o_w_strb, o_w_last}
+  ));
+  a_mem_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_valid && !o_mem_ready |=> i_mem_valid && $stable(
+      {i_mem_id, i_mem_beat, i_mem_data}
+  ));
   a_read_port_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && !job_head.send.zero_data |-> !(w1_need_old_r && (w1_beat_r == issue_beat_r)));

@@ -23,9 +23,11 @@ module ahn_mem_queue
     output mem_req_t o_pick,
     input  logic     i_pop,
 
-    // Stored line of an ID, kept after the pop until the ID is pushed again
-    input  id_t   i_line_id,
-    output line_t o_line
+    // Stored requests, kept after the pop until the ID is pushed again
+    input  id_t      i_line_id,
+    output line_t    o_line,
+    input  id_t      i_request_id,
+    output mem_req_t o_request
 );
 
   localparam int unsigned PAIRS = NUM_ID * (NUM_ID - 1) / 2;
@@ -124,6 +126,7 @@ module ahn_mem_queue
   assign o_pick_valid = (eligible != '0);
   assign o_pending = pending_r;
   assign o_line = request_r[i_line_id].line;
+  assign o_request = request_r[i_request_id];
 
 `ifndef SYNTHESIS
   a_push_idle :

@@ -41,7 +41,9 @@ module ahn_mem_sched
     output id_mask_t              o_pending,
     output logic     [SLOT_W-1:0] o_slots_used,
     input  id_t      i_line_id,
-    output line_t    o_line
+    output line_t    o_line,
+    input  id_t      i_request_id,
+    output mem_req_t o_request
 );
 
   typedef enum logic {
@@ -106,7 +108,9 @@ module ahn_mem_sched
       .o_pick       (pick),
       .i_pop        (queue_pop),
       .i_line_id    (i_line_id),
-      .o_line       (o_line)
+      .o_line       (o_line),
+      .i_request_id (i_request_id),
+      .o_request    (o_request)
   );
 
   ahn_bwreg u_bwreg (

@@ -100,6 +100,9 @@ module ahn_memport_mesh
   logic     [    ID_W:0] slots_used;
   id_t                   err_line_id;
   line_t                 err_line;
+  /* verilator lint_off UNUSEDSIGNAL */  // this port needs only the stored line
+  mem_req_t              stored_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ahn_mem_sched u_sched (
       .i_clk           (i_clk),
@@ -125,7 +128,9 @@ module ahn_memport_mesh
       .o_pending       (pending),
       .o_slots_used    (slots_used),
       .i_line_id       (err_line_id),
-      .o_line          (err_line)
+      .o_line          (err_line),
+      .i_request_id    ('0),
+      .o_request       (stored_unused)
   );
 
   assign txreq_free = !o_txreq_valid || i_txreq_ready;

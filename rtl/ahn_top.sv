@@ -48,8 +48,6 @@ module ahn_top
     output dat_flit_t o_txdat_flit,
     input  logic      i_txdat_lcrdv,
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the MESH memory port is built, so the AXI inputs are not read.
     // AXI4 write address
     output logic                 o_axi_awvalid,
     input  logic                 i_axi_awready,
@@ -94,7 +92,6 @@ module ahn_top
     input  data_t                 i_axi_rdata,
     input  logic  [          1:0] i_axi_rresp,
     input  logic                  i_axi_rlast,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // APB4
     input  logic                  i_apb_psel,
@@ -204,6 +201,16 @@ module ahn_top
   id_mask_t                      expect_req_data;
   id_mask_t                      expect_snp_data;
   id_mask_t                      expect_mem_data;
+  logic                          db_mem_valid;
+  id_t                           db_mem_id;
+  logic                          db_mem_beat;
+  data_t                         db_mem_data;
+  logic                          db_mem_ready;
+  logic                          db_w_valid;
+  data_t                         db_w_data;
+  be_t                           db_w_strb;
+  logic                          db_w_last;
+  logic                          db_w_ready;
 
   // Registers, errors and monitors
   cfg_t                          cfg;
@@ -492,7 +499,9 @@ module ahn_top
   );
 
   // Data buffer
-  ahn_databuf u_databuf (
+  ahn_databuf #(
+      .MEM_PORT(MEM_PORT)
+  ) u_databuf (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_home_nid        (i_home_nid),
@@ -505,6 +514,11 @@ module ahn_top
       .i_expect_req_data (expect_req_data),
       .i_expect_snp_data (expect_snp_data),
       .i_expect_mem_data (expect_mem_data),
+      .i_mem_valid       (db_mem_valid),
+      .i_mem_id          (db_mem_id),
+      .i_mem_beat        (db_mem_beat),
+      .i_mem_data        (db_mem_data),
+      .o_mem_ready       (db_mem_ready),
       .i_send_valid      (db_send_valid),
       .i_send            (db_send),
       .o_send_ready      (db_send_ready),
@@ -513,45 +527,165 @@ module ahn_top
       .o_dat_valid       (txdat_src_valid[0]),
       .o_dat             (txdat_src_flit[0]),
       .i_dat_ready       (txdat_src_ready[0]),
+      .o_w_valid         (db_w_valid),
+      .o_w_data          (db_w_data),
+      .o_w_strb          (db_w_strb),
+      .o_w_last          (db_w_last),
+      .i_w_ready         (db_w_ready),
       .o_err             (err[ERR_SRC_DATABUF])
   );
 
-  // Memory port, MESH build
-  ahn_memport_mesh u_memport (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_home_nid       (i_home_nid),
-      .i_sn_nid         (i_sn_nid),
-      .i_trk_req_valid  (trk_mem_req_valid),
-      .i_trk_req        (trk_mem_req),
-      .o_trk_req_ready  (trk_mem_req_ready),
-      .i_binv_req_valid (binv_mem_req_valid),
-      .i_binv_req       (binv_mem_req),
-      .o_binv_req_ready (binv_mem_req_ready),
-      .o_done_valid     (mem_done_valid),
-      .o_done           (mem_done),
-      .o_txreq_valid    (txreq_src_valid[0]),
-      .o_txreq          (txreq_src_flit[0]),
-      .i_txreq_ready    (txreq_src_ready[0]),
-      .i_rxrsp_valid    (rxrsp_valid),
-      .i_rxrsp          (rxrsp),
-      .i_rxdat_valid    (rxdat_valid),
-      .i_rxdat          (rxdat),
-      .o_send_valid     (db_send_valid[DB_CLIENT_MEMPORT]),
-      .o_send           (db_send[DB_CLIENT_MEMPORT]),
-      .i_send_ready     (db_send_ready[DB_CLIENT_MEMPORT]),
-      .i_sent_valid     (db_sent_valid),
-      .i_sent           (db_sent),
-      .i_retire_valid   (retire_valid),
-      .i_retire         (retire),
-      .i_found_valid    (found_valid),
-      .i_found          (found),
-      .o_issue_valid    (mem_issue_valid),
-      .o_issue          (mem_issue),
-      .o_expect_mem_data(expect_mem_data),
-      .i_cfg            (cfg),
-      .o_err            (err[ERR_SRC_MEMPORT])
-  );
+  // Memory port
+  if (MEM_PORT == MEM_PORT_MESH) begin : g_mesh
+    ahn_memport_mesh u_memport (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_home_nid       (i_home_nid),
+        .i_sn_nid         (i_sn_nid),
+        .i_trk_req_valid  (trk_mem_req_valid),
+        .i_trk_req        (trk_mem_req),
+        .o_trk_req_ready  (trk_mem_req_ready),
+        .i_binv_req_valid (binv_mem_req_valid),
+        .i_binv_req       (binv_mem_req),
+        .o_binv_req_ready (binv_mem_req_ready),
+        .o_done_valid     (mem_done_valid),
+        .o_done           (mem_done),
+        .o_txreq_valid    (txreq_src_valid[0]),
+        .o_txreq          (txreq_src_flit[0]),
+        .i_txreq_ready    (txreq_src_ready[0]),
+        .i_rxrsp_valid    (rxrsp_valid),
+        .i_rxrsp          (rxrsp),
+        .i_rxdat_valid    (rxdat_valid),
+        .i_rxdat          (rxdat),
+        .o_send_valid     (db_send_valid[DB_CLIENT_MEMPORT]),
+        .o_send           (db_send[DB_CLIENT_MEMPORT]),
+        .i_send_ready     (db_send_ready[DB_CLIENT_MEMPORT]),
+        .i_sent_valid     (db_sent_valid),
+        .i_sent           (db_sent),
+        .i_retire_valid   (retire_valid),
+        .i_retire         (retire),
+        .i_found_valid    (found_valid),
+        .i_found          (found),
+        .o_issue_valid    (mem_issue_valid),
+        .o_issue          (mem_issue),
+        .o_expect_mem_data(expect_mem_data),
+        .i_cfg            (cfg),
+        .o_err            (err[ERR_SRC_MEMPORT])
+    );
+
+    // The AXI port is idle in this build
+    assign o_axi_awvalid = 1'b0;
+    assign o_axi_awid = '0;
+    assign o_axi_awaddr = '0;
+    assign o_axi_awlen = '0;
+    assign o_axi_awsize = '0;
+    assign o_axi_awburst = '0;
+    assign o_axi_awcache = '0;
+    assign o_axi_awprot = '0;
+    assign o_axi_awqos = '0;
+    assign o_axi_bready = 1'b0;
+    assign o_axi_arvalid = 1'b0;
+    assign o_axi_arid = '0;
+    assign o_axi_araddr = '0;
+    assign o_axi_arlen = '0;
+    assign o_axi_arsize = '0;
+    assign o_axi_arburst = '0;
+    assign o_axi_arcache = '0;
+    assign o_axi_arprot = '0;
+    assign o_axi_arqos = '0;
+    assign o_axi_rready = 1'b0;
+    assign db_mem_valid = 1'b0;
+    assign db_mem_id = '0;
+    assign db_mem_beat = 1'b0;
+    assign db_mem_data = '0;
+    assign db_w_ready = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The AXI inputs and the buffer's read-beat and W ports are not used here.
+    logic unused_axi;
+    assign unused_axi = ^{i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp, i_axi_arready,
+                          i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast,
+                          db_mem_ready, db_w_valid, db_w_data, db_w_strb, db_w_last};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_axi
+    ahn_memport_axi u_memport (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_home_nid      (i_home_nid),
+        .i_trk_req_valid (trk_mem_req_valid),
+        .i_trk_req       (trk_mem_req),
+        .o_trk_req_ready (trk_mem_req_ready),
+        .i_binv_req_valid(binv_mem_req_valid),
+        .i_binv_req      (binv_mem_req),
+        .o_binv_req_ready(binv_mem_req_ready),
+        .o_done_valid    (mem_done_valid),
+        .o_done          (mem_done),
+        .i_retire_valid  (retire_valid),
+        .i_retire        (retire),
+        .i_found_valid   (found_valid),
+        .i_found         (found),
+        .o_issue_valid   (mem_issue_valid),
+        .o_issue         (mem_issue),
+        .o_axi_awvalid   (o_axi_awvalid),
+        .i_axi_awready   (i_axi_awready),
+        .o_axi_awid      (o_axi_awid),
+        .o_axi_awaddr    (o_axi_awaddr),
+        .o_axi_awlen     (o_axi_awlen),
+        .o_axi_awsize    (o_axi_awsize),
+        .o_axi_awburst   (o_axi_awburst),
+        .o_axi_awcache   (o_axi_awcache),
+        .o_axi_awprot    (o_axi_awprot),
+        .o_axi_awqos     (o_axi_awqos),
+        .i_axi_bvalid    (i_axi_bvalid),
+        .o_axi_bready    (o_axi_bready),
+        .i_axi_bid       (i_axi_bid),
+        .i_axi_bresp     (i_axi_bresp),
+        .o_axi_arvalid   (o_axi_arvalid),
+        .i_axi_arready   (i_axi_arready),
+        .o_axi_arid      (o_axi_arid),
+        .o_axi_araddr    (o_axi_araddr),
+        .o_axi_arlen     (o_axi_arlen),
+        .o_axi_arsize    (o_axi_arsize),
+        .o_axi_arburst   (o_axi_arburst),
+        .o_axi_arcache   (o_axi_arcache),
+        .o_axi_arprot    (o_axi_arprot),
+        .o_axi_arqos     (o_axi_arqos),
+        .i_axi_rvalid    (i_axi_rvalid),
+        .o_axi_rready    (o_axi_rready),
+        .i_axi_rid       (i_axi_rid),
+        .i_axi_rdata     (i_axi_rdata),
+        .i_axi_rresp     (i_axi_rresp),
+        .i_axi_rlast     (i_axi_rlast),
+        .o_mem_valid     (db_mem_valid),
+        .o_mem_id        (db_mem_id),
+        .o_mem_beat      (db_mem_beat),
+        .o_mem_data      (db_mem_data),
+        .i_mem_ready     (db_mem_ready),
+        .o_send_valid    (db_send_valid[DB_CLIENT_MEMPORT]),
+        .o_send          (db_send[DB_CLIENT_MEMPORT]),
+        .i_send_ready    (db_send_ready[DB_CLIENT_MEMPORT]),
+        .i_cfg           (cfg),
+        .o_err           (err[ERR_SRC_MEMPORT])
+    );
+
+    // Memory is not on the fabric in this build, so TXREQ stays idle and no
+    // read data is expected on RXDAT.
+    assign txreq_src_valid[0] = 1'b0;
+    assign txreq_src_flit[0] = '0;
+    assign expect_mem_data = '0;
+    assign db_w_ready = i_axi_wready;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The subordinate node ID, the TXREQ ready and the sent pulses mean nothing here.
+    logic unused_mesh;
+    assign unused_mesh = ^{i_sn_nid, txreq_src_ready[0]};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  assign o_axi_wvalid = db_w_valid;
+  assign o_axi_wdata = db_w_data;
+  assign o_axi_wstrb = db_w_strb;
+  assign o_axi_wlast = db_w_last;
 
   // Registers and error log
   ahn_regs u_regs (
@@ -598,41 +732,5 @@ module ahn_top
       .o_reads        (mon_reads),
       .o_writes       (mon_writes)
   );
-
-  // AXI4 manager, not built in this release. Its outputs are held at zero.
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_awid = '0;
-  assign o_axi_awaddr = '0;
-  assign o_axi_awlen = '0;
-  assign o_axi_awsize = '0;
-  assign o_axi_awburst = '0;
-  assign o_axi_awcache = '0;
-  assign o_axi_awprot = '0;
-  assign o_axi_awqos = '0;
-  assign o_axi_wvalid = 1'b0;
-  assign o_axi_wdata = '0;
-  assign o_axi_wstrb = '0;
-  assign o_axi_wlast = 1'b0;
-  assign o_axi_bready = 1'b0;
-  assign o_axi_arvalid = 1'b0;
-  assign o_axi_arid = '0;
-  assign o_axi_araddr = '0;
-  assign o_axi_arlen = '0;
-  assign o_axi_arsize = '0;
-  assign o_axi_arburst = '0;
-  assign o_axi_arcache = '0;
-  assign o_axi_arprot = '0;
-  assign o_axi_arqos = '0;
-  assign o_axi_rready = 1'b0;
-
-`ifndef SYNTHESIS
-  // Only the MESH memory port exists so far, so an AXI build must not
-  // simulate as if it were one.
-  initial begin
-    if (MEM_PORT != MEM_PORT_MESH) begin
-      $fatal(1, "ahn_top: the AXI memory port is not built");
-    end
-  end
-`endif
 
 endmodule

@@ -4,4 +4,5 @@ ahn_mem_queue.sv
 ahn_bwreg.sv
 ahn_mem_sched.sv
 ahn_memport_mesh.sv
+ahn_memport_axi.sv
 ahn_part_mon.sv

@@ -55,6 +55,11 @@ module tb_databuf;
   dat_flit_t  dat;
   logic       dat_ready;
   err_event_t err;
+  logic       mem_ready;
+  logic       w_valid;
+  data_t      w_data;
+  be_t        w_strb;
+  logic       w_last;
 
   ahn_databuf dut (
       .i_clk             (clk),
@@ -69,6 +74,11 @@ module tb_databuf;
       .i_expect_req_data (expect_req),
       .i_expect_snp_data (expect_snp),
       .i_expect_mem_data (expect_mem),
+      .i_mem_valid       (1'b0),
+      .i_mem_id          ('0),
+      .i_mem_beat        (1'b0),
+      .i_mem_data        ('0),
+      .o_mem_ready       (mem_ready),
       .i_send_valid      (send_valid),
       .i_send            (send),
       .o_send_ready      (send_ready),
@@ -77,6 +87,11 @@ module tb_databuf;
       .o_dat_valid       (dat_valid),
       .o_dat             (dat),
       .i_dat_ready       (dat_ready),
+      .o_w_valid         (w_valid),
+      .o_w_data          (w_data),
+      .o_w_strb          (w_strb),
+      .o_w_last          (w_last),
+      .i_w_ready         (1'b0),
       .o_err             (err)
   );
 
@@ -95,6 +110,8 @@ module tb_databuf;
   id_mask_t     model_expect_req;
   id_mask_t     model_expect_snp;
   id_mask_t     model_expect_mem;
+  bit           model_req_seen   [    NUM_ID] [BEATS];
+  bit           model_mem_seen   [    NUM_ID] [BEATS];
 
   // Stimulus and expectations
   dat_flit_t    beat_queue       [         $];
@@ -201,7 +218,17 @@ module tb_databuf;
       model_snp[line][index] = 1'b0;
       model_mem[line][index] = 1'b0;
     end
+    for (int beat = 0; beat < BEATS; beat++) begin
+      model_req_seen[line][beat] = 1'b0;
+      model_mem_seen[line][beat] = 1'b0;
+    end
   endtask
+
+  // Every line is allocated to requester 0x40 + line, so write data from
+  // any other node is from the wrong source.
+  function automatic node_t requester_of(input int line);
+    return node_t'(32'h40 + line);
+  endfunction
 
   // Beats whose drops another unit logs
   function automatic bit logged_elsewhere(input dat_flit_t flit);
@@ -209,17 +236,24 @@ module tb_databuf;
         rank_of(flit.opcode) == RANK_SNP;
   endfunction
 
+  // A beat is merged only with DataID 0 or 1. Write data must come from the
+  // line's requester, and write data and memory data must not repeat a beat
+  // while the line expects that source.
   function automatic bit expected_now(input dat_flit_t flit);
     int line;
-    if (flit.txn_id >= TXN_W'(NUM_ID)) return 1'b0;
+    int beat;
+    if (flit.txn_id >= TXN_W'(NUM_ID) || flit.data_id[1]) return 1'b0;
     line = int'(flit.txn_id);
+    beat = int'(flit.data_id[0]);
     case (rank_of(
         flit.opcode
     ))
-      RANK_REQ: return model_expect_req[line];
+      RANK_REQ:
+      return model_expect_req[line] && flit.src_id == requester_of(line) &&
+          !model_req_seen[line][beat];
       RANK_SNP: return model_expect_snp[line];
-      RANK_MEM: return model_expect_mem[line];
-      default:  return 1'b0;
+      RANK_MEM: return model_expect_mem[line] && !model_mem_seen[line][beat];
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -416,7 +450,7 @@ module tb_databuf;
     flit = '0;
     flit.qos = qos_t'($urandom_range(0, 15));
     flit.tgt_id = home_nid;
-    flit.src_id = node_t'($urandom_range(0, 255));
+    flit.src_id = ($urandom_range(0, 9) == 0) ? node_t'($urandom_range(0, 255)) : requester_of(line);
     flit.txn_id = txn_t'(line);
     flit.opcode = opcodes[$urandom_range(0, 6)];
     flit.resp = resp_e'($urandom_range(0, 7));
@@ -446,6 +480,8 @@ module tb_databuf;
     end
     if (expected_now(flit)) begin
       model_write(flit);
+      if (rank_of(flit.opcode) == RANK_REQ) model_req_seen[int'(flit.txn_id)][flit.data_id[0]] = 1'b1;
+      if (rank_of(flit.opcode) == RANK_MEM) model_mem_seen[int'(flit.txn_id)][flit.data_id[0]] = 1'b1;
     end else if (flit.txn_id != SINK_DBID && !logged_elsewhere(flit)) begin
       expect_err.push_back('{src_id: flit.src_id, txn_id: flit.txn_id});
     end
@@ -517,6 +553,7 @@ module tb_databuf;
       alloc_valid <= 1'b1;
       alloc <= '0;
       alloc.id <= id_t'(line);
+      alloc.src_id <= requester_of(line);
       model_clear(line);
       cleared[line] = 1'b1;
     end else if (random_on && $urandom_range(0, 99) < clear_percent) begin
@@ -526,6 +563,7 @@ module tb_databuf;
         alloc_valid <= 1'b1;
         alloc <= '0;
         alloc.id <= id_t'(line);
+        alloc.src_id <= requester_of(line);
         model_clear(line);
         cleared[line] = 1'b1;
       end
@@ -553,10 +591,11 @@ module tb_databuf;
         flit = random_beat(line);
         if ($urandom_range(0, 99) < odd_percent) begin
           case ($urandom_range(
-              0, 2
+              0, 3
           ))
             0: flit.txn_id = SINK_DBID;
             1: flit.txn_id = txn_t'($urandom_range(NUM_ID, 4094));
+            2: flit.data_id[1] = 1'b1;
             default: flit.opcode = dat_op_e'(4'h8);
           endcase
         end
@@ -565,6 +604,14 @@ module tb_databuf;
     end
 
     dat_ready <= !random_on || ($urandom_range(0, 99) < ready_percent);
+
+    // Seen beats are forgotten while their source is not expected
+    for (int line = 0; line < NUM_ID; line++) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        if (!model_expect_req[line]) model_req_seen[line][beat] = 1'b0;
+        if (!model_expect_mem[line]) model_mem_seen[line][beat] = 1'b0;
+      end
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -605,7 +652,14 @@ module tb_databuf;
                expect_dat.size(), sent_due.size());
       end
     end
-    wait_cycles(4);
+    // No new beats while the last error events come out
+    begin
+      bit random_was_on;
+      random_was_on = random_on;
+      random_on = 1'b0;
+      wait_cycles(4);
+      random_on = random_was_on;
+    end
     if (expect_err.size() != 0) begin
       $fatal(1, "%s: %0d expected o_err events never came", phase, expect_err.size());
     end
@@ -709,7 +763,8 @@ module tb_databuf;
     client_queue[2].push_back(line_send(7, DAT_BE_ALL));
     drain();
 
-    // Memory first, snoop over it, requester over both
+    // Memory first, snoop over it, requester over both. The second memory
+    // beat 0 repeats a beat, so it is dropped and logged.
     phase = "memory_then_snoop_then_requester";
     beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 1, '1, fill(8'h44)));
     beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 0, '1, fill(8'h44)));
@@ -721,17 +776,18 @@ module tb_databuf;
       if (index >= 32) want[index] = 8'h44;
       else if (index < 8 || (index >= 16 && index < 24)) want[index] = 8'h66;
       else if (index >= 24) want[index] = 8'h55;
-      else want[index] = 8'h77;
+      else want[index] = 8'h44;
     end
     check_line(8, want, want_valid);
     client_queue[0].push_back(line_send(8, DAT_BE_WRITTEN));
     drain();
 
-    // One word written byte by byte in consecutive cycles, sent the cycle after
+    // One word written byte by byte in consecutive cycles, sent the cycle
+    // after. Snoop data from several holders may hit one word like this.
     phase = "back_to_back_same_word";
     for (int index = 0; index < 6; index++) begin
       beat_queue.push_back(
-          make_beat(9, DAT_NON_COPY_BACK_WR_DATA, 1, be_t'(1) << index, fill(byte'(32'h80 + index))
+          make_beat(9, DAT_SNP_RESP_DATA_PTL, 1, be_t'(1) << index, fill(byte'(32'h80 + index))
           ));
     end
     client_queue[0].push_back(line_send(9, DAT_BE_WRITTEN));
@@ -769,6 +825,36 @@ module tb_databuf;
     end
     check_line(6, want, want_valid);
     client_queue[1].push_back(line_send(6, DAT_BE_WRITTEN));
+    drain();
+  endtask
+
+  // Beats that must not be merged: write data from another node, a repeated
+  // write data beat, and DataID 2 or 3. Only the memory beat is logged here.
+  task automatic directed_beat_checks();
+    byte unsigned want[LINE_BYTES];
+    bit want_valid[LINE_BYTES];
+    dat_flit_t flit;
+    phase = "beat_checks";
+    model_expect_req = '1;
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+    alloc_queue.push_back(13);
+    wait_cycles(3);
+    flit = make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'h31));
+    flit.src_id = 8'h22;
+    beat_queue.push_back(flit);
+    beat_queue.push_back(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00f0, fill(8'h32)));
+    beat_queue.push_back(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_0f00, fill(8'h33)));
+    beat_queue.push_back(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 2, '1, fill(8'h34)));
+    beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 3, '1, fill(8'h35)));
+    beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 1, '1, fill(8'h36)));
+    wait_cycles(8);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = (index >= 4 && index < 8) || index >= 32;
+      want[index] = (index < 32) ? 8'h32 : 8'h36;
+    end
+    check_line(13, want, want_valid);
+    client_queue[0].push_back(line_send(13, DAT_BE_WRITTEN));
     drain();
   endtask
 
@@ -970,7 +1056,13 @@ module tb_databuf;
     run_loop = 1'b1;
     @(posedge clk);
 
+    // Give every line its requester
+    phase = "allocate_all";
+    for (int line = 0; line < NUM_ID; line++) alloc_queue.push_back(line);
+    wait_cycles(NUM_ID + 2);
+
     directed_merge();
+    directed_beat_checks();
     directed_drops();
     directed_no_memory();
     directed_full_rate();

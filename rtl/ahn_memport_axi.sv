@@ -1,0 +1,716 @@
+// Memory port as an AXI4 manager
+//
+// Every line is one INCR burst of two 32-byte beats, with ARID the home ID
+// modulo 64 and AWID the home ID modulo 32. A small FIFO per AXI ID keeps the
+// home IDs that share it in issue order, which is the order their responses
+// return. R beats go into the data buffer at memory rank, and a read the
+// tracker asked to go direct is answered from the buffer by this port. Write
+// data leaves on W after its AW, and only B confirms the write.
+module ahn_memport_axi
+  import ahn_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input node_t i_home_nid,
+
+    // Requests
+    input  logic     i_trk_req_valid,
+    input  mem_req_t i_trk_req,
+    output logic     o_trk_req_ready,
+    input  logic     i_binv_req_valid,
+    input  mem_req_t i_binv_req,
+    output logic     o_binv_req_ready,
+
+    output logic      o_done_valid,
+    output mem_done_t o_done,
+
+    input logic          i_retire_valid,
+    input retire_t       i_retire,
+    input logic          i_found_valid,
+    input hazard_found_t i_found,
+
+    // Requests as they leave, for the partition monitors
+    output logic     o_issue_valid,
+    output mem_req_t o_issue,
+
+    // AXI4 write address
+    output logic                 o_axi_awvalid,
+    input  logic                 i_axi_awready,
+    output logic [AXI_WID_W-1:0] o_axi_awid,
+    output pa_t                  o_axi_awaddr,
+    output logic [          7:0] o_axi_awlen,
+    output logic [          2:0] o_axi_awsize,
+    output logic [          1:0] o_axi_awburst,
+    output logic [          3:0] o_axi_awcache,
+    output logic [          2:0] o_axi_awprot,
+    output qos_t                 o_axi_awqos,
+
+    // AXI4 write response
+    input  logic                 i_axi_bvalid,
+    output logic                 o_axi_bready,
+    input  logic [AXI_WID_W-1:0] i_axi_bid,
+    /* verilator lint_off UNUSEDSIGNAL */  // OKAY and EXOKAY are alike for normal accesses
+    input  logic [          1:0] i_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // AXI4 read address
+    output logic                 o_axi_arvalid,
+    input  logic                 i_axi_arready,
+    output logic [AXI_RID_W-1:0] o_axi_arid,
+    output pa_t                  o_axi_araddr,
+    output logic [          7:0] o_axi_arlen,
+    output logic [          2:0] o_axi_arsize,
+    output logic [          1:0] o_axi_arburst,
+    output logic [          3:0] o_axi_arcache,
+    output logic [          2:0] o_axi_arprot,
+    output qos_t                 o_axi_arqos,
+
+    // AXI4 read data
+    input  logic                 i_axi_rvalid,
+    output logic                 o_axi_rready,
+    input  logic [AXI_RID_W-1:0] i_axi_rid,
+    input  data_t                i_axi_rdata,
+    /* verilator lint_off UNUSEDSIGNAL */  // OKAY and EXOKAY are alike for normal accesses
+    input  logic [          1:0] i_axi_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // beats are counted, so RLAST adds nothing
+    input  logic                 i_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Read beats into the data buffer
+    output logic  o_mem_valid,
+    output id_t   o_mem_id,
+    output logic  o_mem_beat,
+    output data_t o_mem_data,
+    input  logic  i_mem_ready,
+
+    // Write data and direct replies through the data buffer
+    output logic      o_send_valid,
+    output dat_send_t o_send,
+    input  logic      i_send_ready,
+
+    input  cfg_t       i_cfg,
+    output err_event_t o_err
+);
+
+  localparam int unsigned READ_ALIAS_W = ID_W - AXI_RID_W;
+  localparam int unsigned WRITE_ALIAS_W = 2;
+  localparam int unsigned NUM_RID = 1 << AXI_RID_W;
+  localparam int unsigned NUM_WID = 1 << AXI_WID_W;
+  localparam int unsigned READ_ORDER_DEPTH = 2;
+  localparam int unsigned WRITE_ORDER_DEPTH = 3;
+  localparam logic [3:0] AXI_CACHE = 4'b0011;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [7:0] AXI_LEN_LINE = 8'd1;
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'd5;
+
+  typedef logic [READ_ALIAS_W-1:0] read_alias_t;
+  typedef logic [WRITE_ALIAS_W-1:0] write_alias_t;
+
+  function automatic logic is_read(input mem_op_e op);
+    is_read = (op == MEM_READ_DMT) || (op == MEM_READ_HOME);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Scheduling
+  // ------------------------------------------------------------------
+
+  logic                 push;
+  /* verilator lint_off UNUSEDSIGNAL */  // the port keeps only the operation and QoS of a request
+  mem_req_t             push_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  id_mask_t             pending;
+  logic                 issue_valid;
+  logic                 issue_ready;
+  logic                 issue;
+  id_t                  issue_id;
+  mem_req_t             issue_req;
+  logic     [      1:0] slots_freed;
+  logic     [   ID_W:0] slots_used;
+  logic                 ar_free;
+  logic                 aw_free;
+  id_t                  err_line_id;
+  line_t                err_line;
+  id_t                  reply_id;
+  /* verilator lint_off UNUSEDSIGNAL */  // a reply needs only the return fields
+  mem_req_t             reply_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ahn_mem_sched u_sched (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_trk_req_valid (i_trk_req_valid),
+      .i_trk_req       (i_trk_req),
+      .o_trk_req_ready (o_trk_req_ready),
+      .i_binv_req_valid(i_binv_req_valid),
+      .i_binv_req      (i_binv_req),
+      .o_binv_req_ready(o_binv_req_ready),
+      .o_push_valid    (push),
+      .o_push          (push_req),
+      .i_found_valid   (i_found_valid),
+      .i_found         (i_found),
+      .i_retire_valid  (i_retire_valid),
+      .i_retire        (i_retire),
+      .o_issue_valid   (issue_valid),
+      .o_issue_id      (issue_id),
+      .o_issue         (issue_req),
+      .i_issue_ready   (issue_ready),
+      .i_slots_freed   (slots_freed),
+      .o_pending       (pending),
+      .o_slots_used    (slots_used),
+      .i_line_id       (err_line_id),
+      .o_line          (err_line),
+      .i_request_id    (reply_id),
+      .o_request       (reply_req)
+  );
+
+  assign ar_free = !o_axi_arvalid || i_axi_arready;
+  assign aw_free = !o_axi_awvalid || i_axi_awready;
+  assign issue_ready = is_read(issue_req.op) ? ar_free : aw_free;
+  assign issue = issue_valid && issue_ready;
+  assign o_issue_valid = issue;
+  assign o_issue = issue_req;
+
+  // ------------------------------------------------------------------
+  // Address channels
+  // ------------------------------------------------------------------
+
+  logic arvalid_r;
+  logic awvalid_r;
+  logic ar_take;
+  logic aw_take;
+  id_t  ar_home_r;
+  id_t  aw_home_r;
+
+  // The valids are gated by the reset input, because a flop with a
+  // synchronous reset would still be high in the first cycle of a reset.
+  assign o_axi_arvalid = arvalid_r && i_rst_n;
+  assign o_axi_awvalid = awvalid_r && i_rst_n;
+  assign ar_take = o_axi_arvalid && i_axi_arready;
+  assign aw_take = o_axi_awvalid && i_axi_awready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arvalid_r <= 1'b0;
+      awvalid_r <= 1'b0;
+    end else begin
+      if (issue && is_read(issue_req.op)) begin
+        arvalid_r <= 1'b1;
+      end else if (i_axi_arready) begin
+        arvalid_r <= 1'b0;
+      end
+      if (issue && !is_read(issue_req.op)) begin
+        awvalid_r <= 1'b1;
+      end else if (i_axi_awready) begin
+        awvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue && is_read(issue_req.op)) begin
+      ar_home_r <= issue_id;
+      o_axi_araddr <= {issue_req.line, LINE_OFFSET_W'(0)};
+      o_axi_arqos <= issue_req.qos;
+    end
+    if (issue && !is_read(issue_req.op)) begin
+      aw_home_r <= issue_id;
+      o_axi_awaddr <= {issue_req.line, LINE_OFFSET_W'(0)};
+      o_axi_awqos <= issue_req.qos;
+    end
+  end
+
+  assign o_axi_arid = ar_home_r[AXI_RID_W-1:0];
+  assign o_axi_arlen = AXI_LEN_LINE;
+  assign o_axi_arsize = AXI_SIZE_BEAT;
+  assign o_axi_arburst = AXI_BURST_INCR;
+  assign o_axi_arcache = AXI_CACHE;
+  assign o_axi_arprot = '0;
+  assign o_axi_awid = aw_home_r[AXI_WID_W-1:0];
+  assign o_axi_awlen = AXI_LEN_LINE;
+  assign o_axi_awsize = AXI_SIZE_BEAT;
+  assign o_axi_awburst = AXI_BURST_INCR;
+  assign o_axi_awcache = AXI_CACHE;
+  assign o_axi_awprot = '0;
+
+  // ------------------------------------------------------------------
+  // Order per AXI ID
+  // ------------------------------------------------------------------
+
+  // Each FIFO holds the upper bits of the home IDs in flight on one AXI ID,
+  // oldest at entry 0.
+  read_alias_t  [NUM_RID-1:0][ READ_ORDER_DEPTH-1:0] read_order_r;
+  logic         [NUM_RID-1:0][$clog2(READ_ORDER_DEPTH+1)-1:0] read_count_r;
+  write_alias_t [NUM_WID-1:0][WRITE_ORDER_DEPTH-1:0] write_order_r;
+  logic         [NUM_WID-1:0][$clog2(WRITE_ORDER_DEPTH+1)-1:0] write_count_r;
+
+  logic                 r_pop;
+  logic [AXI_RID_W-1:0] r_pop_rid;
+  logic                 b_pop;
+  logic [AXI_WID_W-1:0] b_pop_wid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_count_r <= '0;
+      write_count_r <= '0;
+    end else begin
+      for (int rid = 0; rid < NUM_RID; rid++) begin
+        logic pushed;
+        logic popped;
+
+        pushed = ar_take && (o_axi_arid == AXI_RID_W'(rid));
+        popped = r_pop && (r_pop_rid == AXI_RID_W'(rid));
+        read_count_r[rid] <= read_count_r[rid] + 2'(pushed) - 2'(popped);
+      end
+      for (int wid = 0; wid < NUM_WID; wid++) begin
+        logic pushed;
+        logic popped;
+
+        pushed = aw_take && (o_axi_awid == AXI_WID_W'(wid));
+        popped = b_pop && (b_pop_wid == AXI_WID_W'(wid));
+        write_count_r[wid] <= write_count_r[wid] + 2'(pushed) - 2'(popped);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int rid = 0; rid < NUM_RID; rid++) begin
+      logic pushed;
+      logic popped;
+      int unsigned slot;
+
+      pushed = ar_take && (o_axi_arid == AXI_RID_W'(rid));
+      popped = r_pop && (r_pop_rid == AXI_RID_W'(rid));
+      if (popped) begin
+        for (int entry = 0; entry < READ_ORDER_DEPTH - 1; entry++) begin
+          read_order_r[rid][entry] <= read_order_r[rid][entry+1];
+        end
+      end
+      slot = 32'(read_count_r[rid]) - 32'(popped);
+      if (pushed && (slot < READ_ORDER_DEPTH)) begin
+        read_order_r[rid][slot] <= ar_home_r[ID_W-1-:READ_ALIAS_W];
+      end
+    end
+    for (int wid = 0; wid < NUM_WID; wid++) begin
+      logic pushed;
+      logic popped;
+      int unsigned slot;
+
+      pushed = aw_take && (o_axi_awid == AXI_WID_W'(wid));
+      popped = b_pop && (b_pop_wid == AXI_WID_W'(wid));
+      if (popped) begin
+        for (int entry = 0; entry < WRITE_ORDER_DEPTH - 1; entry++) begin
+          write_order_r[wid][entry] <= write_order_r[wid][entry+1];
+        end
+      end
+      slot = 32'(write_count_r[wid]) - 32'(popped);
+      if (pushed && (slot < WRITE_ORDER_DEPTH)) begin
+        write_order_r[wid][slot] <= aw_home_r[ID_W-1-:WRITE_ALIAS_W];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Read data
+  // ------------------------------------------------------------------
+
+  // One register stage on R, so RREADY depends on no input.
+  logic                 r_valid_r;
+  logic [AXI_RID_W-1:0] r_id_r;
+  data_t                r_data_r;
+  logic                 r_err_r;
+  logic                 r_expected;
+  id_t                  r_home;
+  logic                 r_take;
+  logic                 r_last;
+
+  assign r_expected = (read_count_r[r_id_r] != '0);
+  assign r_home = {read_order_r[r_id_r][0], r_id_r};
+  assign r_take = r_valid_r && (!r_expected || i_mem_ready);
+  assign o_axi_rready = i_rst_n && (!r_valid_r || r_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else if (o_axi_rready) begin
+      r_valid_r <= i_axi_rvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_axi_rready && i_axi_rvalid) begin
+      r_id_r   <= i_axi_rid;
+      r_data_r <= i_axi_rdata;
+      r_err_r  <= i_axi_rresp[1];
+    end
+  end
+
+  assign o_mem_valid = r_valid_r && r_expected;
+  assign o_mem_id = r_home;
+  assign o_mem_data = r_data_r;
+
+  // ------------------------------------------------------------------
+  // Write responses
+  // ------------------------------------------------------------------
+
+  logic                 b_valid_r;
+  logic [AXI_WID_W-1:0] b_id_r;
+  logic                 b_err_r;
+  logic                 b_expected;
+  id_t                  b_home;
+  logic                 bready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bready_r  <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else begin
+      bready_r  <= 1'b1;
+      b_valid_r <= i_axi_bvalid && o_axi_bready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_bvalid && o_axi_bready) begin
+      b_id_r  <= i_axi_bid;
+      b_err_r <= i_axi_bresp[1];
+    end
+  end
+
+  assign o_axi_bready = bready_r && i_rst_n;
+  assign b_expected = (write_count_r[b_id_r] != '0);
+  assign b_home = {write_order_r[b_id_r][0], b_id_r};
+  assign b_pop = b_valid_r && b_expected;
+  assign b_pop_wid = b_id_r;
+
+  // ------------------------------------------------------------------
+  // Per-ID progress
+  // ------------------------------------------------------------------
+
+  mem_op_e  [NUM_ID-1:0] op_r;
+  qos_t     [NUM_ID-1:0] qos_r;
+  id_mask_t              read_wait_r;
+  id_mask_t              read_half_r;
+  id_mask_t              write_wait_r;
+  id_mask_t              err_r;
+  id_mask_t              done_r;
+  id_mask_t              read_wait_nxt;
+  id_mask_t              read_half_nxt;
+  id_mask_t              write_wait_nxt;
+  id_mask_t              err_nxt;
+  id_mask_t              done_nxt;
+  id_mask_t              issue_hit;
+  logic                  done_pick;
+  id_t                   done_pick_id;
+
+  assign o_mem_beat = read_half_r[r_home];
+  assign r_last = r_take && r_expected && read_half_r[r_home];
+  assign r_pop = r_last;
+  assign r_pop_rid = r_id_r;
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      issue_hit[id] = issue && (issue_id == id_t'(id));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (push && (push_req.id == id_t'(id))) begin
+        op_r[id]  <= push_req.op;
+        qos_r[id] <= push_req.qos;
+      end
+    end
+  end
+
+  always_comb begin
+    read_wait_nxt = read_wait_r;
+    read_half_nxt = read_half_r;
+    write_wait_nxt = write_wait_r;
+    err_nxt = err_r;
+    done_nxt = done_r;
+
+    // Read beats
+    if (r_take && r_expected) begin
+      err_nxt[r_home] |= r_err_r;
+      if (read_half_r[r_home]) begin
+        read_wait_nxt[r_home] = 1'b0;
+        read_half_nxt[r_home] = 1'b0;
+        done_nxt[r_home] = 1'b1;
+      end else begin
+        read_half_nxt[r_home] = 1'b1;
+      end
+    end
+
+    // Write responses
+    if (b_pop) begin
+      write_wait_nxt[b_home] = 1'b0;
+      err_nxt[b_home] |= b_err_r;
+      done_nxt[b_home] = 1'b1;
+    end
+
+    if (done_pick) begin
+      done_nxt[done_pick_id] = 1'b0;
+    end
+
+    // Issue goes last, for the same reason as in the MESH port
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (issue_hit[id]) begin
+        err_nxt[id] = 1'b0;
+        if (is_read(issue_req.op)) begin
+          read_wait_nxt[id] = 1'b1;
+          read_half_nxt[id] = 1'b0;
+        end else begin
+          write_wait_nxt[id] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_wait_r <= '0;
+      read_half_r <= '0;
+      write_wait_r <= '0;
+      err_r <= '0;
+      done_r <= '0;
+    end else begin
+      read_wait_r <= read_wait_nxt;
+      read_half_r <= read_half_nxt;
+      write_wait_r <= write_wait_nxt;
+      err_r <= err_nxt;
+      done_r <= done_nxt;
+    end
+  end
+
+  // A read frees its slot when its second beat enters the buffer, a write
+  // when its B arrives.
+  assign slots_freed = 2'(r_last) + 2'(b_pop);
+
+  // ------------------------------------------------------------------
+  // Done and direct replies
+  // ------------------------------------------------------------------
+
+  logic reply_push;
+  logic reply_empty;
+  logic reply_full;
+  logic [$clog2(NUM_ID+1)-1:0] reply_count;
+  logic reply_pop;
+  logic reply_err_r;
+
+  always_comb begin
+    done_pick_id = '0;
+    for (int id = NUM_ID - 1; id >= 0; id--) begin
+      if (done_r[id]) begin
+        done_pick_id = id_t'(id);
+      end
+    end
+  end
+
+  assign done_pick = (done_r != '0);
+
+  // A read the tracker sent direct expects no done. We answer the requester
+  // from the buffer instead, as the subordinate would.
+  assign reply_push = done_pick && (op_r[done_pick_id] == MEM_READ_DMT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid <= 1'b0;
+    end else begin
+      o_done_valid <= done_pick && !reply_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_pick) begin
+      o_done.id  <= done_pick_id;
+      o_done.op  <= op_r[done_pick_id];
+      o_done.err <= err_r[done_pick_id];
+    end
+  end
+
+  // One entry per read in flight, so the queue cannot overflow.
+  ahn_fifo #(
+      .WIDTH(ID_W + 1),
+      .DEPTH(NUM_ID)
+  ) u_reply_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (reply_push),
+      .i_data ({done_pick_id, err_r[done_pick_id]}),
+      .i_pop  (reply_pop),
+      .o_data ({reply_id, reply_err_r}),
+      .o_empty(reply_empty),
+      .o_full (reply_full),
+      .o_count(reply_count)
+  );
+
+  // ------------------------------------------------------------------
+  // Data buffer sends
+  // ------------------------------------------------------------------
+
+  logic                          wsend_empty;
+  logic                          wsend_full;
+  logic [$clog2(NUM_ID+1)-1:0]   wsend_count;
+  id_t                           wsend_id;
+  logic                          wsend_pop;
+  logic                          pick_reply_r;
+  logic                          pick_reply;
+
+  // W follows AW, so a write's data is queued at its AW handshake.
+  ahn_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(NUM_ID)
+  ) u_wsend_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (aw_take),
+      .i_data (aw_home_r),
+      .i_pop  (wsend_pop),
+      .o_data (wsend_id),
+      .o_empty(wsend_empty),
+      .o_full (wsend_full),
+      .o_count(wsend_count)
+  );
+
+  // Replies and write data take turns
+  assign pick_reply = !reply_empty && (wsend_empty || pick_reply_r);
+  assign o_send_valid = !reply_empty || !wsend_empty;
+  assign reply_pop = o_send_valid && i_send_ready && pick_reply;
+  assign wsend_pop = o_send_valid && i_send_ready && !pick_reply;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_reply_r <= 1'b0;
+    end else if (o_send_valid && i_send_ready) begin
+      pick_reply_r <= !pick_reply;
+    end
+  end
+
+  always_comb begin
+    o_send = '0;
+    o_send.qos = qos_r[pick_reply ? reply_id : wsend_id];
+    o_send.zero_data = 1'b0;
+    if (pick_reply) begin
+      o_send.id = reply_id;
+      o_send.tgt_id = reply_req.return_nid;
+      o_send.txn_id = reply_req.return_txn_id;
+      o_send.opcode = DAT_COMP_DATA;
+      o_send.resp = reply_req.return_resp;
+      o_send.resp_err = reply_err_r ? RESPERR_DERR : RESPERR_OK;
+      o_send.dbid = txn_t'(reply_id);
+      o_send.be_sel = DAT_BE_ALL;
+    end else begin
+      o_send.id = wsend_id;
+      o_send.tgt_id = i_home_nid;
+      o_send.txn_id = txn_t'(wsend_id);
+      o_send.opcode = DAT_NON_COPY_BACK_WR_DATA;
+      o_send.resp = RESP_I;
+      o_send.resp_err = RESPERR_OK;
+      o_send.be_sel = (op_r[wsend_id] == MEM_WRITE_PTL) ? DAT_BE_NO_MEMORY : DAT_BE_ALL;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Errors
+  // ------------------------------------------------------------------
+
+  logic r_unexpected;
+  logic b_unexpected;
+  logic write_err;
+  logic read_err;
+
+  assign r_unexpected = r_valid_r && !r_expected;
+  assign b_unexpected = b_valid_r && !b_expected;
+  assign write_err = b_pop && b_err_r;
+  assign read_err = r_last && (err_r[r_home] || r_err_r);
+  assign err_line_id = write_err ? b_home : r_home;
+
+  // One event per cycle, an unexpected response first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err <= '0;
+    end else begin
+      o_err.valid  <= 1'b1;
+      o_err.src_id <= '0;
+      if (r_unexpected) begin
+        o_err.code   <= ERR_UNEXPECTED_DAT;
+        o_err.addr   <= '0;
+        o_err.txn_id <= txn_t'(r_id_r);
+      end else if (b_unexpected) begin
+        o_err.code   <= ERR_UNEXPECTED_RSP;
+        o_err.addr   <= '0;
+        o_err.txn_id <= txn_t'(b_id_r);
+      end else if (write_err) begin
+        o_err.code   <= ERR_MEM_WRITE;
+        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
+        o_err.txn_id <= txn_t'(b_home);
+      end else if (read_err) begin
+        o_err.code   <= ERR_MEM_READ;
+        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
+        o_err.txn_id <= txn_t'(r_home);
+      end else begin
+        o_err.valid <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  id_mask_t busy;
+
+  assign busy = pending | read_wait_r | write_wait_r | done_r;
+
+  a_req_id_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !busy[push_req.id]);
+  a_issue_id_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> !(read_wait_r[issue_id] || write_wait_r[issue_id] || done_r[issue_id]));
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      {o_axi_arid, o_axi_araddr, o_axi_arqos}
+  ));
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      {o_axi_awid, o_axi_awaddr, o_axi_awqos}
+  ));
+  a_send_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_send_valid && !i_send_ready |=> o_send_valid && $stable(
+      o_send
+  ));
+  a_mem_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_valid && !i_mem_ready |=> o_mem_valid && $stable(
+      {o_mem_id, o_mem_beat, o_mem_data}
+  ));
+  a_read_order_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_take |-> 32'(read_count_r[o_axi_arid]) < READ_ORDER_DEPTH ||
+                (r_pop && (r_pop_rid == o_axi_arid)));
+  a_write_order_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_take |-> 32'(write_count_r[o_axi_awid]) < WRITE_ORDER_DEPTH ||
+                (b_pop && (b_pop_wid == o_axi_awid)));
+  a_reply_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reply_push |-> !reply_full);
+  a_reply_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reply_count) <= NUM_ID);
+  a_wsend_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> !wsend_full);
+  a_wsend_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wsend_count) <= NUM_ID);
+  a_slots_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used) == $countones(
+      read_wait_r
+  ) + $countones(
+      write_wait_r
+  ));
+  a_done_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_pick |-> !read_wait_r[done_pick_id] && !write_wait_r[done_pick_id]);
+`endif
+
+endmodule
