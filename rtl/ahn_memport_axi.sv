@@ -574,8 +574,12 @@ module ahn_memport_axi
       .o_count(wsend_count)
   );
 
-  // Replies and write data take turns
-  assign pick_reply = !reply_empty && (wsend_empty || pick_reply_r);
+  // Replies and write data take turns, and a send waiting for ready keeps
+  // its pick so the payload holds.
+  logic send_hold_r;
+  logic hold_reply_r;
+
+  assign pick_reply = send_hold_r ? hold_reply_r : (!reply_empty && (wsend_empty || pick_reply_r));
   assign o_send_valid = !reply_empty || !wsend_empty;
   assign reply_pop = o_send_valid && i_send_ready && pick_reply;
   assign wsend_pop = o_send_valid && i_send_ready && !pick_reply;
@@ -583,8 +587,14 @@ module ahn_memport_axi
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_reply_r <= 1'b0;
-    end else if (o_send_valid && i_send_ready) begin
-      pick_reply_r <= !pick_reply;
+      send_hold_r <= 1'b0;
+      hold_reply_r <= 1'b0;
+    end else begin
+      if (o_send_valid && i_send_ready) begin
+        pick_reply_r <= !pick_reply;
+      end
+      send_hold_r <= o_send_valid && !i_send_ready;
+      hold_reply_r <= pick_reply;
     end
   end
 
