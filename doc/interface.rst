@@ -256,8 +256,9 @@ at a line-aligned address.
 Home IDs that share an AXI ID are kept in issue order by the home, so the
 memory must return responses in order per ID, as AXI requires. Responses of
 different IDs may come in any order, and R beats of different bursts may be
-interleaved. W beats follow AW order, and the first W beat of a burst is
-never accepted before its AW (the same cycle is allowed). The home may hold
+interleaved. W bursts follow AW order, and a W beat may be offered before
+its AW is accepted, as AXI allows, so the memory may wait for WVALID before
+it raises AWREADY. The home may hold
 ``o_axi_rready`` and ``o_axi_bready`` low at any time. Every valid and ready
 of the port is low while ``i_rst_n`` is low.
 

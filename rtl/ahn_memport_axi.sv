@@ -5,7 +5,7 @@
 // home IDs that share it in issue order, which is the order their responses
 // return. R beats go into the data buffer at memory rank, and a read the
 // tracker asked to go direct is answered from the buffer by this port. Write
-// data leaves on W after its AW, and only B confirms the write.
+// data leaves on W in AW order, and only B confirms the write.
 module ahn_memport_axi
   import ahn_pkg::*;
 (
@@ -558,15 +558,20 @@ module ahn_memport_axi
   logic                          pick_reply_r;
   logic                          pick_reply;
 
-  // W follows AW, so a write's data is queued at its AW handshake.
+  // A write's data is queued when its AW is raised. W then keeps AW order,
+  // and W never waits for AWREADY, which AXI does not allow.
+  logic wsend_push;
+
+  assign wsend_push = issue && !is_read(issue_req.op);
+
   ahn_fifo #(
       .WIDTH(ID_W),
       .DEPTH(NUM_ID)
   ) u_wsend_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (aw_take),
-      .i_data (aw_home_r),
+      .i_push (wsend_push),
+      .i_data (issue_id),
       .i_pop  (wsend_pop),
       .o_data (wsend_id),
       .o_empty(wsend_empty),
@@ -626,42 +631,59 @@ module ahn_memport_axi
   // Errors
   // ------------------------------------------------------------------
 
-  logic r_unexpected;
-  logic b_unexpected;
-  logic write_err;
-  logic read_err;
+  localparam int unsigned ERR_KINDS = 4;
+
+  logic                       r_unexpected;
+  logic                       b_unexpected;
+  logic                       write_err;
+  logic                       read_err;
+  logic       [ERR_KINDS-1:0] err_valid;
+  err_event_t [ERR_KINDS-1:0] err_event;
+  logic                       err_out_valid;
+  err_event_t                 err_out;
 
   assign r_unexpected = r_valid_r && !r_expected;
   assign b_unexpected = b_valid_r && !b_expected;
   assign write_err = b_pop && b_err_r;
   assign read_err = r_last && (err_r[r_home] || r_err_r);
-  assign err_line_id = write_err ? b_home : r_home;
 
-  // One event per cycle, an unexpected response first
+  // Events carry the home ID, and the line is looked up as one leaves.
+  always_comb begin
+    err_valid = {read_err, write_err, b_unexpected, r_unexpected};
+    err_event = '0;
+    err_event[0].code = ERR_UNEXPECTED_DAT;
+    err_event[0].txn_id = txn_t'(r_id_r);
+    err_event[1].code = ERR_UNEXPECTED_RSP;
+    err_event[1].txn_id = txn_t'(b_id_r);
+    err_event[2].code = ERR_MEM_WRITE;
+    err_event[2].txn_id = txn_t'(b_home);
+    err_event[3].code = ERR_MEM_READ;
+    err_event[3].txn_id = txn_t'(r_home);
+  end
+
+  ahn_err_hold #(
+      .KINDS(ERR_KINDS)
+  ) u_err_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(err_valid),
+      .i_event(err_event),
+      .o_valid(err_out_valid),
+      .o_event(err_out)
+  );
+
+  assign err_line_id = err_out.txn_id[ID_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err <= '0;
     end else begin
-      o_err.valid  <= 1'b1;
-      o_err.src_id <= '0;
-      if (r_unexpected) begin
-        o_err.code   <= ERR_UNEXPECTED_DAT;
-        o_err.addr   <= '0;
-        o_err.txn_id <= txn_t'(r_id_r);
-      end else if (b_unexpected) begin
-        o_err.code   <= ERR_UNEXPECTED_RSP;
-        o_err.addr   <= '0;
-        o_err.txn_id <= txn_t'(b_id_r);
-      end else if (write_err) begin
-        o_err.code   <= ERR_MEM_WRITE;
-        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
-        o_err.txn_id <= txn_t'(b_home);
-      end else if (read_err) begin
-        o_err.code   <= ERR_MEM_READ;
-        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
-        o_err.txn_id <= txn_t'(r_home);
+      o_err <= err_out;
+      o_err.valid <= err_out_valid;
+      if (!(err_out.code inside {ERR_MEM_READ, ERR_MEM_WRITE})) begin
+        o_err.addr <= '0;
       end else begin
-        o_err.valid <= 1'b0;
+        o_err.addr <= {err_line, LINE_OFFSET_W'(0)};
       end
     end
   end
@@ -709,7 +731,7 @@ module ahn_memport_axi
   a_reply_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reply_count) <= NUM_ID);
   a_wsend_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> !wsend_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wsend_push |-> !wsend_full);
   a_wsend_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wsend_count) <= NUM_ID);
   a_slots_counted :

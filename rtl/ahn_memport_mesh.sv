@@ -466,36 +466,56 @@ module ahn_memport_mesh
   // Errors
   // ------------------------------------------------------------------
 
-  logic write_err;
-  logic read_err;
+  localparam int unsigned ERR_KINDS = 3;
+
+  logic                       write_err;
+  logic                       read_err;
+  logic       [ERR_KINDS-1:0] err_valid;
+  err_event_t [ERR_KINDS-1:0] err_event;
+  logic                       err_out_valid;
+  err_event_t                 err_out;
 
   assign write_err = comp_match && rsp_r.resp_err[1];
   assign read_err = read_last && (err_r[dat_id_r] || dat_err_r);
-  assign err_line_id = write_err ? rsp_r.id : dat_id_r;
 
-  // One event per cycle, the unexpected response first.
+  // Events carry the home ID, and the line is looked up as one leaves.
+  always_comb begin
+    err_valid = {read_err, write_err, rsp_r.valid && !dbid_match && !comp_match};
+    err_event = '0;
+    err_event[0].code = ERR_UNEXPECTED_RSP;
+    err_event[0].src_id = rsp_r.src_id;
+    err_event[0].txn_id = rsp_r.txn_id;
+    err_event[1].code = ERR_MEM_WRITE;
+    err_event[1].src_id = rsp_r.src_id;
+    err_event[1].txn_id = rsp_r.txn_id;
+    err_event[2].code = ERR_MEM_READ;
+    err_event[2].src_id = i_sn_nid;
+    err_event[2].txn_id = txn_t'(dat_id_r);
+  end
+
+  ahn_err_hold #(
+      .KINDS(ERR_KINDS)
+  ) u_err_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(err_valid),
+      .i_event(err_event),
+      .o_valid(err_out_valid),
+      .o_event(err_out)
+  );
+
+  assign err_line_id = err_out.txn_id[ID_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err <= '0;
     end else begin
-      o_err.valid <= 1'b1;
-      if (rsp_r.valid && !dbid_match && !comp_match) begin
-        o_err.code   <= ERR_UNEXPECTED_RSP;
-        o_err.src_id <= rsp_r.src_id;
-        o_err.addr   <= '0;
-        o_err.txn_id <= rsp_r.txn_id;
-      end else if (write_err) begin
-        o_err.code   <= ERR_MEM_WRITE;
-        o_err.src_id <= rsp_r.src_id;
-        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
-        o_err.txn_id <= rsp_r.txn_id;
-      end else if (read_err) begin
-        o_err.code   <= ERR_MEM_READ;
-        o_err.src_id <= i_sn_nid;
-        o_err.addr   <= {err_line, LINE_OFFSET_W'(0)};
-        o_err.txn_id <= txn_t'(dat_id_r);
+      o_err <= err_out;
+      o_err.valid <= err_out_valid;
+      if (!(err_out.code inside {ERR_MEM_READ, ERR_MEM_WRITE})) begin
+        o_err.addr <= '0;
       end else begin
-        o_err.valid <= 1'b0;
+        o_err.addr <= {err_line, LINE_OFFSET_W'(0)};
       end
     end
   end

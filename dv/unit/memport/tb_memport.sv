@@ -706,6 +706,42 @@ module tb_memport;
     end
     check_quiet();
 
+    // A write error and a read error in one cycle are both logged
+    phase = "errors_same_cycle";
+    cfg.mem_slots <= 7'd8;
+    begin
+      mem_req_t write_request;
+      mem_req_t read_request;
+      write_request = make_req(24, MEM_WRITE_FULL, 46'h70);
+      read_request = make_req(25, MEM_READ_HOME, 46'h71);
+      push(1'b0, write_request);
+      check_txreq(write_request);
+      push(1'b1, read_request);
+      check_txreq(read_request);
+      subordinate_rsp(RSP_DBID_RESP, 24, SN, 12'h006, RESPERR_OK);
+      check_send(24, 12'h006, DAT_BE_ALL, write_request.qos);
+      data_sent(24, DB_CLIENT_MEMPORT);
+      read_beat(25, 0, RESPERR_OK);
+      fork
+        subordinate_rsp(RSP_COMP, 24, SN, 12'h000, RESPERR_NDERR);
+        read_beat(25, 1, RESPERR_DERR);
+      join
+      check_err(ERR_MEM_WRITE, 24, 4, 1'b1, want_txreq(write_request).addr);
+      check_err(ERR_MEM_READ, 25, 4, 1'b1, want_txreq(read_request).addr);
+      repeat (2) begin
+        mem_done_t seen;
+        int waited;
+        waited = 0;
+        while (done_log.size() == 0) begin
+          step();
+          if (++waited > 6) $fatal(1, "%s: missing done", phase);
+        end
+        seen = done_log.pop_front();
+        expect_true(seen.err && (seen.id == id_t'(24) || seen.id == id_t'(25)), "done with error");
+      end
+    end
+    check_quiet();
+
     $display("tb_memport: %0d passed, 0 failed", passed);
     $finish;
   end

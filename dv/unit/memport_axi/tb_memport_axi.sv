@@ -304,10 +304,16 @@ module tb_memport_axi;
     end
   end
 
-  // W beats in AW order, never ahead of their AW
+  // W bursts pair with AW bursts in order. A W burst may come before its
+  // AW, as AXI allows.
+  typedef struct {
+    line_data_t data;
+    logic [LINE_BYTES-1:0] mask;
+  } w_data_t;
+  w_data_t w_data_queue[$];
+
   always @(posedge clk) begin
     if (rst_n && wvalid && wready) begin
-      if (w_order.size() == 0) fail("W beat before its AW");
       for (int index = 0; index < BE_W; index++) begin
         if (wstrb[index]) w_line[(w_beats*BE_W+index)*8+:8] = wdata[index*8+:8];
       end
@@ -315,19 +321,27 @@ module tb_memport_axi;
       check(wlast == (w_beats == 1), "WLAST on the second beat only");
       w_beats++;
       if (w_beats == 2) begin
-        write_burst_t burst;
-        line_data_t old_value;
-        burst = w_order.pop_front();
-        old_value = read_memory(burst.line);
-        for (int index = 0; index < LINE_BYTES; index++) begin
-          if (w_mask[index]) old_value[index*8+:8] = w_line[index*8+:8];
-        end
-        if (!burst.err) memory[burst.line] = old_value;
-        burst.due = cycle + $urandom_range(1, 30);
-        b_pending[burst.id].push_back(burst);
+        w_data_queue.push_back('{data: w_line, mask: w_mask});
         w_beats = 0;
         w_mask = '0;
       end
+    end
+  end
+
+  always @(negedge clk) begin
+    while (w_order.size() != 0 && w_data_queue.size() != 0) begin
+      write_burst_t burst;
+      w_data_t w_data;
+      line_data_t old_value;
+      burst = w_order.pop_front();
+      w_data = w_data_queue.pop_front();
+      old_value = read_memory(burst.line);
+      for (int index = 0; index < LINE_BYTES; index++) begin
+        if (w_data.mask[index]) old_value[index*8+:8] = w_data.data[index*8+:8];
+      end
+      if (!burst.err) memory[burst.line] = old_value;
+      burst.due = cycle + $urandom_range(1, 30);
+      b_pending[burst.id].push_back(burst);
     end
   end
 
@@ -397,9 +411,10 @@ module tb_memport_axi;
     end
   end
 
+  bit aw_waits_for_w;
   always @(posedge clk) begin
     arready <= ($urandom_range(0, 99) >= stall_percent);
-    awready <= ($urandom_range(0, 99) >= stall_percent);
+    awready <= ($urandom_range(0, 99) >= stall_percent) && (!aw_waits_for_w || wvalid || w_data_queue.size() != 0);
     wready <= ($urandom_range(0, 99) >= stall_percent);
     dat_ready <= ($urandom_range(0, 99) >= stall_percent);
   end
@@ -647,6 +662,7 @@ module tb_memport_axi;
     end
     stall_percent = 0;
     error_percent = 0;
+    aw_waits_for_w = 1'b0;
     w_beats = 0;
     w_mask = '0;
     outstanding = 0;
@@ -664,6 +680,13 @@ module tb_memport_axi;
     stall_percent = 40;
     random_requests(REQUESTS / 4);
     wait_idle(20000);
+
+    // Some subordinates raise AWREADY only once WVALID is high
+    phase = "aw_waits_for_w";
+    aw_waits_for_w = 1'b1;
+    random_requests(REQUESTS / 8);
+    wait_idle(20000);
+    aw_waits_for_w = 1'b0;
 
     phase = "slot_limit";
     cfg.mem_slots <= 7'd3;
