@@ -126,13 +126,14 @@ Units
    * - Memory port
      - ``ahn_memport_mesh``, ``ahn_memport_axi``
      - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI),
-       memory slots.
-     - MESH port in design, AXI port planned
+       with the shared scheduler ``ahn_mem_sched`` (request queue ``ahn_mem_queue``,
+       memory slots) and ``ahn_err_hold`` for error events.
+     - in design, both ports
    * - Bandwidth regulation
-     - ``ahn_bwreg``
-     - Token buckets per partition and the memory issue order, occupancy
-       and bandwidth monitors.
-     - planned
+     - ``ahn_bwreg``, ``ahn_part_mon``
+     - Token buckets per partition and the memory issue order, tracker and
+       bandwidth monitors per partition.
+     - in design
    * - Registers and errors
      - ``ahn_regs``
      - APB4 register file, error log and interrupt.
@@ -149,8 +150,8 @@ A unit "in design" has RTL being written and not yet verified, and a
 "planned" unit has no RTL yet.
 The read miss and writeback path is built first (link, ingress, admission,
 hazard, filter, back-invalidation, tracker, snoop engine, data buffer,
-MESH memory port and registers). Atomics, stash, the bandwidth regulator
-and the AXI memory port follow.
+MESH memory port and registers). The bandwidth regulator and the AXI memory
+port followed, and atomics and stash come next.
 
 ID space
 ========
@@ -371,18 +372,58 @@ request ID, so they never mask the value they operate on.
 Memory port
 ===========
 
-Memory requests wait in the memory port as a pending bit per ID with the
-partition and class alongside. In MESH the port sends ReadNoSnp and
-WriteNoSnp on TXREQ and takes DBIDResp, Comp and CompData from the
-subordinate. In AXI it issues two-beat bursts on AR and AW with ARID = ID
-mod 64 and AWID = ID mod 32, and a small FIFO per AXI ID keeps the home IDs
-in issue order to match responses. AXI gives no order between reads and
-writes, which is why a write is confirmed only by B and a line is released
-only after its writes are confirmed.
+Both ports share one scheduler. Requests from the tracker and from
+back-invalidation are taken in turn, and a request that finds nothing
+waiting, a free memory slot and a token goes out in the cycle it arrives,
+which keeps the unloaded read path at its 9-cycle budget. Otherwise it
+waits in the memory request queue as a pending bit on its ID, with an age
+matrix over all 96 IDs that gives the oldest of any subset in one cycle.
 
-The bandwidth regulator, planned, will pick the issue order from per
-partition token buckets. Until then requests issue oldest first within the
-memory slot limit.
+In MESH the port sends ReadNoSnp and WriteNoSnp on TXREQ and takes
+DBIDResp, Comp and CompData from the subordinate. In AXI it issues
+two-beat bursts on AR and AW with ARID = ID mod 64 and AWID = ID mod 32. A
+FIFO per AXI ID (two entries for reads, three for writes, because that many
+home IDs share one AXI ID) holds the upper ID bits in issue order, so the
+head of the FIFO names the home ID of each R or B. R passes one register
+stage and then enters the data buffer at memory rank, in any cycle in which
+RXDAT brings no beat. W data is queued when the write is issued, so it
+follows AW order without waiting for AWREADY. AXI gives no order between
+reads and writes, which is why a write is confirmed only by B and a line is
+released only after its writes are confirmed.
+
+In AXI there is no DMT. When the tracker asks for a DMT read, the port
+makes it a home read and, once both beats are in the buffer, sends the
+CompData to the requester itself with the fields the subordinate would have
+used. The tracker runs the same flow in both builds.
+
+Bandwidth regulation
+====================
+
+The regulator keeps a minimum and a maximum bucket per partition as signed
+fixed-point counts (10 integer and 16 fraction bits). Every cycle it sorts
+the waiting IDs into five levels (back-invalidation work, then class 3 and
+the rest of partitions holding minimum tokens, then the same for maximum
+tokens) and registers the first level that is not empty as the eligible
+mask. The queue then takes the oldest eligible ID. Registering the mask
+keeps the bucket compare and the level select off the pick path, at the
+price of one cycle before a queued request can go.
+
+A charge reaches the buckets a cycle after the issue, so the refill adder,
+the depth cap and the charge run from flops. The token test subtracts the
+charge still in flight, and the mask registered in the issue cycle is
+corrected in the next by holding back a partition that has just spent its
+last whole token of that level's bucket. No bucket is overdrawn except by
+the debt of level 1, which the -256 line floor bounds.
+
+With the reset values every partition has maximum tokens and none has
+minimum tokens, so the order is oldest first with class 3 ahead, as before
+the regulator existed. In the isolation test partition 0 gets a minimum
+rate of 0.09 lines per cycle, so its requests sit in a minimum level and go
+ahead of the flood, which stays in a maximum level.
+
+The partition monitors count alloc and retire events per partition and the
+requests as they leave the scheduler, and copy them into a snapshot on a
+software command.
 
 RAMs
 ====

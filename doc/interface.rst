@@ -1931,6 +1931,10 @@ Where requests meet
        memory port, filter, data buffer) is logged and the other sets the
        overflow flag. An error in the cycle software clears the log is
        logged.
+   * - Two errors of the memory port in one cycle
+     - They reach the log on successive cycles, so the second sets the
+       overflow flag. An error that meets a held error of the same kind is
+       dropped, because the held one sets the same status bit.
 
 Errors
 ======

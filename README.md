@@ -43,11 +43,13 @@ Built and tested at the top level (MESH build):
 - Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
 - Eight back-invalidation slots on IDs 88 to 95.
 - Tracker flows for ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique (DMT, DCT, fallback to memory, partial snooped data merged through the buffer), WriteBackFull, WriteBackPtl, WriteCleanFull, Evict and PCrdReturn, with the 32 exclusive monitors.
-- Snoop engine with multicast and response collection, data buffer with merge by source rank, MESH memory port with the memory slot limit.
+- Snoop engine with multicast and response collection, data buffer with merge by source rank and beat checks (source, repeat, DataID) before a merge.
+- Memory ports for both builds on one scheduler: MESH (TXREQ, DMT) and AXI4 (256-bit, 64 read and 32 write IDs, per-ID order, every read through the home), with the memory slot limit.
+- Bandwidth regulator with a minimum and a maximum token bucket per partition, and partition monitors (trackers held and their peak, memory lines read and written) read from a snapshot.
 - APB4 register file with quotas, class weights, counters, error log and interrupt, and the C header `sw/ahn_regs.h`.
 - Error responses with the reserved sink DBID for malformed requests and for request classes not yet built.
 
-Not built yet: the dataless requests other than Evict, WriteUnique and WriteNoSnp, atomics, stash, the bandwidth regulator and monitors, and the AXI memory port. Ingress answers the missing request classes with an error response, and the AXI build drives its AXI outputs to zero.
+Not built yet: the dataless requests other than Evict, WriteUnique and WriteNoSnp, atomics and stash. Ingress answers the missing request classes with an error response.
 
 ## Building and testing
 
@@ -74,28 +76,28 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | Throughput, one class | at least 0.45 lines per cycle | 0.451 lines per cycle | `throughput_one_class` |
 | Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | `fairness_saturate` |
 | Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 grants | `fairness_saturate` |
-| Isolation, protected partition under a flood of the other 15 | at least 90% of solo | 56.4% (missed, see known issues) | `partition_flood` |
+| Isolation, protected partition under a flood of the other 15 | at least 90% of solo | 96.4% (solo 0.0928, flood 0.0895 lines per cycle) | `partition_flood` |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | `top_smoke` |
 
-`make test VARIANT=AXI SEED=11 TEST=partition_flood` stops at once with a message that the AXI memory port and the bandwidth regulator are not built yet.
+The AXI memory port is verified by its own unit testbench (`make test TEST=memport_axi`: 3,375 requests against a memory model that reorders IDs, interleaves R beats, stalls every ready, holds AWREADY until WVALID and returns errors). The top-level testbench still stops the AXI variant at time zero, so `make test VARIANT=AXI SEED=11 TEST=partition_flood` prints no figure yet.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| `partition_flood` (MESH): the protected partition keeps 56.4% of its solo throughput against the 90% target | the bandwidth regulator (token buckets) is not built, so memory is served oldest first |
-| `partition_flood` (AXI) fails at once | the AXI memory port is not built; the AXI build drives its AXI outputs to zero |
+| `partition_flood` (AXI) fails at once | the top-level testbench stops every AXI run at time zero; the AXI port itself is built and passes its unit testbench |
+| Partition monitors do not count credits that are granted but not yet spent | the specification defines the tracker monitor over transactions only; admission's own count, which includes held credits, is not exported |
+| Memory CompData in MESH is not checked for its source node | a CompData beat from a node other than the subordinate is merged like the subordinate's; the data buffer checks only write data for its source |
+| A memory port error that meets a held error of the same kind is not logged | each port holds one event per kind while another is logged; the held event sets the same status bit, but the log's OVERFLOW may stay clear |
 | `snoop_error` fails: a snoop response with an error is logged with address 0 | the snoop engine keeps no line address per ID; the log's code, status and interrupt are right |
 | Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
 | Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
 | Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
 | Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
-| The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
-| The memory port logs DBIDResp or Comp on the sink DBID | the specification says such responses are dropped without a log entry |
 | A CompAck on IDs 88 to 95 is dropped without a log entry | no unit owns it |
 | Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
-| 450 MHz not yet shown for the whole design | synthesis runs of single units in the ASAP7 flow, outside `make` and before placement, gave the hazard CAM a worst path of 939 ps, the register file +664 ps of slack, the memory port +582 ps, and the filter +0.40 ns after a resize pass (-0.10 ns before it, on the net to its 32 macro address pins); the tracker, the ingress (20,500 flops of retry queues) and the memory queue's age matrix were not timed; `make synth`, `make pnr`, coverage and formal are not set up yet |
+| 450 MHz not yet shown for the whole design | synthesis runs of single units in the ASAP7 flow, outside `make` and before placement, gave the hazard CAM a worst path of 939 ps, the register file +664 ps of slack, the memory port +582 ps, and the filter +0.40 ns after a resize pass (-0.10 ns before it, on the net to its 32 macro address pins); the tracker, the ingress (20,500 flops of retry queues), the memory queue's age matrix, the bandwidth regulator and the AXI port were not timed, and the memory port figure predates the regulator; `make synth`, `make pnr`, coverage and formal are not set up yet |
 | The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
 | The filter pipeline model found that a back-invalidation slot can retire while a lookup that matched it is in S4, so a lookup parked on the retire pulse would wait for ever | found by `make model` on the model, not yet checked against `ahn_sf`; the directed case `sf_park_slot_retires_in_s4` is still to be written |
 | The protocol model found that a requester with a WriteBack outstanding that goes to I on a forwarding snoop loses dirty data | the rule it needs (answer from the current state and write back SD_PD) is not yet checked against the specification and the requester model; `writeback_crossing_forwarding_snoop` is still to be written |
