@@ -742,6 +742,43 @@ module tb_memport;
     end
     check_quiet();
 
+    // A partition with many minimum tokens sends on consecutive cycles
+    phase = "regulator_back_to_back";
+    cfg.mem_slots <= 7'd8;
+    cfg.bucket_min_rate[6] <= 16'hffff;
+    step(4);
+    txreq_ready <= 1'b0;
+    begin
+      mem_req_t burst[4];
+      longint issued[4];
+      for (int index = 0; index < 4; index++) begin
+        burst[index] = make_req(6 + 16 * index, MEM_READ_DMT, 46'h80 + index);
+        burst[index].qos = 4'h4;
+        push(1'b0, burst[index]);
+        step();
+      end
+      step(2);
+      txreq_ready <= 1'b1;
+      for (int index = 0; index < 4; index++) begin
+        int waited;
+        waited = 0;
+        while (txreq_log.size() == 0) begin
+          step();
+          if (++waited > 20) $fatal(1, "%s: request %0d never issued", phase, index);
+        end
+        issued[index] = txreq_log[0].cycle;
+        check_txreq(burst[index]);
+      end
+      for (int index = 1; index < 4; index++) begin
+        expect_true(issued[index] - issued[index-1] == 1,
+                    $sformatf("request %0d one cycle after the previous (%0d)", index,
+                              issued[index] - issued[index-1]));
+      end
+      for (int index = 0; index < 4; index++) retire_id(burst[index].id);
+    end
+    cfg.bucket_min_rate[6] <= 16'h0000;
+    check_quiet();
+
     $display("tb_memport: %0d passed, 0 failed", passed);
     $finish;
   end

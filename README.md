@@ -94,6 +94,7 @@ The AXI memory port is verified by its own unit testbench (`make test TEST=mempo
 | Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
 | Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
 | Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
+| Mutant M37 survives | it sets the reset value of the AXI port's send hold flag, which the first cycle after reset overwrites while no send can be valid; believed equivalent, not proved |
 | Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
 | A CompAck on IDs 88 to 95 is dropped without a log entry | no unit owns it |
 | Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
