@@ -92,7 +92,7 @@ The AXI memory port is verified by its own unit testbench (`make test TEST=mempo
 | A memory port error that meets a held error of the same kind is not logged | each port holds one event per kind while another is logged; the held event sets the same status bit, but the log's OVERFLOW may stay clear |
 | `snoop_error` fails: a snoop response with an error is logged with address 0 | the snoop engine keeps no line address per ID; the log's code, status and interrupt are right |
 | Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
-| Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
+| Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | three cover request classes that are not built; `binv_throttle` (the regulator's back-invalidation bypass at the top level) is not written yet, and the bypass is covered only by the case `regulator_bypass` of the memory port unit test |
 | Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
 | Mutant M37 survives | it sets the reset value of the AXI port's send hold flag, which the first cycle after reset overwrites while no send can be valid; believed equivalent, not proved |
 | Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
