@@ -86,6 +86,7 @@ The AXI memory port is verified by its own unit testbench (`make test TEST=mempo
 
 | Issue | Reason |
 | --- | --- |
+| `retry_flood` (MESH) fails its register check | it expects PSLVERR at offset 0x800, which the partition monitors now occupy (MON_TRACKERS(0)); the test needs an offset that stays unmapped, such as 0xFFC |
 | `partition_flood` (AXI) fails at once | the top-level testbench stops every AXI run at time zero; the AXI port itself is built and passes its unit testbench |
 | Partition monitors do not count credits that are granted but not yet spent | the specification defines the tracker monitor over transactions only; admission's own count, which includes held credits, is not exported |
 | Memory CompData in MESH is not checked for its source node | a CompData beat from a node other than the subordinate is merged like the subordinate's; the data buffer checks only write data for its source |
