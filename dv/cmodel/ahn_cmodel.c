@@ -70,6 +70,8 @@ typedef struct line_rec {
   uint8_t rn_state[NUM_RN];
   uint64_t rn_mask[NUM_RN];
   int active;
+  int axi_arid;           /* AXI build: ARID of a read seen before its transaction, -1 if none */
+  int axi_beats, axi_err;
   struct line_rec *next;
 } line_rec;
 
@@ -145,6 +147,7 @@ typedef struct txn_rec {
 
 /* Model state */
 static int g_home, g_sn, g_base, g_slice;
+static int g_axi;
 static uint32_t g_pattern_seed;
 static char g_err[2048];
 static long g_checks;
@@ -218,6 +221,7 @@ static line_rec *get_line(uint64_t line) {
   p->line = line;
   for (int b = 0; b < 64; b++) p->mem[b] = p->gold[b] = pattern_byte(line, b);
   p->active = -1;
+  p->axi_arid = -1;
   p->next = g_hash[h];
   g_hash[h] = p;
   return p;
@@ -648,6 +652,24 @@ static txn_rec *start_txn(int id, uint64_t line, int *status) {
   t->binv = id >= NUM_REQ_ID;
   t->start_seq = g_seq++;
   L->active = id;
+  if (L->axi_arid >= 0) {
+    if (L->axi_arid != id % 64) {
+      *status = fail("AXI read of line 0x%llx on ARID %d, but its transaction is on home ID %d", (unsigned long long)line,
+                     L->axi_arid, id);
+      return 0;
+    }
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_HREAD;
+    for (int b = 0; b < 2; b++)
+      if ((L->axi_beats >> b) & 1) {
+        e = &t->rec[t->nrec++];
+        memset(e, 0, sizeof(*e));
+        e->kind = EV_SUBDAT; e->data_id = b; e->resp_err = ((L->axi_err >> b) & 1) ? RESPERR_DERR : RESPERR_OK;
+      }
+    L->axi_arid = -1;
+    L->axi_beats = L->axi_err = 0;
+  }
   return t;
 }
 
@@ -657,6 +679,36 @@ static int sub_data(txn_rec *t, int data_id, int resp_err);
 static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err);
 static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, int resp_err,
                       int data_id, uint32_t be, const uint8_t *data);
+
+/* A memory read into the buffer was issued. In AXI every memory read is a home read, so a
+   read the MESH build would serve by DMT is met by a home read and a buffer send. */
+static int home_read(txn_rec *t) {
+  int h = find_exp(t, X_HREAD, -1, -1);
+  int i = g_axi ? find_exp(t, X_DMT, -1, -1) : -1;
+  if (h >= 0) {
+    del_exp(t, h);
+  } else if (i >= 0) {
+    t->r_resp = t->exp[i].resp;
+    t->after_hread = 0;
+    del_exp(t, i);
+  } else {
+    return fail("home read on ID %d (line 0x%llx) not expected for %s from requester %d", t->id,
+                (unsigned long long)t->line, op_name(t->req.opcode), t->req.rn);
+  }
+  t->owe_hread = 1;
+  t->hread_beats = 0;
+  g_checks++;
+  return 0;
+}
+
+/* The memory confirmed a write: Comp from the subordinate, or B in AXI */
+static int try_complete(txn_rec *t);
+static int mem_write_done(txn_rec *t, int error) {
+  if (error) log_error(ERR_MEM_WRITE, -1, -1, t->line << 6, -1);
+  t->owe_sub_comp = 0;
+  t->wr_issued = 0;
+  return try_complete(t);
+}
 
 static int bind_txn(txn_rec *t, int src, int txn) {
   pend_req *p = find_pend(src, txn);
@@ -686,10 +738,7 @@ static int bind_txn(txn_rec *t, int src, int txn) {
     } else if (e->kind == EV_RSP) {
       st = handle_rsp(t, e->src, e->opcode, e->resp, e->fwd_state, e->resp_err);
     } else if (e->kind == EV_HREAD) {
-      int h = find_exp(t, X_HREAD, -1, -1);
-      if (h < 0) st = fail("home read on ID %d (line 0x%llx) not expected for %s from requester %d", t->id,
-                           (unsigned long long)t->line, op_name(t->req.opcode), t->req.rn);
-      else { del_exp(t, h); t->owe_hread = 1; t->hread_beats = 0; }
+      st = home_read(t);
     } else if (e->kind == EV_SUBDAT) {
       st = sub_data(t, e->data_id, e->resp_err);
     } else {
@@ -963,9 +1012,7 @@ int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int r
     int h = find_exp(t, X_HREAD, -1, -1);
     if (return_nid == g_home && h >= 0) {
       *e_return_txn = txn;
-      del_exp(t, h);
-      t->owe_hread = 1;
-      t->hread_beats = 0;
+      if (home_read(t)) return 1;
     } else if (return_nid != g_home && i >= 0) {
       *e_return_nid = t->req.src;
       *e_return_txn = t->req.txn;
@@ -1174,7 +1221,7 @@ int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int
   *e_resp_err = t->exp[i].resp_err;
   e_be[0] = 0xffffffffu;
   /* a DERR beat carries data that must not be used, so its bytes are not compared */
-  if (t->exp[i].resp_err != RESPERR_DERR) memcpy(ed, t->L->gold + 32 * data_id, 32);
+  if (t->exp[i].resp_err != RESPERR_DERR) memcpy(ed, (t->r_from_mem ? t->r_mem : t->L->gold) + 32 * data_id, 32);
   bytes_to_bits(ed, e_data);
   del_exp(t, i);
   g_checks++;
@@ -1242,12 +1289,8 @@ int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       add_exp(t, X_NCB, -1, DAT_NON_COPY_BACK_WR_DATA, 0, 0, 1, 0);
       return 0;
     }
-    if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0) {
-      if (resp_err != RESPERR_OK) log_error(ERR_MEM_WRITE, -1, -1, t->line << 6, -1);
-      t->owe_sub_comp = 0;
-      t->wr_issued = 0;
-      return try_complete(t);
-    }
+    if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0)
+      return mem_write_done(t, resp_err != RESPERR_OK);
     return 0;
   }
   if (r < 0 || txn >= NUM_ID) return 0;
@@ -1316,6 +1359,114 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
   if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_PTL || opcode == DAT_SNP_RESP_DATA_FWDED)
     return handle_dat(t, r, opcode, resp, fwd_state, resp_err, data_id, be[0], d);
   return 0;
+}
+
+/* ------------------------------------------------------------------ */
+/* AXI memory port. The AXI ID is the home ID modulo 64 or 32, so events are matched to their
+   transaction by line, which has one transaction at a time. */
+
+void cm_axi_build(int on) { g_axi = on; }
+
+static txn_rec *axi_txn(uint64_t line) {
+  line_rec *L = get_line(line);
+  return L->active >= 0 ? &g_txn[L->active] : 0;
+}
+
+int cm_axi_ar(int arid, long long addr, int *e_qos) {
+  uint64_t line = (uint64_t)addr >> 6;
+  txn_rec *t = axi_txn(line);
+  *e_qos = -1;
+  if (!t) {
+    line_rec *L = get_line(line);
+    if (L->axi_arid >= 0) return fail("AXI read of line 0x%llx on ARID %d while its read on ARID %d is still unmatched",
+                                      (unsigned long long)line, arid, L->axi_arid);
+    L->axi_arid = arid;
+    L->axi_beats = L->axi_err = 0;
+    return 0;
+  }
+  if (t->binv) return fail("AXI read of line 0x%llx during its back-invalidation on ID %d", (unsigned long long)line, t->id);
+  if (t->id % 64 != arid)
+    return fail("AXI read of line 0x%llx on ARID %d, but its transaction is on home ID %d", (unsigned long long)line,
+                arid, t->id);
+  if (!t->bound) {
+    if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_HREAD;
+    return 0;
+  }
+  *e_qos = t->req.qos;
+  if (home_read(t)) return 1;
+  return try_complete(t);
+}
+
+int cm_axi_r(long long line, int beat, int error) {
+  txn_rec *t = axi_txn((uint64_t)line);
+  int resp_err = error ? RESPERR_DERR : RESPERR_OK;
+  if (!t) {
+    line_rec *L = get_line((uint64_t)line);
+    if (L->axi_arid < 0 || ((L->axi_beats >> beat) & 1))
+      return fail("AXI read beat %d of line 0x%llx with no read outstanding", beat, line);
+    L->axi_beats |= 1 << beat;
+    if (error) L->axi_err |= 1 << beat;
+    return 0;
+  }
+  if (!t->bound) {
+    if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
+    rec_ev *e = &t->rec[t->nrec++];
+    memset(e, 0, sizeof(*e));
+    e->kind = EV_SUBDAT; e->data_id = beat; e->resp_err = resp_err;
+    return 0;
+  }
+  if (sub_data(t, beat, resp_err)) return 1;
+  return try_complete(t);
+}
+
+int cm_axi_aw(int awid, long long addr, int *e_qos) {
+  uint64_t line = (uint64_t)addr >> 6;
+  txn_rec *t = axi_txn(line);
+  *e_qos = -1;
+  if (!t) return fail("AXI write of line 0x%llx with no transaction in progress", (unsigned long long)line);
+  if (t->id % 32 != awid)
+    return fail("AXI write of line 0x%llx on AWID %d, but its transaction is on home ID %d", (unsigned long long)line,
+                awid, t->id);
+  int i = find_exp(t, X_MEMWR, -1, -1);
+  if (i < 0 || t->owe_sub_comp) return fail("AXI write on ID %d (line 0x%llx) not expected", t->id, (unsigned long long)line);
+  del_exp(t, i);
+  t->owe_sub_comp = 1;
+  t->wr_issued = 1;
+  add_exp(t, X_NCB, -1, 0, 0, 0, 0, 0);
+  add_exp(t, X_NCB, -1, 0, 0, 0, 1, 0);
+  *e_qos = t->binv ? 0xc : t->bound ? t->req.qos : -1;
+  g_checks++;
+  return 0;
+}
+
+/* A W beat: the expected strobes are the write's byte mask, and the strobed bytes its data */
+int cm_axi_w(long long line, int beat, const svBitVecVal *data, svBitVecVal *e_strb, svBitVecVal *e_data) {
+  txn_rec *t = axi_txn((uint64_t)line);
+  uint8_t d[32], ed[32];
+  if (!t || !t->owe_sub_comp) return fail("AXI write beat %d of line 0x%llx with no write outstanding", beat, line);
+  int i = find_exp(t, X_NCB, -1, beat);
+  if (i < 0) return fail("AXI write beat %d of line 0x%llx on ID %d repeated or out of order", beat, line, t->id);
+  del_exp(t, i);
+  bits_to_bytes(data, d);
+  uint32_t strb = (uint32_t)(t->wr_mask >> (32 * beat));
+  e_strb[0] = strb;
+  for (int b = 0; b < 32; b++) {
+    ed[b] = ((strb >> b) & 1) ? t->wr_data[beat * 32 + b] : d[b];
+    if ((strb >> b) & 1) t->L->mem[beat * 32 + b] = t->wr_data[beat * 32 + b];
+  }
+  bytes_to_bits(ed, e_data);
+  g_checks++;
+  return 0;
+}
+
+int cm_axi_b(long long line, int error) {
+  txn_rec *t = axi_txn((uint64_t)line);
+  if (!t || !t->owe_sub_comp || find_exp(t, X_NCB, -1, -1) >= 0)
+    return fail("AXI write response for line 0x%llx with no complete write outstanding", line);
+  return mem_write_done(t, error);
 }
 
 /* ------------------------------------------------------------------ */

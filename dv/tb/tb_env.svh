@@ -97,6 +97,7 @@ class tb_env;
 
     // Home outputs
     if (o.txreq_valid) begin
+      if (axi_build) tb_ctx::fail("TXREQ valid in the AXI build");
       mesh.home_used_credit(CH_REQ, "TXREQ");
       sb.tx_req(o.txreq);
       mesh.home_req(o.txreq);
@@ -163,6 +164,7 @@ class tb_env;
     i.txdat_lcrdv = pulse[CH_DAT];
 
     // Watchdog
+    if (axi_build && axi.last_move > last_progress) last_progress = axi.last_move;
     if (!idle() && tb_ctx::cycle - last_progress > watchdog_cycles)
       tb_ctx::fail($sformatf("watchdog: no flit moved for %0d cycles with %0d requests outstanding (%0d waiting in the mesh toward the home)",
                              watchdog_cycles, outstanding(),

@@ -33,6 +33,11 @@ typedef struct packed {
   logic [AXI_WID_W-1:0] awid;
   pa_t                  awaddr;
   logic [7:0]           awlen;
+  logic [2:0]           awsize;
+  logic [1:0]           awburst;
+  logic [3:0]           awcache;
+  logic [2:0]           awprot;
+  qos_t                 awqos;
   logic                 wvalid;
   data_t                wdata;
   be_t                  wstrb;
@@ -42,6 +47,11 @@ typedef struct packed {
   logic [AXI_RID_W-1:0] arid;
   pa_t                  araddr;
   logic [7:0]           arlen;
+  logic [2:0]           arsize;
+  logic [1:0]           arburst;
+  logic [3:0]           arcache;
+  logic [2:0]           arprot;
+  qos_t                 arqos;
   logic                 rready;
 } axi_out_t;
 

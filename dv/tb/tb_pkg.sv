@@ -64,6 +64,13 @@ package tb_pkg;
   import "DPI-C" function int cm_rn_read(int rn, int txn, output int e_resp, output int e_err0,
                                         output int e_err1, output bit [255:0] e_d0, output bit [255:0] e_d1);
   import "DPI-C" function int cm_sub_dmt_error(int id, int data_id);
+  import "DPI-C" function void cm_axi_build(int on);
+  import "DPI-C" function int cm_axi_ar(int arid, longint addr, output int e_qos);
+  import "DPI-C" function int cm_axi_r(longint line, int beat, int error);
+  import "DPI-C" function int cm_axi_aw(int awid, longint addr, output int e_qos);
+  import "DPI-C" function int cm_axi_w(longint line, int beat, bit [255:0] data, output bit [31:0] e_strb,
+                                      output bit [255:0] e_data);
+  import "DPI-C" function int cm_axi_b(longint line, int error);
   import "DPI-C" function int cm_quiet();
   import "DPI-C" function int cm_txn_qos(int id);
   import "DPI-C" function int cm_txn_part(int id);

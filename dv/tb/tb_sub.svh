@@ -22,6 +22,12 @@ class tb_sub;
   logic [1:0] read_err_beats[line_t];
   bit write_err_lines[line_t];
 
+  // Requests seen per line, for the monitor tests
+  int reads_of[line_t];
+  int writes_of[line_t];
+  longint reads;
+  longint writes;
+
   localparam int OP_DATA = 0;
   localparam int OP_DBID = 1;
   localparam int OP_COMP = 2;
@@ -53,12 +59,20 @@ class tb_sub;
     wbuf.delete();
     read_err_beats.delete();
     write_err_lines.delete();
+    reads_of.delete();
+    writes_of.delete();
+    reads = 0;
+    writes = 0;
     next_slot = 0;
     next_dbid = 0;
   endfunction
 
   function bit idle();
     return ops.size() == 0 && wbuf.size() == 0;
+  endfunction
+
+  function void fail_write_comp(line_t line);
+    write_err_lines[line] = 1'b1;
   endfunction
 
   function line_data_t read_line(line_t line);
@@ -94,12 +108,16 @@ class tb_sub;
       REQ_READ_NO_SNP: begin
         `TB_ASSERT($sformatf("ReadNoSnp return node 0x%02h is the home or a requester", f.return_nid),
                    f.return_nid == HOME_NID || is_rn(f.return_nid))
+        reads_of[pa_line(f.addr)] = reads_of.exists(pa_line(f.addr)) ? reads_of[pa_line(f.addr)] + 1 : 1;
+        reads++;
         o.kind = OP_DATA;
         o.t = slot() + tb_rng::range(read_lat_min, read_lat_max);
         schedule(o);
       end
       REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: begin
         wbuf_t w;
+        writes_of[pa_line(f.addr)] = writes_of.exists(pa_line(f.addr)) ? writes_of[pa_line(f.addr)] + 1 : 1;
+        writes++;
         do next_dbid = (next_dbid + 1) % 4095; while (wbuf.exists(next_dbid));
         w = '0;
         w.req = f;

@@ -48,8 +48,14 @@ class tb_tests;
   // Wait until the models are idle and the home owes nothing more
   task wait_idle(longint limit = 400000);
     longint start = tb_ctx::cycle;
+    longint quiet_since = -1;
     while (!env.idle() || cm_quiet() != 0) begin
       @(negedge vif.clk);
+
+      // Models idle while the reference model still waits: nothing more will come
+      if (!env.idle()) quiet_since = -1;
+      else if (quiet_since < 0) quiet_since = tb_ctx::cycle;
+      else if (tb_ctx::cycle - quiet_since > env.watchdog_cycles) tb_ctx::model(cm_quiet());
       if (tb_ctx::cycle - start > limit) begin
         if (!env.idle())
           tb_ctx::fail($sformatf("time-out: traffic did not drain within %0d cycles, %0d requests outstanding",
@@ -67,6 +73,51 @@ class tb_tests;
   function void expect_state(int r, longint unsigned k, int st);
     `TB_CHECK($sformatf("requester %0d state of line %0d (%s expected)", r, k, state_name(st)), st,
               env.rn[r].state(k_line(k)))
+  endfunction
+
+  // Memory model settings for whichever build runs
+  function void mem_latency(int read_min, int read_max, int write_min = 20, int write_max = 60);
+    env.sub.read_lat_min = read_min;
+    env.sub.read_lat_max = read_max;
+    env.sub.write_lat_min = write_min;
+    env.sub.write_lat_max = write_max;
+    env.axi.read_lat_min = read_min;
+    env.axi.read_lat_max = read_max;
+    env.axi.write_lat_min = write_min;
+    env.axi.write_lat_max = write_max;
+  endfunction
+
+  // Measurements run with every AXI ready high
+  function void mem_measure(real bw_cap, int latency);
+    mem_latency(latency, latency);
+    env.sub.bw_cap = bw_cap;
+    env.axi.bw_cap = bw_cap;
+    env.axi.stall_percent = 0;
+  endfunction
+
+  function void arm_read_error(longint unsigned k, logic [1:0] beats);
+    if (env.axi_build) env.axi.read_err_beats[k_line(k)] = beats;
+    else env.sub.read_err_beats[k_line(k)] = beats;
+  endfunction
+
+  function void arm_write_error(longint unsigned k);
+    if (env.axi_build) env.axi.fail_write_response(k_line(k));
+    else env.sub.fail_write_comp(k_line(k));
+  endfunction
+
+  function int write_errors_armed();
+    return env.axi_build ? env.axi.write_err_lines.size() : env.sub.write_err_lines.size();
+  endfunction
+
+  function void disarm_write_errors();
+    env.axi.write_err_lines.delete();
+    env.sub.write_err_lines.delete();
+  endfunction
+
+  // Hold back memory write data: TXDAT credits in MESH, WREADY in AXI
+  function void hold_write_data(bit hold);
+    if (env.axi_build) env.axi.hold_w = hold;
+    else env.mesh.withhold[CH_DAT] = hold;
   endfunction
 
   // Reset the whole system; optionally start an APB read so its setup phase is cycle 0
@@ -458,8 +509,7 @@ class tb_tests;
   endtask
 
   task t_hazard_chain();
-    env.sub.read_lat_min = 10;
-    env.sub.read_lat_max = 60;
+    mem_latency(10, 60);
     traffic_random(1, 14);
     for (int r = 0; r < NUM_RN; r++) begin
       env.rn[r].tr.max_out = 1;
@@ -492,7 +542,7 @@ class tb_tests;
     `TB_CHECK("QUOTA_MIN(4) after a refused write", 0, value)
     apb_read(REG_MEM_SLOTS, value);
     `TB_CHECK("MEM_SLOTS after a refused write", 96, value)
-    apb_access(1'b0, 12'h800, '0, value, slverr);
+    apb_access(1'b0, 12'hffc, '0, value, slverr);
     `TB_CHECK("PSLVERR on an unmapped offset", 1, slverr)
     apb_write(REG_CLASS_WEIGHT, 32'h4321);
     apb_write(REG_CLASS_AGE_LIMIT, 8);
@@ -683,10 +733,7 @@ class tb_tests;
   endtask
 
   task t_random();
-    env.sub.read_lat_min = 20;
-    env.sub.read_lat_max = 250;
-    env.sub.write_lat_min = 5;
-    env.sub.write_lat_max = 200;
+    mem_latency(20, 250, 5, 200);
     traffic_random(384, 60);
     for (int r = 0; r < NUM_RN; r++) env.rn[r].tr.pcrd_return_percent = 5;
     wait_idle();
@@ -705,21 +752,18 @@ class tb_tests;
   task t_wb_then_read_reorder();
     req_op_e wbs[3] = '{REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_BACK_PTL};
     longint unsigned k = 7000;
-    env.sub.read_lat_min = 10;
-    env.sub.read_lat_max = 300;
-    env.sub.write_lat_min = 5;
-    env.sub.write_lat_max = 300;
+    mem_latency(10, 300, 5, 300);
     foreach (wbs[w]) begin
       for (int i = 0; i < 8; i++)
         make_holder(i, i, k + i, wbs[w] == REQ_WRITE_BACK_PTL ? ST_UDP : ST_UD);
-      env.mesh.withhold[CH_DAT] = 1;
+      hold_write_data(1);
       for (int i = 0; i < 8; i++) begin
         env.rn[i].cmd_req(wbs[w], k + i);
         env.rn[8 + i].cmd_simple(tb_rn::CMD_DELAY, k + i, '1, 2);
         env.rn[8 + i].cmd_req(i % 2 ? REQ_READ_SHARED : REQ_READ_NO_SNP, k + i);
       end
       cycles(500);
-      env.mesh.withhold[CH_DAT] = 0;
+      hold_write_data(0);
       wait_idle();
       k += 8;
     end
@@ -819,7 +863,7 @@ class tb_tests;
     foreach (READ_OP[i])
       foreach (beats[b]) begin
         int r = n % NUM_RN;
-        env.sub.read_err_beats[k_line(k)] = beats[b];
+        arm_read_error(k, beats[b]);
         env.rn[r].cmd_req(READ_OP[i], k, n % NUM_CLASS, n % NUM_PART);
         wait_idle();
         drop_copy(r, k);
@@ -835,13 +879,13 @@ class tb_tests;
       wait_idle();
       env.rn[(r + 1) % NUM_RN].cmd_req(REQ_READ_SHARED, k);
       wait_idle();
-      env.sub.read_err_beats[k_line(k)] = beats[b];
+      arm_read_error(k, beats[b]);
       env.rn[(r + 2) % NUM_RN].cmd_req(REQ_READ_CLEAN, k);
       wait_idle();
       expect_state((r + 2) % NUM_RN, k, ST_SC);
       k++;
       make_holder(r, r, k, ST_UCE);
-      env.sub.read_err_beats[k_line(k)] = beats[b];
+      arm_read_error(k, beats[b]);
       env.rn[(r + 3) % NUM_RN].cmd_req(REQ_READ_SHARED, k);
       wait_idle();
       expect_state((r + 3) % NUM_RN, k, ST_SC);
@@ -856,7 +900,7 @@ class tb_tests;
         int holder = n % NUM_RN;
         int reader = (n + 13) % NUM_RN;
         make_holder(holder, holder, k, ST_UDP);
-        env.sub.read_err_beats[k_line(k)] = beats[b];
+        arm_read_error(k, beats[b]);
         env.rn[reader].cmd_req(merge_reads[q], k);
         wait_idle();
         expect_state(holder, k, ST_I);
@@ -872,7 +916,7 @@ class tb_tests;
     foreach (copybacks[c]) begin
       int holder = n % NUM_RN;
       make_holder(holder, holder, k, copybacks[c] == REQ_WRITE_BACK_PTL ? ST_UDP : ST_UD);
-      env.sub.write_err_lines[k_line(k)] = 1'b1;
+      arm_write_error(k);
       env.rn[holder].cmd_req(copybacks[c], k);
       wait_idle();
       check_one_error();
@@ -888,7 +932,7 @@ class tb_tests;
       int holder = n % NUM_RN;
       int reader = (n + 13) % NUM_RN;
       make_holder(holder, holder, k, ST_UDP);
-      env.sub.write_err_lines[k_line(k)] = 1'b1;
+      arm_write_error(k);
       env.rn[reader].cmd_req(REQ_READ_SHARED, k);
       wait_idle();
       check_one_error();
@@ -906,11 +950,11 @@ class tb_tests;
         env.rn[j].cmd_simple(tb_rn::CMD_STORE, base + j * SF_SETS);
       end
       wait_idle();
-      for (int j = 0; j < SF_WAYS; j++) env.sub.write_err_lines[k_line(base + j * SF_SETS)] = 1'b1;
+      for (int j = 0; j < SF_WAYS; j++) arm_write_error(base + j * SF_SETS);
       env.rn[SF_WAYS].cmd_req(REQ_READ_SHARED, base + SF_WAYS * SF_SETS);
       wait_idle();
-      `TB_CHECK("back-invalidation wrote exactly one armed line", SF_WAYS - 1, env.sub.write_err_lines.size())
-      env.sub.write_err_lines.delete();
+      `TB_CHECK("back-invalidation wrote exactly one armed line", SF_WAYS - 1, write_errors_armed())
+      disarm_write_errors();
       check_one_error();
     end
   endtask
@@ -996,14 +1040,20 @@ class tb_tests;
     real rate;
     longint done;
     longint dmt_start, sum_start;
-    env.sub.read_lat_min = 150;
-    env.sub.read_lat_max = 150;
+    mem_measure(0.0, 150);
     traffic_reads_fresh(4, four_class ? 4'b1111 : 4'b0001, 0, 15);
     dmt_start = env.sb.dmt_reads;
     sum_start = env.sb.dmt_latency_sum;
     measure_reads(3000, 20000, rate, done);
     env.traffic(0);
     wait_idle();
+    if (env.axi_build) begin
+      // The 0.45 target is the MESH build's; the AXI figure is printed beside it
+      $display("FIGURE %s AXI: %0.3f lines/cycle (%0d reads in 20000 cycles, 32 requesters, 4 outstanding, AXI memory 150 cycles, mesh 4 cycles), no target (MESH target 0.45)",
+               tb_ctx::test, rate, done);
+      `TB_ASSERT("AXI throughput run completed reads", done > 0)
+      return;
+    end
     $display("FIGURE %s %s: %0.3f lines/cycle (%0d reads in 20000 cycles, 32 requesters, 4 outstanding, memory 150 cycles, mesh 4 cycles), target 0.45",
              tb_ctx::test, tb_ctx::variant, rate, done);
     $display("FIGURE %s %s: home latency RXREQ flit to TXREQ flit %0d cycles at best, %0.1f on average under load (budget 9 with no wait)",
@@ -1017,8 +1067,7 @@ class tb_tests;
   task t_fairness_saturate();
     longint hi, lo, worst;
     real ratio;
-    env.sub.read_lat_min = 150;
-    env.sub.read_lat_max = 150;
+    mem_measure(0.0, 150);
     traffic_reads_fresh(4, 4'b0001, 0, 0);
     cycles(3000);
     env.clear_stats();
@@ -1084,9 +1133,7 @@ class tb_tests;
     apb_write(REG_QUOTA_MIN + 4 * 0, 16);
     apb_write(REG_MEM_SLOTS, 45);
     apb_write(REG_BUCKET_MIN_RATE + 4 * 0, 5898);
-    env.sub.bw_cap = 0.3;
-    env.sub.read_lat_min = 150;
-    env.sub.read_lat_max = 150;
+    mem_measure(0.3, 150);
     flood_phase(0, 20000, solo_part, solo_rn);
     flood_phase(1, 20000, flood_part, flood_rn);
     for (int p = 0; p < NUM_PART; p++)
@@ -1098,10 +1145,12 @@ class tb_tests;
     $display("FIGURE partition_flood %s: protected partition keeps %0.1f%% of its solo throughput, target 90%%",
              tb_ctx::variant, 100.0 * kept);
     if (kept < 0.9)
-      tb_ctx::fail($sformatf("isolation: partition 0 keeps %0.1f%% of its solo throughput, below the 90%% target (bandwidth regulator not built yet)",
+      tb_ctx::fail($sformatf("isolation: partition 0 keeps %0.1f%% of its solo throughput, below the 90%% target",
                              100.0 * kept));
     tb_ctx::checks++;
   endtask
+
+  `include "tb_tests_mem.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1133,6 +1182,9 @@ class tb_tests;
       "throughput_one_class": t_throughput(0);
       "fairness_saturate": t_fairness_saturate();
       "partition_flood": t_partition_flood();
+      "binv_throttle": t_binv_throttle();
+      "mem_error_resp": t_mem_error_resp();
+      "monitors": t_monitors();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

@@ -13,19 +13,6 @@ module tb_top
 
   always #1 clk = ~clk;
 
-  // The AXI build stops here, ahead of the design's own time-zero check, so the reason is ours
-  initial begin
-    string name;
-    if (MEM_PORT_SEL != 0) begin
-      if (!$value$plusargs("test=%s", name)) name = "";
-      if (!$value$plusargs("seed=%d", tb_ctx::seed)) tb_ctx::seed = 1;
-      tb_ctx::test = name;
-      if (name == "partition_flood")
-        tb_ctx::fail("partition_flood needs the AXI memory port and the bandwidth regulator, and neither is built yet");
-      tb_ctx::fail("the AXI memory port is not built yet; run the MESH variant");
-    end
-  end
-
   dut_out_t dout;
   dut_in_t din = '0;
   axi_out_t aout;
@@ -76,11 +63,11 @@ module tb_top
     .o_axi_awid(aout.awid),
     .o_axi_awaddr(aout.awaddr),
     .o_axi_awlen(aout.awlen),
-    .o_axi_awsize(),
-    .o_axi_awburst(),
-    .o_axi_awcache(),
-    .o_axi_awprot(),
-    .o_axi_awqos(),
+    .o_axi_awsize(aout.awsize),
+    .o_axi_awburst(aout.awburst),
+    .o_axi_awcache(aout.awcache),
+    .o_axi_awprot(aout.awprot),
+    .o_axi_awqos(aout.awqos),
     .o_axi_wvalid(aout.wvalid),
     .i_axi_wready(ain.wready),
     .o_axi_wdata(aout.wdata),
@@ -95,11 +82,11 @@ module tb_top
     .o_axi_arid(aout.arid),
     .o_axi_araddr(aout.araddr),
     .o_axi_arlen(aout.arlen),
-    .o_axi_arsize(),
-    .o_axi_arburst(),
-    .o_axi_arcache(),
-    .o_axi_arprot(),
-    .o_axi_arqos(),
+    .o_axi_arsize(aout.arsize),
+    .o_axi_arburst(aout.arburst),
+    .o_axi_arcache(aout.arcache),
+    .o_axi_arprot(aout.arprot),
+    .o_axi_arqos(aout.arqos),
     .i_axi_rvalid(ain.rvalid),
     .o_axi_rready(aout.rready),
     .i_axi_rid(ain.rid),
@@ -133,9 +120,12 @@ module tb_top
     if (env != null) begin
       env.step(dout, !rst_prev, !rst_n, next_in);
       din <= next_in;
+      env.axi.check_idle_outputs(aout, MEM_PORT_SEL == 0, !rst_prev && !rst_n && tb_ctx::cycle > 1);
       if (MEM_PORT_SEL != 0) begin
-        if (!rst_prev) env.axi.reset();
-        else begin
+        if (!rst_prev) begin
+          env.axi.reset();
+          ain <= '0;
+        end else begin
           env.axi.step(aout, next_axi);
           ain <= next_axi;
         end
@@ -399,6 +389,7 @@ module tb_top
     tb_ctx::trace = $test$plusargs("trace");
     tb_rng::seed(seed);
     cm_setup(HOME_NID, SN_NID, RN_BASE, SLICE_ID, int'(seed));
+    cm_axi_build(MEM_PORT_SEL != 0);
     env = new(MEM_PORT_SEL != 0);
     tests = new(tif, env);
     tests.run(name);

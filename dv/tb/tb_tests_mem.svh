@@ -1,0 +1,333 @@
+// Memory-side tests: regulator, monitors and memory errors, on both builds
+
+  localparam logic [APB_ADDR_W-1:0] REG_BUCKET_MAX_RATE = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_BUCKET_DEPTH = 12'h180;
+
+  // Thirty percent of the 0.3 lines per cycle that the memory models serve
+  localparam int MIN_RATE_30_PERCENT = 5898;
+
+  function longint unsigned mem_writes();
+    return env.axi_build ? env.axi.writes : env.sub.writes;
+  endfunction
+
+  // Lines k = base + j * SF_SETS all fall in the filter set of base
+  function void pool_in_set(tb_traffic t, longint unsigned base, int lines);
+    t.fresh = 0;
+    t.pool_base = base;
+    t.pool_stride = SF_SETS;
+    t.pool_size = lines;
+  endfunction
+
+  // Protected partition 0 reads new lines of one filter set. With the tenant on, partition 1
+  // fills the same set with dirty lines by ReadUnique under a tiny maximum rate, so the
+  // back-invalidation slots wait on its heads.
+  task throttle_phase(bit tenant, longint unsigned set_base, int window, output real protected_rate,
+                      output real tenant_rate, output longint binv_writes);
+    longint base_rn[NUM_RN];
+    longint writes_start;
+    for (int r = 0; r < NUM_RN; r++) begin
+      tb_traffic t = env.rn[r].tr;
+      t.enable = r < 2 || (tenant && r < 10);
+      t.budget = -1;
+      t.max_out = r < 2 ? 8 : 4;
+      t.class_mask = r < 2 ? 4'b0011 : 4'b0001;
+      t.part_lo = r < 2 ? 0 : 1;
+      t.part_hi = t.part_lo;
+      t.small_read_percent = 0;
+      t.w_read_no_snp = 0;
+      t.w_read_once = 0;
+      t.w_upgrade = 0;
+      t.w_write_back = 0;
+      t.w_write_clean = 0;
+      t.w_to_uce = 0;
+      if (r < 2) begin
+        pool_in_set(t, set_base + SF_SETS * (1024 + (r + 2 * tenant) * 16384), 16384);
+        t.w_read_clean = 1;
+        t.w_read_not_shared_dirty = 1;
+        t.w_read_shared = 4;
+        t.w_read_unique = 2;
+        t.w_store = 0;
+        t.w_evict = 1;
+        t.w_drop = 1;
+      end else begin
+        pool_in_set(t, set_base + (r - 2) * 8 * SF_SETS, 8);
+        t.w_read_clean = 0;
+        t.w_read_not_shared_dirty = 0;
+        t.w_read_shared = 0;
+        t.w_read_unique = 1;
+        t.w_store = 4;
+        t.w_evict = 0;
+        t.w_drop = 0;
+      end
+    end
+    cycles(3000);
+    for (int r = 0; r < NUM_RN; r++) base_rn[r] = env.rn[r].reads_done;
+    writes_start = mem_writes();
+    cycles(window);
+    protected_rate = 0.0;
+    tenant_rate = 0.0;
+    for (int r = 0; r < 10; r++) begin
+      real rate = real'(env.rn[r].reads_done - base_rn[r]) / real'(window);
+      if (r < 2) protected_rate += rate;
+      else tenant_rate += rate;
+    end
+    binv_writes = mem_writes() - writes_start;
+    env.traffic(0);
+
+    // The tenant's debt would hold its last requests for a long time at its own rate
+    if (tenant) apb_write(REG_BUCKET_MAX_RATE + 4 * 1, 16'hffff);
+    wait_idle();
+  endtask
+
+  task t_binv_throttle();
+    longint unsigned set_base = 12'h2c7;
+    real solo, solo_tenant, flood, flood_tenant, kept;
+    longint solo_writes, flood_writes;
+    apb_write(REG_QUOTA_MIN + 4 * 0, 16);
+    apb_write(REG_MEM_SLOTS, 45);
+    apb_write(REG_BUCKET_MIN_RATE + 4 * 0, MIN_RATE_30_PERCENT);
+    apb_write(REG_BUCKET_MIN_RATE + 4 * 1, 0);
+    apb_write(REG_BUCKET_MAX_RATE + 4 * 1, 64);
+    apb_write(REG_BUCKET_DEPTH + 4 * 1, 32'h0100);
+    apb_write(REG_BUCKET_MAX_RATE + 4 * 1, 0, 1);
+    apb_write(REG_BUCKET_DEPTH + 4 * 1, 32'h00ff, 1);
+    mem_measure(0.3, 150);
+    throttle_phase(0, set_base, 20000, solo, solo_tenant, solo_writes);
+    throttle_phase(1, set_base, 20000, flood, flood_tenant, flood_writes);
+    kept = solo > 0.0 ? flood / solo : 0.0;
+    $display("FIGURE binv_throttle %s: protected partition %0.4f lines/cycle alone, %0.4f beside the throttled tenant (%0.1f%%, target 90%%)",
+             tb_ctx::variant, solo, flood, 100.0 * kept);
+    $display("binv_throttle %s: tenant %0.4f lines/cycle at a maximum rate of 1/1024, %0d back-invalidation writes in the window",
+             tb_ctx::variant, flood_tenant, flood_writes);
+    `TB_ASSERT("the tenant's dirty lines were back-invalidated to memory", flood_writes > 0)
+    if (kept < 0.9)
+      tb_ctx::fail($sformatf("protected partition keeps %0.1f%% of its throughput beside a throttled tenant, below the 90%% target",
+                             100.0 * kept));
+    tb_ctx::checks++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Memory errors: every beat pattern and both AXI codes, one logged error at a time
+
+  task mem_error_cases(logic [1:0] code, ref longint unsigned k, ref int n);
+    logic [1:0] beats[3] = '{2'b01, 2'b10, 2'b11};
+    env.axi.err_code = code;
+
+    // A miss is a home read in AXI and a DMT read in MESH, where only the requester sees the error
+    foreach (beats[b]) begin
+      int r = n % NUM_RN;
+      arm_read_error(k, beats[b]);
+      env.rn[r].cmd_req(REQ_READ_SHARED, k, n % NUM_CLASS, n % NUM_PART);
+      wait_idle();
+      check_one_error();
+      drop_copy(r, k);
+      k++;
+      n++;
+    end
+
+    // A home read merged with a UDP holder's bytes
+    foreach (beats[b]) begin
+      int holder = n % NUM_RN;
+      int reader = (n + 11) % NUM_RN;
+      make_holder(holder, holder, k, ST_UDP);
+      arm_read_error(k, beats[b]);
+      env.rn[reader].cmd_req(REQ_READ_SHARED, k, n % NUM_CLASS, n % NUM_PART);
+      wait_idle();
+      check_one_error();
+      drop_copy(reader, k);
+      k++;
+      n++;
+    end
+
+    // A failing write response on a copyback, then the line read back
+    begin
+      int holder = n % NUM_RN;
+      make_holder(holder, holder, k, ST_UD);
+      arm_write_error(k);
+      env.rn[holder].cmd_req(REQ_WRITE_BACK_FULL, k);
+      wait_idle();
+      `TB_CHECK("armed write error was used", 0, write_errors_armed())
+      check_one_error();
+      env.rn[(n + 3) % NUM_RN].cmd_req(REQ_READ_NO_SNP, k);
+      wait_idle();
+      k++;
+      n++;
+    end
+  endtask
+
+  task t_mem_error_resp();
+    longint unsigned k = 15000;
+    int n = 0;
+    if (env.axi_build) begin
+      mem_error_cases(2'b10, k, n);
+      mem_error_cases(2'b11, k, n);
+    end else begin
+      mem_error_cases(2'b00, k, n);
+    end
+
+    // Random errors under traffic: the status bits must match, the log must hold one of them
+    env.axi.err_code = 2'b00;
+    env.axi.read_err_percent = 2;
+    env.axi.write_err_percent = 4;
+    env.sub.read_err_percent = 2;
+    env.sub.write_err_percent = 4;
+    traffic_random(512, 40);
+    wait_idle();
+    env.traffic(0);
+    env.axi.read_err_percent = 0;
+    env.axi.write_err_percent = 0;
+    env.sub.read_err_percent = 0;
+    env.sub.write_err_percent = 0;
+    begin
+      logic [31:0] status, info;
+      apb_read(REG_ERR_STATUS, status);
+      `TB_CHECK("ERR_STATUS after random memory errors", cm_log_status(), status)
+      apb_read(REG_ERR_LOG_INFO, info);
+      `TB_CHECK("ERR_LOG_INFO VALID after random memory errors", cm_log_status() != 0, info[31])
+      if (info[31])
+        `TB_ASSERT($sformatf("ERR_LOG_INFO CODE %0d is a memory error", info[3:0]),
+                   info[3:0] inside {4'd5, 4'd6})
+      clear_errors();
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Partition monitors
+
+  localparam logic [APB_ADDR_W-1:0] REG_MON_TRACKERS = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_READS = 12'h840;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_WRITES = 12'h880;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_CONTROL = 12'h8c0;
+  localparam int MON_SNAPSHOT = 1;
+  localparam int MON_CLEAR = 2;
+
+  // Each partition gets 256 lines of its own, every one in a filter set of its own, so no
+  // back-invalidation (charged to no partition) can happen
+  function longint unsigned monitor_k(int part, int j);
+    return (longint'(5) << 16) + part * 256 + j;
+  endfunction
+
+  // Memory lines read and written per partition, counted by the memory models
+  function void memory_counts(output longint reads[NUM_PART], output longint writes[NUM_PART]);
+    foreach (reads[p]) begin
+      reads[p] = 0;
+      writes[p] = 0;
+    end
+    for (int p = 0; p < NUM_PART; p++)
+      for (int j = 0; j < 256; j++) begin
+        line_t line = k_line(monitor_k(p, j));
+        if (env.axi_build) begin
+          if (env.axi.reads_of.exists(line)) reads[p] += env.axi.reads_of[line];
+          if (env.axi.writes_of.exists(line)) writes[p] += env.axi.writes_of[line];
+        end else begin
+          if (env.sub.reads_of.exists(line)) reads[p] += env.sub.reads_of[line];
+          if (env.sub.writes_of.exists(line)) writes[p] += env.sub.writes_of[line];
+        end
+      end
+  endfunction
+
+  task check_monitors(string when, int current[NUM_PART], int peak_lo[NUM_PART], int peak_hi[NUM_PART],
+                      longint reads[NUM_PART], longint writes[NUM_PART]);
+    for (int p = 0; p < NUM_PART; p++) begin
+      logic [31:0] value;
+      apb_read(REG_MON_TRACKERS + 4 * p, value);
+      `TB_CHECK($sformatf("%s: MON_TRACKERS(%0d) current", when, p), current[p], value[6:0])
+      `TB_ASSERT($sformatf("%s: MON_TRACKERS(%0d) peak %0d within %0d to %0d", when, p, value[22:16], peak_lo[p],
+                           peak_hi[p]), value[22:16] >= peak_lo[p] && value[22:16] <= peak_hi[p])
+      apb_read(REG_MON_READS + 4 * p, value);
+      `TB_CHECK($sformatf("%s: MON_READS(%0d)", when, p), reads[p], value)
+      apb_read(REG_MON_WRITES + 4 * p, value);
+      `TB_CHECK($sformatf("%s: MON_WRITES(%0d)", when, p), writes[p], value)
+    end
+  endtask
+
+  task t_monitors();
+    int current[NUM_PART], peak_lo[NUM_PART], peak_hi[NUM_PART], held[NUM_PART];
+    longint reads[NUM_PART], writes[NUM_PART], zero[NUM_PART];
+    logic [31:0] value;
+    logic slverr;
+    foreach (zero[p]) zero[p] = 0;
+
+    // Read-only monitors refuse writes, and the control register reads as zero
+    apb_write(REG_MON_READS, 32'h1, 1);
+    apb_read(REG_MON_CONTROL, value);
+    `TB_CHECK("MON_CONTROL reads as zero", 0, value)
+
+    // Partition p holds p % 4 + 1 reads while memory sits on them, and the snapshot shows exactly that
+    mem_latency(4000, 4000);
+    for (int p = 0; p < NUM_PART; p++) begin
+      held[p] = p % 4 + 1;
+      for (int i = 0; i < held[p]; i++) env.rn[(p + 16 * i) % NUM_RN].cmd_req(REQ_READ_SHARED, monitor_k(p, i), 0, p);
+    end
+    cycles(600);
+    `TB_CHECK("no retries while the monitors fill", 0, env.sb.retry_acks)
+    apb_read(REG_MON_TRACKERS + 4 * 3, value);
+    `TB_CHECK("MON_TRACKERS(3) before any snapshot", 0, value)
+    apb_write(REG_MON_CONTROL, MON_SNAPSHOT);
+    memory_counts(reads, writes);
+    for (int p = 0; p < NUM_PART; p++) begin
+      current[p] = held[p];
+      peak_lo[p] = held[p];
+      peak_hi[p] = held[p];
+      `TB_CHECK($sformatf("partition %0d reads sent while memory holds them", p), held[p], reads[p])
+    end
+    check_monitors("memory held", current, peak_lo, peak_hi, reads, writes);
+
+    // After the reads finish the peak stays and the count of trackers falls to zero
+    mem_latency(20, 200);
+    wait_idle();
+    apb_write(REG_MON_CONTROL, MON_SNAPSHOT);
+    foreach (current[p]) current[p] = 0;
+    check_monitors("after the held reads", current, peak_lo, peak_hi, reads, writes);
+
+    // Clear: line counts to zero and the peak to the current count, seen at the next snapshot
+    apb_write(REG_MON_CONTROL, MON_CLEAR);
+    apb_write(REG_MON_CONTROL, MON_SNAPSHOT);
+    foreach (peak_lo[p]) begin
+      peak_lo[p] = 0;
+      peak_hi[p] = 0;
+    end
+    check_monitors("after a clear", current, peak_lo, peak_hi, zero, zero);
+
+    // Random traffic, two requesters per partition on the partition's own lines
+    env.clear_stats();
+    for (int r = 0; r < NUM_RN; r++) begin
+      tb_traffic t = env.rn[r].tr;
+      t.enable = 1;
+      t.fresh = 0;
+      t.pool_base = monitor_k(r % NUM_PART, 0);
+      t.pool_size = 24;
+      t.pool_stride = 1;
+      t.budget = 80;
+      t.max_out = 4;
+      t.class_mask = 4'b1111;
+      t.part_lo = r % NUM_PART;
+      t.part_hi = r % NUM_PART;
+    end
+    env.sub.reads_of.delete();
+    env.sub.writes_of.delete();
+    env.axi.reads_of.delete();
+    env.axi.writes_of.delete();
+    wait_idle();
+    env.traffic(0);
+
+    // The snapshot still shows the cleared counts until it is taken again
+    apb_read(REG_MON_READS + 4 * 5, value);
+    `TB_CHECK("MON_READS(5) before the next snapshot", 0, value)
+    apb_write(REG_MON_CONTROL, MON_SNAPSHOT);
+    memory_counts(reads, writes);
+    for (int p = 0; p < NUM_PART; p++) begin
+      current[p] = 0;
+      // A transaction can outlive its requester's view (a late forwarder response), so the
+      // peak is bounded only by the maximum quota here; the held phase above checks it exactly
+      peak_lo[p] = 1;
+      peak_hi[p] = 84;
+      $display("monitors %s: partition %0d read %0d and wrote %0d lines", tb_ctx::variant, p, reads[p], writes[p]);
+    end
+    check_monitors("after random traffic", current, peak_lo, peak_hi, reads, writes);
+    begin
+      longint total = 0;
+      foreach (writes[p]) total += writes[p];
+      `TB_ASSERT("random traffic wrote lines back to memory", total > 0)
+    end
+  endtask
