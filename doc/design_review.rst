@@ -112,7 +112,6 @@ fails is marked "fails", and the README lists it as a known issue.
        slots near 45, and keeps 16 requests outstanding in the protected
        partition.
      - ``partition_flood`` in both builds, solo and flood figures printed
-       (fails: the bandwidth regulator and the AXI build are not built)
    * - 11
      - A partition's maximum rate is set to zero. Its heads wait for tokens
        forever, back-invalidation slots wait on those heads, and every other
@@ -120,7 +119,8 @@ fails is marked "fails", and the README lists it as a known issue.
      - hang
      - Back-invalidation writes skip the token buckets, and the registers
        refuse a zero rate.
-     - ``binv_throttle`` (not built: bandwidth regulator)
+     - ``binv_throttle`` in both builds, which also checks that the zero
+       rate is refused
    * - 12
      - Way 3 holds line Z, UD at requester 7, and takes a double-bit error
        during a lookup for line W. Invalidating way 3 loses Z, and a later
@@ -153,7 +153,8 @@ fails is marked "fails", and the README lists it as a known issue.
      - data corruption
      - Write back only bytes known good and changed. A memory error marks
        the memory bytes of the whole line as bad.
-     - ``mem_error_beat``
+     - ``mem_error_beat``, and ``mem_error_resp`` with SLVERR and DECERR
+       in AXI
    * - 16
      - After reset about 85% of the random filter entries decode as double
        errors, and macro models starting at X fail the gate-level check.
@@ -183,7 +184,8 @@ fails is marked "fails", and the README lists it as a known issue.
      - A head that a slot waits on issues its memory request at once and
        charges its tokens as debt. Parked lookups of partitions below their
        minimum quota replay first when a slot frees.
-     - ``binv_throttle`` (not built: bandwidth regulator)
+     - ``binv_throttle`` in both builds (fails: the protected partition
+       keeps about 26% of its throughput, see the known issues)
    * - S2
      - Software clears a poisoned way. If the clear frees the way while a
        cache still holds the line it recorded, a later request snoops
