@@ -330,4 +330,14 @@
       foreach (writes[p]) total += writes[p];
       `TB_ASSERT("random traffic wrote lines back to memory", total > 0)
     end
+
+    // Both bits at once: the snapshot keeps the counts from before the clear
+    apb_write(REG_MON_CONTROL, MON_SNAPSHOT | MON_CLEAR);
+    check_monitors("snapshot taken with a clear", current, peak_lo, peak_hi, reads, writes);
+    apb_write(REG_MON_CONTROL, MON_SNAPSHOT);
+    foreach (peak_lo[p]) begin
+      peak_lo[p] = 0;
+      peak_hi[p] = 0;
+    end
+    check_monitors("snapshot after that clear", current, peak_lo, peak_hi, zero, zero);
   endtask
