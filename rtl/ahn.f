@@ -4,4 +4,5 @@
 -F filter.f
 -F core.f
 -F data.f
+-F atomic.f
 ahn_top.sv

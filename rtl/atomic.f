@@ -1,0 +1,3 @@
+ahn_atomic_pkg.sv
+ahn_operand_store.sv
+ahn_atomic.sv
