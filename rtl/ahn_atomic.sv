@@ -25,8 +25,10 @@ module ahn_atomic
 );
 
   localparam int unsigned EXT_W = ATOMIC_ALU_W + 1;
+  localparam int unsigned HALF_W = ATOMIC_ALU_W / 2;
 
   typedef logic [ATOMIC_ALU_W-1:0] alu_t;
+  typedef logic [HALF_W-1:0] half_t;
   typedef logic [EXT_W-1:0] ext_t;
   typedef logic [ATOMIC_COMPARE_W-1:0] wide_t;
 
@@ -134,12 +136,30 @@ module ahn_atomic
     end
   end
 
-  alu_t s1_sum;
-  logic s1_greater;
-  logic s1_equal;
+  alu_t            s1_sum;
+  logic [HALF_W:0] s1_sum_low;
+  half_t           s1_sum_high;
+  half_t           s1_sum_high_carry;
+  logic            s1_high_greater;
+  logic            s1_high_equal;
+  logic            s1_low_greater;
+  logic            s1_greater;
+  logic            s1_equal;
 
-  assign s1_sum = s1_target_r[ATOMIC_ALU_W-1:0] + s1_operand_r[ATOMIC_ALU_W-1:0];
-  assign s1_greater = $signed(s1_target_r) > $signed(s1_operand_r);
+  // We split the add and the compare at bit 32 because the flow maps adders
+  // as ripple carry and a 64-bit chain does not fit the cycle. The upper sum
+  // is formed for both carries and the lower carry picks one.
+  assign s1_sum_low = {1'b0, s1_target_r[HALF_W-1:0]} + {1'b0, s1_operand_r[HALF_W-1:0]};
+  assign s1_sum_high = s1_target_r[ATOMIC_ALU_W-1:HALF_W] + s1_operand_r[ATOMIC_ALU_W-1:HALF_W];
+  assign s1_sum_high_carry = s1_target_r[ATOMIC_ALU_W-1:HALF_W] +
+      s1_operand_r[ATOMIC_ALU_W-1:HALF_W] + 1'b1;
+  assign s1_sum = {s1_sum_low[HALF_W] ? s1_sum_high_carry : s1_sum_high, s1_sum_low[HALF_W-1:0]};
+
+  assign s1_high_greater = $signed(s1_target_r[EXT_W-1:HALF_W]) >
+      $signed(s1_operand_r[EXT_W-1:HALF_W]);
+  assign s1_high_equal = (s1_target_r[EXT_W-1:HALF_W] == s1_operand_r[EXT_W-1:HALF_W]);
+  assign s1_low_greater = (s1_target_r[HALF_W-1:0] > s1_operand_r[HALF_W-1:0]);
+  assign s1_greater = s1_high_greater || (s1_high_equal && s1_low_greater);
   assign s1_equal = (s1_compare_target_r == s1_compare_r);
 
   // ------------------------------------------------------------------
