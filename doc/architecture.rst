@@ -120,9 +120,9 @@ Units
      - in design
    * - Far atomics
      - ``ahn_atomic``
-     - Two-stage ALU on a line held unique at the home, with the operand
-       store.
-     - planned
+     - Three-stage ALU on one beat of a line held unique at the home, with
+       the operand store. Unit-tested, not yet connected.
+     - in design
    * - Memory port
      - ``ahn_memport_mesh``, ``ahn_memport_axi``
      - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI),
@@ -368,6 +368,109 @@ line already holding data goes through a read-modify-write merge. Atomic
 operands are kept in a separate operand store, one 32-byte entry per
 request ID, so they never mask the value they operate on.
 
+Far atomic unit
+===============
+
+The ALU of every atomic sits in ``ahn_atomic``. It runs once the line is
+unique at the home and complete in the ID's buffer line, and it works on
+one beat only, because an operand is at most 32 bytes and naturally
+aligned. It takes a new operation every cycle, never stalls and returns
+each result exactly ``ATOMIC_LATENCY`` (3) cycles after its inputs. The
+types are in ``ahn_atomic_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``i_valid``, ``i_req``
+     - in
+     - Operation (``atomic_req_t``): ID, kind (store, load, swap,
+       compare), ALU operation, Size and Addr[5:0]. The tracker fills kind
+       and operation with ``atomic_kind`` and ``atomic_alu_op``.
+   * - ``i_line``, ``i_line_err``
+     - in
+     - Beat Addr[5] of the buffer line, and a flag that the line is bad
+       after a home read error.
+   * - ``i_operand``, ``i_operand_err``
+     - in
+     - The ID's operand store row and error flag.
+   * - ``o_valid``, ``o_result``
+     - out
+     - Result (``atomic_result_t``): ID, beat, the whole new beat (new
+       target bytes, old bytes elsewhere), its write mask, the old target
+       bytes for the CompData (other bytes zero) and the target byte mask.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - input
+     - Shift the target, the compare value and the swap value down to lane
+       0, extend the ALU values past their width, and form the target
+       byte mask.
+   * - 1
+     - 64-bit add, one signed compare for all four max and min operations,
+       and the 128-bit equality of AtomicCompare.
+   * - 2
+     - Pick the result, shift it back to its byte lanes, merge it into the
+       beat under the write mask, and mask the old value.
+   * - 3
+     - Output register.
+
+SMAX and SMIN extend their values with the sign bit and UMAX and UMIN with
+zeros, into 65 bits, so a single signed compare serves all four. The flow
+maps adders as ripple carry, and a 64-bit chain would not fit the cycle, so
+the add and the compare are split at bit 32. The upper sum is formed for
+both carries and the lower carry picks one, and the upper compare decides
+unless the upper halves are equal.
+
+The write mask is the target byte mask, or zero for a bad line, a bad
+operand or a failed compare. In those cases the new beat equals the old
+one. The old value is zero when the line or the operand is bad.
+
+Operand store
+-------------
+
+``ahn_operand_store`` keeps one 32-byte row per request ID on 1R1W storage
+(``fakeregfile_128x64``, four wide, 88 of 128 rows used) and an error flag
+per ID in flops. It looks at the RXDAT head every cycle, as the buffer does.
+A NonCopyBackWrData beat on an ID whose ``i_expect_operand`` bit is set is
+registered, and if it has byte enables the row is written in the next cycle
+with the bytes outside BE cleared. The operand's other beat (BE = 0) writes
+nothing. DERR or NDERR on either beat sets the error flag, and allocating
+the ID clears it. A read returns the row and the flag one cycle later. A row
+written in the read cycle comes from the write stage, because the RAM would
+return the old row. The first cycle a read may be issued is the cycle after
+the last operand beat is on RXDAT.
+
+Connecting the unit
+-------------------
+
+Neither module is instantiated in ``ahn_top`` yet. The tracker and the
+buffer will feed them as follows.
+
+1. For an atomic's ID the tracker sets ``i_expect_operand`` instead of the
+   buffer's requester-data bit, so the operand never reaches the buffer
+   line or its masks.
+2. When the line is ready, in cycle t the buffer reads bank Addr[5] of the
+   ID's line and the store reads the ID's row. In cycle t+1 the operation,
+   registered from cycle t, meets both read words and their error flags at
+   the unit's inputs.
+3. In cycle t+4 ``o_valid`` is high and the buffer writes ``o_result.data``
+   into bank ``o_result.beat`` of the line. The unit has no backpressure,
+   so the tracker may start an operation only when the buffer can take
+   that write, for example by reserving the bank's write port for that
+   cycle ahead of RXDAT merges.
+4. The buffer line holds the new value from then on, so the old value
+   (``old_data`` and ``target_be``, the CompData beat ``o_result.beat``)
+   must be kept until the response is sent. The operand row is free by
+   then and can hold it.
+
 Memory port
 ===========
 
@@ -403,7 +506,7 @@ RAMs
      - ``fakeregfile_128x64`` (1R1W)
      - 8
      - 2 beat banks, each 4 macros wide, 96 of 128 rows used
-   * - Operand store (planned)
+   * - Operand store
      - ``fakeregfile_128x64`` (1R1W)
      - 4
      - 256 bits wide, 88 of 128 rows used

@@ -1444,11 +1444,33 @@ value only if the target equals the compare value.
      - none
      - I
 
-The CompData of an atomic has BE set on the target bytes only, and the
-other bytes are zero. Atomics expect no CompAck. The ID retires after the
-response, the memory write Comp, every snoop response and the update. The
+The operand is at most 32 bytes and naturally aligned, so it lies in the
+beat whose DataID is Addr[5], and the other beat carries BE = 0. A byte of
+the operand window whose BE is clear counts as zero.
+
+The CompData of an atomic carries the original target bytes at their own
+lanes, with BE set on exactly those bytes and every other byte zero. The
+beat that does not hold the target therefore has BE = 0. For AtomicCompare
+the returned bytes are the compare half, whether the compare succeeds or
+not. For example, an AtomicCompare with Size 3 and Addr[5:0] = 0x18 carries
+the compare value in bytes 24 to 27 and the swap value in bytes 28 to 31,
+and its CompData returns the old bytes 24 to 27 with BE 0x0F000000 on
+DataID 0.
+
+The ALU writes the target bytes of the buffer line and no other byte. A
+failed compare writes nothing, and the line goes to memory as it was. The
 operand never enters the buffer line and never sets the requester byte mask,
-so it cannot overwrite the value it operates on. A requester that holds the
+so it cannot overwrite the value it operates on.
+
+The ALU also writes nothing when the line is bad after a home read error
+(see Errors) or when either beat of the operand carried RespErr DERR or
+NDERR. AtomicLoad, AtomicSwap and AtomicCompare then get CompData_I of zeros
+with BE on the target bytes, carrying DERR for a bad line and NDERR for a
+bad operand (DERR when both are bad). The Comp of an AtomicStore carries
+NDERR in either case.
+
+Atomics expect no CompAck. The ID retires after the response, the memory
+write Comp, every snoop response and the update. A requester that holds the
 line must set SnoopMe. With SnoopMe clear the update removes R anyway.
 
 Stash
