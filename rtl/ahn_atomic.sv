@@ -29,11 +29,12 @@ module ahn_atomic
 
   typedef logic [ATOMIC_ALU_W-1:0] alu_t;
   typedef logic [HALF_W-1:0] half_t;
+  typedef logic signed [EXT_W-HALF_W-1:0] high_t;
   typedef logic [EXT_W-1:0] ext_t;
   typedef logic [ATOMIC_COMPARE_W-1:0] wide_t;
 
   // Byte enables of a target of 2^size bytes at lane 0
-  function automatic be_t width_be(input logic [2:0] size);
+  function automatic be_t width_be(input size_t size);
     unique case (size)
       3'd0: width_be = be_t'(32'h0000_0001);
       3'd1: width_be = be_t'(32'h0000_0003);
@@ -61,10 +62,10 @@ module ahn_atomic
   endfunction
 
   // ------------------------------------------------------------------
-  // Stage 0: shift target and operand to lane 0
+  // Input: shift target and operand to lane 0
   // ------------------------------------------------------------------
 
-  logic [2:0]   in_target_size;
+  size_t        in_target_size;
   be_t          in_width_be;
   be_t          in_target_be;
   beat_offset_t in_offset;
@@ -136,15 +137,17 @@ module ahn_atomic
     end
   end
 
-  alu_t            s1_sum;
-  logic [HALF_W:0] s1_sum_low;
-  half_t           s1_sum_high;
-  half_t           s1_sum_high_carry;
-  logic            s1_high_greater;
-  logic            s1_high_equal;
-  logic            s1_low_greater;
-  logic            s1_greater;
-  logic            s1_equal;
+  alu_t             s1_sum;
+  logic  [HALF_W:0] s1_sum_low;
+  half_t            s1_sum_high;
+  half_t            s1_sum_high_carry;
+  high_t            s1_target_high;
+  high_t            s1_operand_high;
+  logic             s1_high_greater;
+  logic             s1_high_equal;
+  logic             s1_low_greater;
+  logic             s1_greater;
+  logic             s1_equal;
 
   // We split the add and the compare at bit 32 because the flow maps adders
   // as ripple carry and a 64-bit chain does not fit the cycle. The upper sum
@@ -155,9 +158,10 @@ module ahn_atomic
       s1_operand_r[ATOMIC_ALU_W-1:HALF_W] + 1'b1;
   assign s1_sum = {s1_sum_low[HALF_W] ? s1_sum_high_carry : s1_sum_high, s1_sum_low[HALF_W-1:0]};
 
-  assign s1_high_greater = $signed(s1_target_r[EXT_W-1:HALF_W]) >
-      $signed(s1_operand_r[EXT_W-1:HALF_W]);
-  assign s1_high_equal = (s1_target_r[EXT_W-1:HALF_W] == s1_operand_r[EXT_W-1:HALF_W]);
+  assign s1_target_high = s1_target_r[EXT_W-1:HALF_W];
+  assign s1_operand_high = s1_operand_r[EXT_W-1:HALF_W];
+  assign s1_high_greater = (s1_target_high > s1_operand_high);
+  assign s1_high_equal = (s1_target_high == s1_operand_high);
   assign s1_low_greater = (s1_target_r[HALF_W-1:0] > s1_operand_r[HALF_W-1:0]);
   assign s1_greater = s1_high_greater || (s1_high_equal && s1_low_greater);
   assign s1_equal = (s1_compare_target_r == s1_compare_r);
@@ -301,17 +305,19 @@ module ahn_atomic
   a_offset_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> offset_aligned);
   a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##ATOMIC_LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##ATOMIC_LATENCY o_valid);
   a_valid_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $past(i_valid, ATOMIC_LATENCY));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+      i_valid, ATOMIC_LATENCY
+  ));
   a_id_pipeline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (o_result.id == $past(i_req.id, ATOMIC_LATENCY)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_result.id == $past(
+      i_req.id, ATOMIC_LATENCY
+  )));
   a_target_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> ($countones(o_result.target_be) inside {1, 2, 4, 8, 16}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> ($countones(
+      o_result.target_be
+  ) inside {1, 2, 4, 8, 16}));
   a_write_inside_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> ((o_result.write_be & ~o_result.target_be) == '0));

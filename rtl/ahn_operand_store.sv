@@ -1,11 +1,10 @@
 // Atomic operand store
 //
 // Every request ID has one 32-byte row for the operand of its atomic. The
-// NonCopyBackWrData beat that carries byte enables is registered and written
-// into the row in the next cycle, with the bytes outside BE cleared. An error
-// on either beat sets a flag of the ID that stays until the ID is allocated
-// again. Reads return the row one cycle later, including a row written in the
-// read cycle.
+// NonCopyBackWrData beat that carries byte enables is written into the row one
+// cycle after it arrives, with the bytes outside BE cleared. An error on either
+// beat flags the ID until it is allocated again. Reads return the row one cycle
+// later, including a row written in the read cycle.
 module ahn_operand_store
   import ahn_pkg::*;
   import ahn_atomic_pkg::*;
@@ -69,10 +68,10 @@ module ahn_operand_store
 
   always_ff @(posedge i_clk) begin
     if (head_accept) begin
-      write_id_r <= head_id;
-      write_be_r <= i_rxdat.be;
+      write_id_r   <= head_id;
+      write_be_r   <= i_rxdat.be;
       write_data_r <= i_rxdat.data;
-      write_err_r <= head_err;
+      write_err_r  <= head_err;
     end
   end
 

@@ -1,10 +1,4 @@
 // Far atomic unit and operand store testbench
-//
-// Expected results come from the C reference, which works on the whole line
-// and the whole operand transfer. The unit gets a new operation in every cycle
-// of a burst and must return each result exactly ATOMIC_LATENCY cycles later.
-// The store is checked against a byte model, and then feeds the unit the way
-// the tracker will: store read with the ID, operation one cycle later.
 module tb_atomic;
   import ahn_pkg::*;
   import ahn_atomic_pkg::*;
@@ -68,7 +62,7 @@ module tb_atomic;
   data_t          read_data;
   logic           read_err;
 
-  expect_t        expected       [$];
+  expect_t        expected          [$];
 
   ahn_atomic dut (
       .i_clk        (clk),
@@ -124,7 +118,7 @@ module tb_atomic;
   endfunction
 
   // Edge values of a target of the given byte count: zero, all ones, the
-  // signed minimum and maximum, one, and two random classes
+  // signed minimum and maximum, and one. Higher classes are random.
   function automatic logic [63:0] edge_value(input int edge_class, input int bytes);
     logic [63:0] ones;
     ones = (bytes == 8) ? '1 : ((64'd1 << (8 * bytes)) - 1);
@@ -165,8 +159,8 @@ module tb_atomic;
   // Expected result of one operation, from the reference
   function automatic atomic_result_t reference(input int opcode, input int size, input int offset,
                                                input int id, input line_bits_t line_value,
-                                               input line_bits_t operand_value,
-                                               input bit bad_line, input bit bad_operand);
+                                               input line_bits_t operand_value, input bit bad_line,
+                                               input bit bad_operand);
     line_bits_t data_line;
     line_bits_t old_line;
     logic [2*BE_W-1:0] write_mask;
@@ -211,8 +205,8 @@ module tb_atomic;
     line_err = bad_line;
     drive_operand = operand_value[(offset/32)*DATA_W+:DATA_W];
     drive_operand_err = bad_operand;
-    entry.result = reference(opcode, size, offset, id, line_value, operand_value, bad_line,
-                             bad_operand);
+    entry.result =
+        reference(opcode, size, offset, id, line_value, operand_value, bad_line, bad_operand);
     entry.cycle = cycle + longint'(ATOMIC_LATENCY);
     if (rst_n) expected.push_back(entry);
   endtask
@@ -260,19 +254,25 @@ module tb_atomic;
     end
     line_value = place(random_line(), offset, target_bytes, target_value);
     operand_value = place(random_line(), offset, target_bytes, operand_value_low);
-    if (opcode == 'h31) operand_value = place(operand_value, offset + target_bytes, target_bytes,
-                                              swap_value);
+    if (opcode == 'h31)
+      operand_value = place(operand_value, offset + target_bytes, target_bytes, swap_value);
     drive_op(opcode, size, offset, $urandom_range(0, NUM_REQ_ID - 1), line_value, operand_value,
              $urandom_range(0, 99) < 4, $urandom_range(0, 99) < 4);
   endtask
 
   function automatic string show(input atomic_result_t result);
-    return $sformatf("id %0d beat %0d write_be %08h target_be %08h data %064h old %064h",
-                     result.id, result.beat, result.write_be, result.target_be, result.data,
-                     result.old_data);
+    return $sformatf(
+        "id %0d beat %0d write_be %08h target_be %08h data %064h old %064h",
+        result.id,
+        result.beat,
+        result.write_be,
+        result.target_be,
+        result.data,
+        result.old_data
+    );
   endfunction
 
-  // Results in order, each at its own cycle
+  // Results in order, each exactly ATOMIC_LATENCY cycles after its inputs
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && out_valid) begin
@@ -308,7 +308,7 @@ module tb_atomic;
   // Every opcode and legal size with every pair of edge classes, back to back
   task automatic edge_sweep();
     int checked;
-    phase = "edge_sweep";
+    phase   = "edge_sweep";
     checked = passed;
     for (int opcode = 'h20; opcode <= 'h31; opcode++) begin
       for (int size = (opcode == 'h31) ? 1 : 0; size <= ((opcode == 'h31) ? 5 : 3); size++) begin
@@ -326,7 +326,7 @@ module tb_atomic;
   // Random operations in bursts of back-to-back cycles
   task automatic random_stream();
     int checked;
-    phase = "random_stream";
+    phase   = "random_stream";
     checked = passed;
     for (int index = 0; index < RANDOM_OPS; index++) begin
       int opcode;
@@ -343,23 +343,29 @@ module tb_atomic;
   // one in the first cycle after it
   task automatic reset_in_traffic();
     int checked;
-    phase = "reset_in_traffic";
+    phase   = "reset_in_traffic";
     checked = passed;
     for (int round = 0; round < RESET_ROUNDS; round++) begin
       int opcode;
-      repeat ($urandom_range(1, 6)) begin
+      repeat ($urandom_range(
+          1, 6
+      )) begin
         opcode = random_opcode();
         random_op(5, 5, opcode, random_size(opcode));
       end
       @(negedge clk);
       rst_n = 1'b0;
       expected.delete();
-      repeat ($urandom_range(1, 4)) begin
+      repeat ($urandom_range(
+          1, 4
+      )) begin
         opcode = random_opcode();
         random_op(5, 5, opcode, random_size(opcode));
       end
       release_reset = 1'b1;
-      repeat ($urandom_range(1, 5)) begin
+      repeat ($urandom_range(
+          1, 5
+      )) begin
         opcode = random_opcode();
         random_op(5, 5, opcode, random_size(opcode));
       end
@@ -372,9 +378,9 @@ module tb_atomic;
   // Operand store model and checker
   // ------------------------------------------------------------------
 
-  logic  [7:0] model_row      [NUM_REQ_ID][BE_W];
-  bit          model_known    [NUM_REQ_ID];
-  bit          model_err      [NUM_REQ_ID];
+  logic  [7:0] model_row          [NUM_REQ_ID] [BE_W];
+  bit          model_known        [NUM_REQ_ID];
+  bit          model_err          [NUM_REQ_ID];
   bit          read_pending;
   id_t         read_pending_id;
   bit          read_pending_known;
@@ -414,7 +420,8 @@ module tb_atomic;
         read_pending_id <= read_id;
         read_pending_known <= model_known[read_id];
         read_expected_err <= model_err[read_id];
-        for (int index = 0; index < BE_W; index++) read_expected[index*8+:8] <= model_row[read_id][index];
+        for (int index = 0; index < BE_W; index++)
+        read_expected[index*8+:8] <= model_row[read_id][index];
       end
       last_accepted = -1;
       if (store_takes(rxdat_valid, rxdat, expect_operand)) begin
@@ -448,8 +455,8 @@ module tb_atomic;
     flit.opcode = (pick < 80) ? DAT_NON_COPY_BACK_WR_DATA :
         (pick < 90) ? DAT_COPY_BACK_WR_DATA : DAT_COMP_DATA;
     pick = $urandom_range(0, 99);
-    flit.txn_id = (pick < 94) ? txn_t'($urandom_range(0, NUM_REQ_ID - 1)) :
-        (pick < 97) ? txn_t'($urandom_range(NUM_REQ_ID, 4095)) : SINK_DBID;
+    flit.txn_id = (pick < 94) ? txn_t'($urandom_range(0, NUM_REQ_ID - 1)) : (pick < 97) ?
+        txn_t'($urandom_range(NUM_REQ_ID, 4095)) : SINK_DBID;
     flit.src_id = node_t'($urandom);
     flit.data_id = dataid_t'($urandom_range(0, 1));
     size = $urandom_range(0, 5);
@@ -473,7 +480,7 @@ module tb_atomic;
       rxdat_valid = ($urandom_range(0, 99) < 70);
       rxdat = random_flit();
       if ($urandom_range(0, 99) < 5) begin
-        expect_operand[$urandom_range(0, NUM_REQ_ID - 1)] = 1'($urandom_range(0, 1));
+        expect_operand[$urandom_range(0, NUM_REQ_ID-1)] = 1'($urandom_range(0, 1));
       end
       alloc_id = id_t'($urandom_range(0, NUM_REQ_ID - 1));
       alloc_valid = ($urandom_range(0, 99) < 5) && (int'(alloc_id) != last_accepted);
@@ -484,7 +491,7 @@ module tb_atomic;
     @(negedge clk);
     rxdat_valid = 1'b0;
     alloc_valid = 1'b0;
-    read_valid = 1'b0;
+    read_valid  = 1'b0;
     @(negedge clk);
     store_check_on = 1'b0;
     $display("tb_atomic: %s checked %0d reads", phase, passed - checked);
@@ -530,17 +537,16 @@ module tb_atomic;
           rxdat.txn_id = txn_t'(id);
           rxdat.data_id = dataid_t'(beat);
           rxdat.data = transfer_of[id][beat*DATA_W+:DATA_W];
-          rxdat.be = (beat == offset_of[id] / 32) ? window_be(size_of[id], offset_of[id] % 32) :
-              '0;
+          rxdat.be = (beat == offset_of[id] / 32) ? window_be(size_of[id], offset_of[id] % 32) : '0;
           rxdat.resp_err = (bad_of[id] && beat == 1) ? RESPERR_DERR : RESPERR_OK;
         end
       end
       @(negedge clk);
       rxdat_valid = 1'b0;
 
-      // Operations. The operand bytes the reference sees are those of the
-      // transfer inside the window.
-      use_store = 1'b1;
+      // Operations. The reference gets only the operand window of the
+      // transfer, as the store keeps it.
+      use_store   = 1'b1;
       for (int step = 0; step <= batch; step++) begin
         @(negedge clk);
         read_valid = (step < batch);
@@ -551,7 +557,7 @@ module tb_atomic;
           line_bits_t masked;
           int previous;
           previous = step - 1;
-          masked = '0;
+          masked   = '0;
           for (int index = 0; index < (1 << size_of[previous]); index++) begin
             masked[(offset_of[previous]+index)*8+:8] =
                 transfer_of[previous][(offset_of[previous]+index)*8+:8];
