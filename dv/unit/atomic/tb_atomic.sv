@@ -20,6 +20,7 @@ module tb_atomic;
   localparam longint WATCHDOG_CYCLES = 3000000;
   localparam int unsigned RANDOM_OPS = 150000;
   localparam int unsigned STORE_CYCLES = 60000;
+  localparam int unsigned STORE_RESET_PERIOD = 5000;
   localparam int unsigned CHAIN_ROUNDS = 300;
   localparam int unsigned RESET_ROUNDS = 20;
   localparam int unsigned EDGE_CLASSES = 7;
@@ -469,14 +470,22 @@ module tb_atomic;
     return flit;
   endfunction
 
-  // Random beats, allocations and reads, a read often on the ID just written
+  // Random beats, allocations and reads, a read often on the ID just written.
+  // Short resets hit the traffic, each followed by a read in its first cycle.
   task automatic store_random();
-    int checked;
+    int   checked;
+    int   reset_left;
+    logic was_in_reset;
     phase = "store_random";
     checked = passed;
     store_check_on = 1'b1;
+    reset_left = 0;
     for (int index = 0; index < STORE_CYCLES; index++) begin
       @(negedge clk);
+      was_in_reset = !rst_n;
+      if (index % STORE_RESET_PERIOD == STORE_RESET_PERIOD / 2) reset_left = $urandom_range(1, 3);
+      rst_n = (reset_left == 0);
+      if (reset_left > 0) reset_left--;
       rxdat_valid = ($urandom_range(0, 99) < 70);
       rxdat = random_flit();
       if ($urandom_range(0, 99) < 5) begin
@@ -484,7 +493,7 @@ module tb_atomic;
       end
       alloc_id = id_t'($urandom_range(0, NUM_REQ_ID - 1));
       alloc_valid = ($urandom_range(0, 99) < 5) && (int'(alloc_id) != last_accepted);
-      read_valid = ($urandom_range(0, 99) < 70);
+      read_valid = (was_in_reset && rst_n) || ($urandom_range(0, 99) < 70);
       read_id = (last_accepted >= 0 && $urandom_range(0, 1) == 0) ? id_t'(last_accepted) :
           id_t'($urandom_range(0, NUM_REQ_ID - 1));
     end
