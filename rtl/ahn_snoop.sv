@@ -102,6 +102,7 @@ module ahn_snoop
   snp_done_t   [             NUM_ID-1:0]            summary_nxt;
   logic        [             NUM_ID-1:0][BEATS-1:0] beat_full_r;
   logic        [             NUM_ID-1:0][BEATS-1:0] beat_full_nxt;
+  line_t       [             NUM_ID-1:0]            line_r;
   id_mask_t                                         has_data_r;
   id_mask_t                                         has_data_nxt;
   id_mask_t                                         complete;
@@ -415,6 +416,13 @@ module ahn_snoop
     has_data_r  <= has_data_nxt;
   end
 
+  // Line of each open job, for the error log
+  always_ff @(posedge i_clk) begin
+    if (job_push) begin
+      line_r[job_in.id] <= job_in.line;
+    end
+  end
+
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
       complete[id] = active_r[id] && (pending_r[id] == '0) && (owing_r[id] == '0);
@@ -487,10 +495,12 @@ module ahn_snoop
       end else if (rsp_match && rsp_r.resp_err[1]) begin
         o_err.code   <= ERR_SNOOP;
         o_err.src_id <= rsp_r.src_id;
+        o_err.addr   <= {line_r[rsp_r.id], LINE_OFFSET_W'(0)};
         o_err.txn_id <= rsp_r.txn_id;
       end else if (dat_match && dat_r.resp_err[1]) begin
         o_err.code   <= ERR_SNOOP;
         o_err.src_id <= dat_r.src_id;
+        o_err.addr   <= {line_r[dat_r.id], LINE_OFFSET_W'(0)};
         o_err.txn_id <= dat_r.txn_id;
       end else begin
         o_err.valid <= 1'b0;

@@ -161,7 +161,7 @@ static long g_wait_worst[NUM_CLASS];
 static long g_wait_count[NUM_CLASS];
 static long g_retry_overflow;
 enum { ERR_BAD_OPCODE = 1, ERR_BAD_SIZE = 2, ERR_BAD_SLICE = 3, ERR_BAD_SOURCE = 4, ERR_MEM_READ = 5,
-       ERR_MEM_WRITE = 6, ERR_SNOOP = 7, ERR_NO_CREDIT = 0xa };
+       ERR_MEM_WRITE = 6, ERR_SNOOP = 7, ERR_NO_CREDIT = 0xa, ERR_RETRY_OVERFLOW = 0xb };
 enum { UNIT_INGRESS = 0 };
 
 /* Error log. A field of -1 is one the specification leaves open, which the testbench does not check. */
@@ -1033,6 +1033,7 @@ static int ingress_rsp(int r, int tgt, int txn, int opcode, int resp_err, int db
       e->stamp = g_grants[c];
     } else {
       g_retry_overflow++;
+      log_error(ERR_RETRY_OVERFLOW, UNIT_INGRESS, p->src, p->addr, p->txn);
     }
     p->used = 0;
     g_checks++;

@@ -62,6 +62,9 @@ class tb_rn;
   // Malformed requests to send on the next grants, carrying their credit
   req_flit_t hijack[$];
 
+  // Set to send requests beyond the retry limit, for the error path
+  bit break_retry_rule;
+
   // Errors on the next snoop answer for a line: DERR on the marked data beats, NDERR on a response
   logic [1:0] snoop_err_beats[line_t];
 
@@ -88,6 +91,8 @@ class tb_rn;
     cmds.delete();
     hijack.delete();
     snoop_err_beats.delete();
+    break_retry_rule = 0;
+    tb_retry_check::reset_rn(idx);
     for (int c = 0; c < NUM_CLASS; c++) out_per_class[c] = 0;
     next_txn = idx * 64;
     delay_until = 0;
@@ -230,6 +235,7 @@ class tb_rn;
     cls = tr.pick_class();
     part = tr.pick_part();
     if (out_per_class[cls] >= tr.max_per_class) return;
+    if (!retry_room(cls)) return;
 
     if (tr.fresh) begin
       k = env.fresh_k();
@@ -337,6 +343,7 @@ class tb_rn;
       CMD_REQ: begin
         if (busy.exists(c.line)) return;
         if (out_per_class[c.cls] >= tr.max_per_class) return;
+        if (!retry_room(c.cls)) return;
         issue(c.op, c.addr, c.size, c.cls, c.part);
       end
       CMD_STORE: begin
@@ -357,7 +364,10 @@ class tb_rn;
                    state(c.line) == ST_UC)
         set_state(c.line, ST_UCE, '0, '0);
       end
-      CMD_RAW: issue_raw(c.raw);
+      CMD_RAW: begin
+        if (c.raw.allow_retry && !retry_room(qos_class(c.raw.qos))) return;
+        issue_raw(c.raw);
+      end
       CMD_WAIT: if (ot.size() != 0) return;
       CMD_DELAY: begin
         if (delay_until == 0) begin
@@ -413,10 +423,14 @@ class tb_rn;
   function void recv_rsp(rsp_flit_t f);
     int txn = int'(f.txn_id);
     case (f.opcode)
-      RSP_PCRD_GRANT: grant(int'(f.pcrd_type), int'(f.part_id));
+      RSP_PCRD_GRANT: begin
+        tb_retry_check::grant(idx, int'(f.pcrd_type), int'(f.part_id));
+        grant(int'(f.pcrd_type), int'(f.part_id));
+      end
       RSP_RETRY_ACK: begin
         if (!ot.exists(txn) || ot[txn].phase != PH_SENT)
           tb_ctx::fail($sformatf("requester %0d got RetryAck for TxnID 0x%03h with no request in flight", idx, txn));
+        tb_retry_check::retry_ack(idx, int'(f.pcrd_type), int'(f.part_id), txn);
         ot[txn].phase = PH_RETRIED;
         retry_queue.push_back(txn);
       end
@@ -441,6 +455,24 @@ class tb_rn;
       default:
         tb_ctx::fail($sformatf("requester %0d got RSP opcode 0x%02h", idx, f.opcode));
     endcase
+  endfunction
+
+  // Retry rule: at most RETRY_DEPTH requests of one class that the home may still retry or has
+  // retried without a credit yet. A request sent with AllowRetry set counts until it finishes,
+  // because only its first response would tell that it was accepted.
+  function bit retry_room(int cls);
+    int n = 0;
+    if (break_retry_rule) return 1;
+    foreach (ot[t])
+      if (qos_class(ot[t].req.qos) == cls && (ot[t].phase == PH_RETRIED || ot[t].req.allow_retry)) n++;
+    return n < RETRY_DEPTH;
+  endfunction
+
+  // Send again, with AllowRetry set, a retried request that the home did not queue
+  function void resend_uncredited();
+    foreach (retry_queue[i]) send(ot[retry_queue[i]]);
+    foreach (retry_queue[i]) ot[retry_queue[i]].phase = PH_SENT;
+    retry_queue.delete();
   endfunction
 
   // Spend a credit on the oldest retried request of its class and partition

@@ -10,6 +10,7 @@ class tb_tests;
 
   // Bookkeeping for errors we provoke on purpose
   int unsigned expected_err_status = 0;
+  longint expected_retry_overflows = 0;
 
   // ------------------------------------------------------------------
   // Helpers
@@ -152,7 +153,7 @@ class tb_tests;
   task finish_test();
     wait_idle();
     check_errors();
-    `TB_CHECK("retries beyond the retry queue depth", 0, cm_retry_overflows())
+    `TB_CHECK("retries beyond the retry queue depth", expected_retry_overflows, cm_retry_overflows())
     $display("%s: %0d passed, 0 failed", tb_ctx::test, tb_ctx::checks + cm_checks());
     $finish;
   endtask
@@ -475,9 +476,13 @@ class tb_tests;
   task t_retry_flood();
     logic [31:0] value;
     logic slverr;
+    bit late;
+    longint admissible = 0;
     apb_write(REG_QUOTA_MAX + 4 * 0, 8);
     apb_write(REG_QUOTA_MAX + 4 * 1, 12);
     apb_write(REG_QUOTA_MIN + 4 * 2, 6);
+    tb_retry_check::capped[0] = 1;
+    tb_retry_check::capped[1] = 1;
 
     // Refused writes leave the registers as they were
     apb_write(REG_QUOTA_MAX + 4 * 3, 0, 1);
@@ -511,15 +516,111 @@ class tb_tests;
       apb_read(REG_RETRY_COUNT + 4 * c, value);
       `TB_CHECK($sformatf("RETRY_COUNT(%0d) matches RetryAcks seen on TXRSP", c), env.sb.retries[c], value)
     end
-    for (int c = 0; c < NUM_CLASS; c++)
-      $display("FIGURE retry_flood %s class %0d: %0d retries, %0d grants, worst wait %0d grants with capped partitions",
-               tb_ctx::variant, c, env.sb.retries[c], env.sb.grants[c], cm_starvation_worst(c));
+
+    // Retries of partitions 0 and 1 also wait for their own partition at its maximum quota, so
+    // their waits are printed apart. The target applies to the retries of partitions 2 and 3.
+    late = 0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      longint worst = tb_retry_check::worst_capped[c] > tb_retry_check::worst_admissible[c] ?
+                      tb_retry_check::worst_capped[c] : tb_retry_check::worst_admissible[c];
+      `TB_CHECK($sformatf("class %0d worst wait agrees with the reference model", c), cm_starvation_worst(c), worst)
+      $display("FIGURE retry_flood %s class %0d: %0d retries, %0d grants, worst wait %0d grants over %0d retries of partitions 2 and 3 (target 64), %0d grants over %0d retries of capped partitions 0 and 1",
+               tb_ctx::variant, c, env.sb.retries[c], env.sb.grants[c], tb_retry_check::worst_admissible[c],
+               tb_retry_check::count_admissible[c], tb_retry_check::worst_capped[c],
+               tb_retry_check::count_capped[c]);
+      if (tb_retry_check::worst_admissible[c] > 64) late = 1;
+      admissible += tb_retry_check::count_admissible[c];
+    end
+    `TB_ASSERT("retries of uncapped partitions were measured", admissible > 0)
     begin
       longint returned = 0;
       for (int r = 0; r < NUM_RN; r++) returned += env.rn[r].grants_returned;
       $display("retry_flood: %0d credits handed back with PCrdReturn", returned);
       `TB_ASSERT("retry flood handed credits back", returned > 0)
     end
+    if (late) tb_ctx::fail("starvation: a retry of an uncapped partition waited more than 64 grants of its class");
+    tb_ctx::checks++;
+  endtask
+
+  // A requester breaks the retry rule: its ninth retry of one class is logged and never
+  // credited, while the other requesters of that class and partition are served as usual
+  task t_retry_rule_breach();
+    logic [31:0] value;
+    longint start;
+    int breaker = 5;
+    int others[3] = '{6, 7, 20};
+    pa_t ninth_addr;
+    int ninth_txn;
+    int latency_min = env.sub.read_lat_min;
+    int latency_max = env.sub.read_lat_max;
+    env.sub.read_lat_min = 600;
+    env.sub.read_lat_max = 600;
+    apb_write(REG_QUOTA_MAX + 4 * 9, 2);
+    apb_write(REG_COUNT_CLEAR, 1);
+    tb_retry_check::rule_breaker = breaker;
+    tb_retry_check::capped[9] = 1;
+
+    // Two long reads fill partition 9, then nine retries from the breaker and two from another
+    env.rn[others[0]].cmd_req(REQ_READ_SHARED, 21000, 0, 9);
+    env.rn[others[1]].cmd_req(REQ_READ_SHARED, 21001, 0, 9);
+    cycles(40);
+    env.rn[breaker].break_retry_rule = 1;
+    env.rn[breaker].tr.max_per_class = 16;
+    for (int i = 0; i < RETRY_DEPTH + 1; i++) env.rn[breaker].cmd_req(REQ_READ_SHARED, 21100 + i, 0, 9);
+    start = tb_ctx::cycle;
+    while (env.rn[breaker].retry_queue.size() < RETRY_DEPTH + 1) begin
+      @(negedge vif.clk);
+      if (tb_ctx::cycle - start > 2000) tb_ctx::fail("the breaker's nine requests were not all retried");
+    end
+    ninth_txn = env.rn[breaker].retry_queue[RETRY_DEPTH];
+    ninth_addr = env.rn[breaker].ot[ninth_txn].req.addr;
+    env.rn[others[2]].cmd_req(REQ_READ_SHARED, 21200, 0, 9);
+    env.rn[others[2]].cmd_req(REQ_READ_SHARED, 21201, 0, 9);
+    `TB_CHECK("requester breaches seen by the retry checker", 1, tb_retry_check::breaches[breaker])
+    `TB_CHECK("TxnID of the retry beyond the queue depth", ninth_txn, tb_retry_check::breach_txn)
+    `TB_CHECK("retries the home queued for the breaker", RETRY_DEPTH,
+              tb_retry_check::waiting_count(breaker, 0))
+
+    // Every queued retry is credited; one of the breaker's retries stays without a credit
+    start = tb_ctx::cycle;
+    while (env.rn[breaker].ot.size() != 1 || !env.rn[others[2]].idle() || !env.rn[others[0]].idle() ||
+           !env.rn[others[1]].idle()) begin
+      @(negedge vif.clk);
+      if (tb_ctx::cycle - start > 20000) tb_ctx::fail("credits for the queued retries did not arrive");
+    end
+    cycles(1000);
+    `TB_CHECK("breaker requests left without a credit", 1, env.rn[breaker].retry_queue.size())
+    `TB_CHECK("retries the home still holds for the breaker", 0, tb_retry_check::waiting_count(breaker, 0))
+    for (int i = 0; i < 3; i++)
+      `TB_CHECK($sformatf("requester %0d had no retry breach", others[i]), 0, tb_retry_check::breaches[others[i]])
+
+    // The error path: status, interrupt and log name the breaker's ninth request
+    expected_err_status = 1 << ERR_RETRY_OVERFLOW;
+    expected_retry_overflows = 1;
+    check_errors();
+    apb_read(REG_ERR_LOG_INFO, value);
+    `TB_CHECK("ERR_LOG_INFO CODE", ERR_RETRY_OVERFLOW, value[3:0])
+    `TB_CHECK("ERR_LOG_INFO UNIT", ERR_SRC_INGRESS, value[6:4])
+    `TB_CHECK("ERR_LOG_INFO SRC_ID", RN_BASE + breaker, value[15:8])
+    `TB_CHECK("ERR_LOG_INFO OVERFLOW", 0, value[30])
+    apb_read(REG_ERR_LOG_ADDR_LO, value);
+    `TB_CHECK("ERR_LOG_ADDR_LO", ninth_addr[31:0], value)
+    apb_read(REG_ERR_LOG_TXN, value);
+    `TB_CHECK("ERR_LOG_TXN", ninth_txn, value[11:0])
+    apb_read(REG_RETRY_COUNT, value);
+    `TB_CHECK("RETRY_COUNT(0) counts the RetryAck of the ninth retry", env.sb.retries[0], value)
+
+    // The breaker recovers its request with a fresh attempt, and partition 9 serves a flood again
+    env.sub.read_lat_min = latency_min;
+    env.sub.read_lat_max = latency_max;
+    apb_write(REG_QUOTA_MAX + 4 * 9, 84);
+    env.rn[breaker].break_retry_rule = 0;
+    env.rn[breaker].resend_uncredited();
+    traffic_reads_fresh(8, 4'b0001, 9, 9);
+    for (int r = 0; r < NUM_RN; r++) env.rn[r].tr.budget = 6;
+    wait_idle();
+    env.traffic(0);
+    `TB_CHECK("retry overflows counted by the reference model", 1, cm_retry_overflows())
   endtask
 
   // Malformed request shapes, each answered with its error response
@@ -1118,6 +1219,7 @@ class tb_tests;
       "wb_snoop_cross": t_wb_snoop_cross();
       "hazard_chain": t_hazard_chain();
       "retry_flood": t_retry_flood();
+      "retry_rule_breach": t_retry_rule_breach();
       "malformed_requests": t_malformed_requests();
       "backpressure": t_backpressure();
       "reset_mid_traffic": t_reset_mid_traffic();

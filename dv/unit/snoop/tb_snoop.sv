@@ -216,7 +216,8 @@ module tb_snoop;
     passed++;
   endtask
 
-  task automatic check_err(input err_code_e code, input int txn, input node_t src, input int limit);
+  task automatic check_err(input err_code_e code, input int txn, input node_t src, input int limit,
+                           input pa_t addr = '0);
     err_event_t seen;
     int waited;
     waited = 0;
@@ -225,9 +226,9 @@ module tb_snoop;
       if (++waited > limit) $fatal(1, "%s: no error event %0d", phase, code);
     end
     seen = err_log.pop_front();
-    if (seen.code != code || seen.txn_id != txn_t'(txn) || seen.src_id != src) begin
-      $fatal(1, "%s: error expected code %0d txn %0d src %02h, seen code %0d txn %0d src %02h",
-             phase, code, txn, src, seen.code, seen.txn_id, seen.src_id);
+    if (seen.code != code || seen.txn_id != txn_t'(txn) || seen.src_id != src || seen.addr != addr) begin
+      $fatal(1, "%s: error expected code %0d txn %0d src %02h addr %h, seen code %0d txn %0d src %02h addr %h",
+             phase, code, txn, src, addr, seen.code, seen.txn_id, seen.src_id, seen.addr);
     end
     passed++;
   endtask
@@ -450,10 +451,40 @@ module tb_snoop;
     send_job(1'b1, job);
     check_snoop(job, 0, 1'b0, first);
     snoop_rsp(14, 0, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_DERR);
-    check_err(ERR_SNOOP, 14, RN_BASE, 4);
+    check_err(ERR_SNOOP, 14, RN_BASE, 4, {job.line, 6'b0});
     want = empty_done(14);
     want.err = 1'b1;
     check_done(want, 5);
+    check_quiet();
+
+    // Errors on two open jobs are logged with each job's own line, and a reused ID
+    // logs its new line
+    phase = "error_line_per_id";
+    begin
+      snp_job_t other;
+      job = make_job(30, SNP_SHARED, 32'h0000_0004);
+      job.line = line_t'(46'h2a_5555_0000);
+      other = make_job(31, SNP_UNIQUE, 32'h0000_0008);
+      other.line = line_t'(46'h0f_0000_1234);
+      send_job(1'b0, job);
+      send_job(1'b1, other);
+      check_snoop(job, 2, 1'b0, first);
+      check_snoop(other, 3, 1'b0, first);
+      snoop_beat(31, 3, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+      snoop_beat(31, 3, DAT_SNP_RESP_DATA, RESP_I_PD, 1, '1, RESPERR_DERR);
+      check_err(ERR_SNOOP, 31, RN_BASE + 8'd3, 4, {other.line, 6'b0});
+      snoop_rsp(30, 2, RSP_SNP_RESP, RESP_SC, RESP_I, RESPERR_NDERR);
+      check_err(ERR_SNOOP, 30, RN_BASE + 8'd2, 4, {job.line, 6'b0});
+      step(4);
+      done_log.delete();
+      job.line = line_t'(46'h00_0777_7000);
+      send_job(1'b0, job);
+      check_snoop(job, 2, 1'b0, first);
+      snoop_rsp(30, 2, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_DERR);
+      check_err(ERR_SNOOP, 30, RN_BASE + 8'd2, 4, {job.line, 6'b0});
+      step(4);
+      done_log.delete();
+    end
     check_quiet();
 
     // A job with no target is done at once
