@@ -6,8 +6,9 @@ Before design work started, the architecture was reviewed against the
 requirements by reviewers who had no part in writing it. They worked
 concrete cases through it and recomputed its budgets, and every fault below
 was shown with a failing case. A second review of the protocol decisions
-found six more (rows S1 to S6). The architecture and the Interface chapter
-carry every fix.
+found six more (rows S1 to S6). Rows L1 to L3 were found later, by tests and
+by reading the Interface chapter against the RTL. The architecture and the
+Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -231,3 +232,32 @@ fails is marked "fails", and the README lists it as a known issue.
      - A 32-byte operand store per request ID, apart from the buffer line.
        The operand never sets the requester mask.
      - ``atomic_operand`` (not built: atomics)
+   * - L1
+     - Requester 5 has eight reads of class 0 retried while partition 9 is
+       at its maximum, and sends a ninth. The home answers it with RetryAck
+       but does not queue it, so one of the nine never gets a credit and
+       the requester hangs, although no rule forbade the ninth read.
+     - hang
+     - The depth is a requester rule. A requester counts the requests of a
+       class that the home can still retry, and holds the next one while
+       it has 8. A breach is logged as ERR_RETRY_OVERFLOW and harms no other
+       requester, and the testbench fails any run in which a requester
+       breaks the rule by accident.
+     - ``retry_rule_breach``, and the retry checker in every top-level run
+   * - L2
+     - A snoop response with NDERR is logged with address 0, because the
+       snoop engine keeps no line per ID and the tracker does not report
+       the error.
+     - wrong error log
+     - The snoop engine keeps the line of every open job and logs it with
+       the error.
+     - ``snoop_error``, and the case ``error_line_per_id`` of the snoop
+       unit test
+   * - L3
+     - ``retry_flood`` caps partitions 0 and 1 and prints worst waits of 61
+       to 175 grants. The waits of retries that sat behind their own full
+       partition hide whether the other retries met the 64-grant target.
+     - missed target hidden by the metric
+     - The waits of retries of capped partitions are printed apart, and the
+       target is checked on the other partitions' retries in the same run.
+     - ``retry_flood``

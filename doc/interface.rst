@@ -1609,9 +1609,28 @@ age order. An entry holds the partition of the retried request and the
 class grant count at the time of the retry (its stamp). The class grant
 count counts the PCrdGrants of that class, modulo 2\ :sup:`16`, and the age
 of an entry is the count now minus its stamp. A retry is waiting from its
-RetryAck until a grant is charged to it. A ninth retry for one requester and
-class is still answered with RetryAck, but it is not queued and is logged as
-ERR_RETRY_OVERFLOW. That requester will never get a credit for it.
+RetryAck until a grant is charged to it.
+
+The depth is a rule for the requester. A requester keeps at most 8 retried
+requests of one class waiting at the home. Because it learns that a request
+was accepted only from its first response, it counts every request of the
+class that it sent with AllowRetry set and that has not completed, together
+with every retried request of the class that has not been credited yet.
+While that count is 8 it holds further requests of the class. A request
+sent again on a credit carries AllowRetry 0 and leaves the count. Our
+requester model keeps this count, and the testbench fails a run in which a
+RetryAck would make a ninth waiting retry.
+
+A requester that breaks the rule does not harm the others. Its ninth retry
+of one class is answered with RetryAck as usual, but it is not queued, no
+credit is ever granted for it, and it is logged as ERR_RETRY_OVERFLOW. The
+requester cannot tell which of its retries the home dropped, because it
+spends each credit on its oldest retry of the class and partition. Once the
+home has credited the eight it queued, one retry remains uncredited, and
+the requester can recover it only by sending it again with AllowRetry set.
+For example, a requester with eight retries of class 0 waiting in a full
+partition that sends a ninth read of class 0 gets a RetryAck for it, and
+after eight PCrdGrants one of its nine reads is still waiting.
 
 Credit arbiter
 --------------
@@ -1651,8 +1670,9 @@ The wait of a retried request is the number of PCrdGrants of its class, to
 any requester, sent on TXRSP after its RetryAck and before the grant that
 its requester spends on it. The requirement is a wait of at most 64 grants,
 and the tests print the worst case. A request whose partition is held at
-its maximum quota waits for its own partition's trackers, and that wait is
-counted and printed like any other.
+its maximum quota also waits for its own partition's trackers, so the tests
+print the waits of such partitions apart and apply the 64-grant target to
+the retries of the other partitions.
 
 Partitions
 ==========
@@ -1973,11 +1993,63 @@ lose a line that the way recorded, and leaving the bad codeword in place
 would poison the way again at the next lookup. After an overflow, software
 stops traffic, flushes, and reinitializes the filter.
 
-The error log keeps the first error's code, source node, address and TxnID,
-and an overflow flag that is set by any later error while the log is full.
-Each code has a status bit that its events set and software clears, and
-``o_irq`` is high while a status bit and its enable are both set. The
+The error log keeps the first error's code, unit, source node, address and
+TxnID, and an overflow flag that is set by any later error while the log is
+full. Each code has a status bit that its events set and software clears,
+and ``o_irq`` is high while a status bit and its enable are both set. The
 corrected-error count and the poisoned-way table are readable as well.
+
+The fields logged for each code are listed below. A line address is logged
+with bits 5 to 0 zero unless the table says otherwise, and an address of 0
+means that the home could not tie the message to a line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 20 24 18
+
+   * - Code
+     - UNIT
+     - SRC_ID
+     - Address
+     - TxnID
+   * - ERR_BAD_OPCODE, ERR_BAD_SIZE, ERR_BAD_SLICE, ERR_BAD_SOURCE,
+       ERR_NO_CREDIT, ERR_RETRY_OVERFLOW
+     - 0 (ingress)
+     - SrcID of the request
+     - Addr of the request as sent
+     - TxnID of the request
+   * - ERR_MEM_READ
+     - 3 (memory port)
+     - the subordinate node (MESH)
+     - line address
+     - home ID of the transaction
+   * - ERR_MEM_WRITE
+     - 3 (memory port)
+     - SrcID of the Comp (MESH)
+     - line address
+     - home ID of the transaction
+   * - ERR_SNOOP
+     - 2 (snoop engine)
+     - SrcID of the snoop response or data
+     - line address of the snoop
+     - home ID of the snoop
+   * - ERR_UNEXPECTED_RSP
+     - 1 (tracker) for CompAck, 2 (snoop engine) for snoop responses,
+       3 (memory port) for subordinate responses
+     - SrcID of the flit
+     - 0
+     - TxnID of the flit
+   * - ERR_UNEXPECTED_DAT
+     - 1 (tracker) for requester write data, 2 (snoop engine) for snoop
+       data, 5 (data buffer) for any other beat
+     - SrcID of the flit
+     - 0
+     - TxnID of the flit
+   * - ERR_SF_UNCORRECTABLE, ERR_SF_POISON_FULL
+     - 4 (filter)
+     - 0
+     - line address of the lookup, with the way in bits 3 to 0
+     - home ID of the lookup
 
 Registers
 =========
