@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its catching test.
 # Rows whose test is "pending" have not joined CI yet. A survivor fails the run unless it is
-# waived (waivers.tsv, at most two) or listed as a known survivor (known_survivors.tsv, in the README).
+# proved equivalent (proved.tsv, by dv/mutants/prove.sh outside CI), waived (waivers.tsv, at most
+# two) or listed as a known survivor (known_survivors.tsv, in the README).
 set -u
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
 known=dv/mutants/known_survivors.tsv
+proved=dv/mutants/proved.tsv
 root=build/mutants
 parallel=${MUTANT_PARALLEL:-4}
 mkdir -p "$root"
@@ -38,6 +40,8 @@ run_one() {
     echo "NOBUILD $id $file:$line"
   elif grep -q "^FAIL " "$copy/result.log"; then
     echo "KILLED $id by $test"
+  elif [ -f "$proved" ] && grep -q "^$id"$'\t' "$proved"; then
+    echo "PROVED $id equivalent: $(grep "^$id"$'\t' "$proved" | cut -f2)"
   elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
     echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
   elif [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
@@ -63,9 +67,10 @@ wait
 sort "$results"
 killed=$(grep -c "^KILLED" "$results")
 waived=$(grep -c "^WAIVED" "$results")
+proved_count=$(grep -c "^PROVED" "$results")
 known_count=$(grep -c "^KNOWN" "$results")
 failed=$(grep -Ec "^(SURVIVED|GONE|NOBUILD)" "$results")
 rm -f "$results"
-echo "mutants: $killed killed, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
-echo "$((killed + waived)) passed, $failed failed"
+echo "mutants: $killed killed, $proved_count proved equivalent, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
+echo "$((killed + proved_count + waived)) passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -739,22 +739,75 @@ class tb_tests;
     `TB_ASSERT("backpressure run completed requests", total_done() > 500)
   endtask
 
+  // Flits on the sink DBID, due at once, so RXRSP and RXDAT carry one at their first credit.
+  // The home drops them without a log entry and returns their credits.
+  task reset_sink_flits(output longint rsp_sent, output longint dat_sent);
+    tb_mesh::rsp_ev_t r;
+    tb_mesh::dat_ev_t d;
+    longint start;
+    r.t = 0;
+    r.f = '0;
+    r.f.tgt_id = HOME_NID;
+    r.f.src_id = RN_BASE + 9;
+    r.f.txn_id = SINK_DBID;
+    r.f.opcode = RSP_COMP_ACK;
+    env.mesh.to_home_rsp.push_front(r);
+    d.t = 0;
+    d.f = '0;
+    d.f.tgt_id = HOME_NID;
+    d.f.src_id = RN_BASE + 10;
+    d.f.txn_id = SINK_DBID;
+    d.f.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    env.mesh.to_home_dat.push_front(d);
+    rsp_sent = -1;
+    dat_sent = -1;
+    start = tb_ctx::cycle;
+    while (rsp_sent < 0 || dat_sent < 0) begin
+      @(negedge vif.clk);
+      if (rsp_sent < 0 && env.mesh.to_home_rsp.size() == 0) rsp_sent = tb_ctx::cycle;
+      if (dat_sent < 0 && env.mesh.to_home_dat.size() == 0) dat_sent = tb_ctx::cycle;
+      if (tb_ctx::cycle - start > 20) tb_ctx::fail("sink flits not sent within 20 cycles of reset");
+    end
+  endtask
+
+  task check_first_apb();
+    while (env.apb_results.size() == 0) @(negedge vif.clk);
+    begin
+      apb_res_t res = env.apb_results.pop_front();
+      `TB_CHECK("APB access in cycle 0 answered without wait states", 0, res.wait_cycles)
+      `TB_CHECK("APB QUOTA_MAX(0) reset value", 84, res.rdata)
+      `TB_CHECK("APB PSLVERR of the first access", 0, res.slverr)
+    end
+  endtask
+
+  // Resets under traffic, one of them during the filter initialization of the one before. After
+  // each, APB is read in cycle 0, RXRSP and RXDAT carry a flit at their first credit, and RXREQ
+  // carries a request at its first credit.
   task t_reset_mid_traffic();
-    for (int iter = 0; iter < 3; iter++) begin
+    for (int iter = 0; iter < 4; iter++) begin
       logic [31:0] value;
+      longint rsp_sent, dat_sent;
       traffic_random(256, -1);
       cycles(1500 + tb_rng::below(1500));
-      system_reset(4 + tb_rng::below(16), 1);
-      while (env.apb_results.size() == 0) @(negedge vif.clk);
-      begin
-        apb_res_t res = env.apb_results.pop_front();
-        `TB_CHECK("APB access in cycle 0 answered without wait states", 0, res.wait_cycles)
-        `TB_CHECK("APB QUOTA_MAX(0) reset value", 84, res.rdata)
-        `TB_CHECK("APB PSLVERR of the first access", 0, res.slverr)
+      if (iter == 2) begin
+        system_reset(4 + tb_rng::below(16), 1);
+        check_first_apb();
+        cycles(200 + tb_rng::below(1600));
+        `TB_CHECK("RXREQ credit withheld during the filter initialization", -1, env.mesh.first_rx_credit[0])
       end
+      system_reset(4 + tb_rng::below(16), 1);
+      fork
+        check_first_apb();
+        reset_sink_flits(rsp_sent, dat_sent);
+      join
+      `TB_CHECK("RXRSP flit sent in the cycle of the first RXRSP credit", env.mesh.first_rx_credit[1], rsp_sent)
+      `TB_CHECK("RXDAT flit sent in the cycle of the first RXDAT credit", env.mesh.first_rx_credit[2], dat_sent)
       wait_filter_init(1);
+      `TB_CHECK("RXRSP credits back after the sink flit", RXRSP_CREDITS, env.mesh.rx_credits[1])
+      `TB_CHECK("RXDAT credits back after the sink flit", RXDAT_CREDITS, env.mesh.rx_credits[2])
       apb_read(REG_SF_STATUS, value);
       `TB_CHECK("SF_STATUS INIT_DONE", 1, value[0])
+      check_errors();
     end
     cycles(2000);
     env.traffic(0);

@@ -1,0 +1,15 @@
+[gold]
+read_slang -D SYNTHESIS -F gold/common.f -F gold/front.f --top ahn_admission
+prep -top ahn_admission
+memory_map
+opt -full
+
+[gate]
+read_slang -D SYNTHESIS -F gate/common.f -F gate/front.f --top ahn_admission
+prep -top ahn_admission
+memory_map
+opt -full
+
+[strategy sat]
+use sat
+depth 2
