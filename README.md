@@ -60,6 +60,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make test` | every unit testbench in `dv/unit/` and every top-level run in `dv/tests/cases/regress.txt` |
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
+| `bash dv/mutants/prove.sh M13` | eqy proof that a surviving mutant is equivalent, from `dv/mutants/eqy/<id>.eqy` (outside CI, minutes each); proved rows are listed in `dv/mutants/proved.tsv` |
 | `make model` | the two rumur models in `dv/model/` (outside CI; about 3 minutes, each model bounded to 5 requests or operations, see `doc/models.rst`) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`. A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. Runs listed in `dv/tests/cases/known_failures.txt` are reported as KNOWN and do not fail CI.
@@ -91,7 +92,8 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | `partition_flood` (AXI) fails at once | the AXI memory port is not built; the AXI build drives its AXI outputs to zero |
 | Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
 | Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
-| Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
+| Mutant M23 survives | it makes a loop of the tracker run one step past its entries; M13, M21, M34 and M35 of the same kind are proved equivalent with eqy (`dv/mutants/proved.tsv`), but the eqy run for the tracker was still partitioning it after 40 minutes and was stopped, so M23 is not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
+| Mutant M34 is counted as killed by `atomic` | the kill comes only from Verilator letting an out-of-range write corrupt a neighbouring variable; eqy proves the mutant equivalent |
 | Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
 | The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
 | The memory port logs DBIDResp or Comp on the sink DBID | the specification says such responses are dropped without a log entry |
