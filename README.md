@@ -92,7 +92,7 @@ Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`;
 | `partition_flood` (AXI) fails at once | the AXI memory port is not built; the AXI build drives its AXI outputs to zero |
 | Request classes not built: CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique, WriteNoSnp, atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
 | Design review rows without a running test: `wu_ptl_merge`, `binv_throttle`, `excl_livelock`, `atomic_operand` | they cover the classes and the regulator above, which are not built |
-| Mutant M23 survives | it makes a loop of the tracker run one step past its entries; M13, M21, M34 and M35 of the same kind are proved equivalent with eqy (`dv/mutants/proved.tsv`), but the eqy run for the tracker was still partitioning it after 40 minutes and was stopped, so M23 is not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
+| Mutant M23 survives | it makes a loop of the tracker run one step past its entries; M13, M21, M34 and M35 of the same kind are proved equivalent with eqy (`dv/mutants/proved.tsv`), but the eqy run for the tracker (`bash dv/mutants/prove.sh M23`) was still partitioning the design after 30 minutes and was stopped, so M23 is not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
 | Mutant M34 is counted as killed by `atomic` | the kill comes only from Verilator letting an out-of-range write corrupt a neighbouring variable; eqy proves the mutant equivalent |
 | Mutant M27 survives | a filter write on an answered miss that must not write is not observed by the filter unit test; a new case or a proof is needed |
 | The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
