@@ -5,28 +5,33 @@ SEED    ?= 1
 TEST    ?=
 JOBS    ?= $(shell nproc)
 
-ifeq ($(VARIANT),AXI)
-  MEM_PORT_VALUE := 1
-else
-  MEM_PORT_VALUE := 0
-endif
-
 BUILD   ?= build
-VFLAGS  := --timing --assert -Wno-fatal -O2 -j $(JOBS) --x-assign unique --x-initial unique
+VFLAGS  := --cc --exe --main --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model mutants clean
+# Object cache shared by every build, mutant copies included
+ifneq ($(shell command -v ccache),)
+  export OBJCACHE ?= ccache
+  export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+  export CCACHE_BASEDIR ?= $(abspath .)
+  export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE ?= 20G
+endif
+
+.PHONY: all lint elab test model mutants clean FORCE
 
 all: lint elab test
 
-lint:
-	@for v in MESH AXI; do \
-	  echo "lint: verilator MEM_PORT=MEM_PORT_$$v"; \
-	  verilator --lint-only -Wall -F rtl/ahn.f --top-module ahn_top \
-	    -GMEM_PORT=$$( [ $$v = AXI ] && echo 1 || echo 0 ) -Mdir $(BUILD)/lint || exit 1; \
-	  echo "lint: slang MEM_PORT=MEM_PORT_$$v"; \
-	  slang -q -F rtl/ahn.f --top ahn_top -G MEM_PORT=ahn_pkg::MEM_PORT_$$v || exit 1; \
-	done
+lint: $(foreach v,MESH AXI,lint-verilator-$(v) lint-slang-$(v))
+
+lint-verilator-%:
+	@echo "lint: verilator MEM_PORT=MEM_PORT_$*"
+	@verilator --lint-only -Wall -F rtl/ahn.f --top-module ahn_top \
+	  -GMEM_PORT=$(if $(filter AXI,$*),1,0) -Mdir $(BUILD)/lint_$*
+
+lint-slang-%:
+	@echo "lint: slang MEM_PORT=MEM_PORT_$*"
+	@slang -q -F rtl/ahn.f --top ahn_top -G MEM_PORT=ahn_pkg::MEM_PORT_$*
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -34,7 +39,7 @@ elab:
 
 # One test: make test TEST=name [VARIANT=MESH|AXI] [SEED=n]; all tests: make test
 test:
-	@BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
+	@BUILD=$(BUILD) JOBS=$(JOBS) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
@@ -50,4 +55,34 @@ clean:
 	rm -rf $(BUILD)
 
 mutants:
-	@bash dv/mutants/run.sh
+	@JOBS=$(JOBS) bash dv/mutants/run.sh
+
+# Testbench builds, called by dv/regress.sh. Verilator skips verilation when no
+# source changed, and its C++ compile takes job slots from the calling make.
+$(BUILD)/unit_%/Vtb: FORCE
+	@mkdir -p $(BUILD)/logs
+	@verilator $(VFLAGS) -f dv/unit/$*/tb.f --top-module tb_$* -o Vtb -Mdir $(@D) \
+	  >$(BUILD)/logs/build_unit_$*.log 2>&1
+	+@$(MAKE) -C $(@D) -f Vtb_$*.mk >>$(BUILD)/logs/build_unit_$*.log 2>&1
+
+$(BUILD)/tb_%/Vtb: FORCE
+	@mkdir -p $(BUILD)/logs
+	@verilator $(VFLAGS) -f dv/tb/tb.f --top-module tb_top -GMEM_PORT_SEL=$(if $(filter AXI,$*),1,0) \
+	  -o Vtb -Mdir $(@D) >$(BUILD)/logs/build_tb_$*.log 2>&1
+	+@$(MAKE) -C $(@D) -f Vtb_top.mk >>$(BUILD)/logs/build_tb_$*.log 2>&1
+
+# Test runs, named test.variant.seed; each writes PASS or FAIL and never stops make
+.SECONDEXPANSION:
+$(BUILD)/runs/unit.%: $(BUILD)/unit_$$(word 1,$$(subst ., ,$$*))/Vtb FORCE
+	@bash dv/regress.sh --run $@ tb_$(word 1,$(subst ., ,$*)) $< +seed=$(word 2,$(subst ., ,$*))
+
+$(BUILD)/runs/%: $(BUILD)/tb_$$(word 2,$$(subst ., ,$$*))/Vtb FORCE
+	@bash dv/regress.sh --run $@ $(word 1,$(subst ., ,$*)) $< \
+	  +test=$(word 1,$(subst ., ,$*)) +seed=$(word 3,$(subst ., ,$*))
+
+# Mutant copies prepared by dv/mutants/run.sh; each names its run in a file
+$(BUILD)/mutants/%/done: FORCE
+	+@$(MAKE) -s -k -C $(BUILD)/mutants/$* BUILD=build build/runs/$$(cat $(BUILD)/mutants/$*/run) \
+	  >$(BUILD)/mutants/$*/result.log 2>&1; true
+
+FORCE:

@@ -1,111 +1,95 @@
 #!/usr/bin/env bash
 # Build and run unit and top-level tests; prints one line per run and a closing count
 set -u
+build=${BUILD:-build}
+jobs=${JOBS:-$(nproc)}
+known=dv/tests/cases/known_failures.txt
+
+# One run, called by make: --run <result file> <expected name> <command...>
+if [ "${1:-}" = --run ]; then
+  result=$2 name=$3
+  shift 3
+  log=$build/logs/$(basename "$result").log
+  mkdir -p "$(dirname "$result")" "$build/logs"
+  SECONDS=0
+  timeout 900 "$@" >"$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -Eq "^(- )?$name: [1-9][0-9]* passed, 0 failed" "$log"; then
+    echo "PASS ($SECONDS s)" >"$result"
+  else
+    echo "FAIL (exit $rc after $SECONDS s, log $log)" >"$result"
+  fi
+  exit 0
+fi
+
 test_name=${1:-}
 variant=${2:-MESH}
 seed=${3:-1}
-build=${BUILD:-build}
-jobs=${JOBS:-$(nproc)}
-vflags=(--binary --timing --assert -Wno-fatal -O2 -j "$jobs" --x-assign unique --x-initial unique)
-known=dv/tests/cases/known_failures.txt
-mkdir -p "$build/logs"
 
-build_unit() {
-  local unit=$1
-  verilator "${vflags[@]}" -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
-    -Mdir "$build/unit_$unit" >"$build/logs/build_unit_$unit.log" 2>&1
-}
-
-build_top() {
-  local v=$1 sel=0
-  [ "$v" = AXI ] && sel=1
-  verilator "${vflags[@]}" -f dv/tb/tb.f --top-module tb_top -GMEM_PORT_SEL=$sel \
-    -Mdir "$build/tb_$v" >"$build/logs/build_tb_$v.log" 2>&1
-}
-
-# run <label> <log> <expected name> <command...>
-run() {
-  local label=$1 log=$2 name=$3
-  shift 3
-  timeout 900 "$@" >"$log" 2>&1
-  local rc=$?
-  if [ $rc -eq 0 ] && grep -Eq "^(- )?$name: [1-9][0-9]* passed, 0 failed" "$log"; then
-    echo "PASS $label"
-  else
-    echo "FAIL $label (exit $rc, log $log)"
-  fi
-}
-
-is_known() {
-  [ -f "$known" ] && grep -Eq "^$1[[:space:]]+$2[[:space:]]+$3([[:space:]]|$)" "$known"
-}
-
-results=$(mktemp)
-units=()
-tops=()
+# Run list: unit.<unit>.<seed> and <test>.<variant>.<seed>
+runs=()
 if [ -z "$test_name" ]; then
   for f in dv/unit/*/tb.f; do
-    [ -e "$f" ] && units+=("$(basename "$(dirname "$f")")")
+    [ -e "$f" ] && runs+=("unit.$(basename "$(dirname "$f")").$seed")
   done
-  if [ -f dv/tests/cases/regress.txt ]; then
-    while read -r name v s; do
-      case "$name" in ''|\#*) continue ;; esac
-      tops+=("$name $v $s")
-    done <dv/tests/cases/regress.txt
-  fi
+  while read -r name v s; do
+    case "$name" in '' | \#*) continue ;; esac
+    runs+=("$name.$v.$s")
+  done <dv/tests/cases/regress.txt
 elif [ -f "dv/unit/$test_name/tb.f" ]; then
-  units+=("$test_name")
+  runs+=("unit.$test_name.$seed")
 else
-  tops+=("$test_name $variant $seed")
+  runs+=("$test_name.$variant.$seed")
 fi
 
-# Builds
-for u in "${units[@]}"; do
-  build_unit "$u" || echo "FAIL build unit $u (log $build/logs/build_unit_$u.log)" >>"$results"
+# Builds and runs share one pool of job slots. Runs that build the whole design
+# are listed first so that the longest builds start first.
+mkdir -p "$build/runs" "$build/logs"
+first=()
+rest=()
+for r in "${runs[@]}"; do
+  rm -f "$build/runs/$r"
+  IFS=. read -r name v _ <<<"$r"
+  if [ "$name" != unit ] || grep -q "rtl/ahn.f" "dv/unit/$v/tb.f"; then
+    first+=("$build/runs/$r")
+  else
+    rest+=("$build/runs/$r")
+  fi
 done
-built_variants=""
-for t in "${tops[@]}"; do
-  read -r name v s <<<"$t"
-  case " $built_variants " in *" $v "*) continue ;; esac
-  built_variants="$built_variants $v"
-  build_top "$v" || echo "FAIL build tb $v (log $build/logs/build_tb_$v.log)" >>"$results"
-done
+targets=("${first[@]}" "${rest[@]}")
+make -s -k -j"$jobs" BUILD="$build" "${targets[@]}" >"$build/logs/make.log" 2>&1
 
-# Runs, several at a time
-pids=()
-for u in "${units[@]}"; do
-  [ -x "$build/unit_$u/Vtb_$u" ] || continue
-  run "$u unit $seed" "$build/logs/unit_$u.log" "tb_$u" \
-    "$build/unit_$u/Vtb_$u" "+seed=$seed" >>"$results" &
-  pids+=($!)
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-done
-for t in "${tops[@]}"; do
-  read -r name v s <<<"$t"
-  [ -x "$build/tb_$v/Vtb_top" ] || continue
-  run "$name $v $s" "$build/logs/${name}_${v}_$s.log" "$name" \
-    "$build/tb_$v/Vtb_top" "+test=$name" "+seed=$s" >>"$results" &
-  pids+=($!)
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-done
-wait
+results=$(mktemp)
+for r in "${runs[@]}"; do
+  IFS=. read -r name v s <<<"$r"
+  if [ "$name" = unit ]; then
+    set -- "$v" unit "$s" "$build/logs/build_unit_$v.log"
+  else
+    set -- "$name" "$v" "$s" "$build/logs/build_tb_$v.log"
+  fi
+  if [ -f "$build/runs/$r" ]; then
+    read -r word detail <"$build/runs/$r"
+    echo "$word $1 $2 $3 $detail"
+  else
+    echo "FAIL $1 $2 $3 (not run, build log $4)"
+  fi
+done >"$results"
 
 passed=0
 failed=0
 known_failed=0
-while read -r status label; do
-  read -r name v s _ <<<"$label"
+while read -r status name v s rest; do
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS $label"
-  elif is_known "$name" "$v" "$s"; then
+    echo "PASS $name $v $s"
+  elif [ -f "$known" ] && grep -Eq "^$name[[:space:]]+$v[[:space:]]+$s([[:space:]]|$)" "$known"; then
     known_failed=$((known_failed + 1))
-    echo "KNOWN $label"
+    echo "KNOWN $name $v $s"
   else
     failed=$((failed + 1))
-    echo "FAIL $label"
+    echo "FAIL $name $v $s $rest"
   fi
-done < <(sort "$results")
+done < <(sort -k2 "$results")
 rm -f "$results"
 
 # Figures printed by the measurement tests

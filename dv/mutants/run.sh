@@ -6,17 +6,19 @@ set -u
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
 known=dv/mutants/known_survivors.tsv
-root=build/mutants
-parallel=${MUTANT_PARALLEL:-4}
+build=${BUILD:-build}
+root=$build/mutants
+jobs=${JOBS:-$(nproc)}
+rm -rf "$root"
 mkdir -p "$root"
 
-# run_one <id> <file> <line> <old> <new> <test>; prints one status line
-run_one() {
+# prepare <id> <file> <line> <old> <new> <test>: the edited copy and the name of its run
+prepare() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$root/$id indent tname tvariant tseed
-  rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv sw Makefile "$copy/"
+
   # Edits above a row shift its line, so the row's text is looked up and the
   # occurrence nearest the recorded line is taken.
   line=$(MUTANT_OLD="$old" awk -v near="$line" '
@@ -24,47 +26,72 @@ run_one() {
     text == ENVIRON["MUTANT_OLD"] { d = NR - near; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
     END { print best }' "$copy/$file")
   if [ -z "$line" ]; then
-    echo "GONE $id $file"
+    echo "GONE $id $file" >"$copy/status"
     return
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
   MUTANT_TEXT="$indent$new" awk -v n="$line" \
     'NR == n { print ENVIRON["MUTANT_TEXT"]; next } { print }' \
     "$copy/$file" >"$copy/$file.tmp" && mv "$copy/$file.tmp" "$copy/$file"
+  echo "$file:$line" >"$copy/line"
+
   read -r tname tvariant tseed <<<"$test"
-  (cd "$copy" && JOBS=2 bash dv/regress.sh "$tname" "${tvariant:-MESH}" "${tseed:-1}") \
-    >"$copy/result.log" 2>&1
-  if grep -q "^FAIL build" "$copy/result.log"; then
-    echo "NOBUILD $id $file:$line"
-  elif grep -q "^FAIL " "$copy/result.log"; then
-    echo "KILLED $id by $test"
-  elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-    echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
-  elif [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
-    echo "KNOWN $id survives $test: $(grep "^$id"$'\t' "$known" | cut -f2)"
+  if [ -f "dv/unit/$tname/tb.f" ]; then
+    echo "unit.$tname.${tseed:-1}" >"$copy/run"
+    echo "$(du -sk "$build/unit_$tname" 2>/dev/null | cut -f1) $copy/done" >>"$root/order"
   else
-    echo "SURVIVED $id $file:$line with $test"
+    echo "$tname.${tvariant:-MESH}.${tseed:-1}" >"$copy/run"
+    echo "$(du -sk "$build/tb_${tvariant:-MESH}" 2>/dev/null | cut -f1) $copy/done" >>"$root/order"
   fi
 }
 
-results=$(mktemp)
 pending=0
+ids=()
 while IFS=$'\t' read -r id file line old new test; do
   case "$id" in id | \#*) continue ;; esac
   if [ "$test" = pending ]; then
     pending=$((pending + 1))
     continue
   fi
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" >>"$results" &
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+  ids+=("$id")
+  prepare "$id" "$file" "$line" "$old" "$new" "$test"
+  echo "$test" >"$root/$id/test"
 done <"$table"
-wait
+
+# Every copy builds and runs in one pool of job slots, largest build first. Objects
+# the edit leaves unchanged come from the object cache of the unmutated build.
+touch "$root/order"
+make -s -k -j"$jobs" BUILD="$build" $(sort -rn "$root/order" | cut -d' ' -f2) >"$root/make.log" 2>&1
+
+results=$(mktemp)
+for id in "${ids[@]}"; do
+  copy=$root/$id
+  test=$(cat "$copy/test")
+  if [ -f "$copy/status" ]; then
+    cat "$copy/status"
+    continue
+  fi
+  result=$copy/build/runs/$(cat "$copy/run")
+  if [ ! -f "$result" ]; then
+    echo "NOBUILD $id $(cat "$copy/line") (log $copy/result.log)"
+  elif grep -q "^FAIL (exit 124 " "$result"; then
+    echo "TIMEOUT $id $(cat "$copy/line") with $test"
+  elif grep -q "^FAIL" "$result"; then
+    echo "KILLED $id by $test"
+  elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
+    echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
+  elif [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
+    echo "KNOWN $id survives $test: $(grep "^$id"$'\t' "$known" | cut -f2)"
+  else
+    echo "SURVIVED $id $(cat "$copy/line") with $test"
+  fi
+done >"$results"
 
 sort "$results"
 killed=$(grep -c "^KILLED" "$results")
 waived=$(grep -c "^WAIVED" "$results")
 known_count=$(grep -c "^KNOWN" "$results")
-failed=$(grep -Ec "^(SURVIVED|GONE|NOBUILD)" "$results")
+failed=$(grep -Ec "^(SURVIVED|GONE|NOBUILD|TIMEOUT)" "$results")
 rm -f "$results"
 echo "mutants: $killed killed, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
 echo "$((killed + waived)) passed, $failed failed"
