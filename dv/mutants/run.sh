@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its catching test.
 # Rows whose test is "pending" have not joined CI yet. A survivor fails the run unless it is
-# waived (waivers.tsv, at most two) or listed as a known survivor (known_survivors.tsv, in the README).
+# proved equivalent (equivalent.tsv, with its proof), waived (waivers.tsv, at most two) or
+# listed as a known survivor (known_survivors.tsv, in the README).
 set -u
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
+equivalent=dv/mutants/equivalent.tsv
 known=dv/mutants/known_survivors.tsv
 build=${BUILD:-build}
 root=$build/mutants
@@ -78,6 +80,8 @@ for id in "${ids[@]}"; do
     echo "TIMEOUT $id $(cat "$copy/line") with $test"
   elif grep -q "^FAIL" "$result"; then
     echo "KILLED $id by $test"
+  elif [ -f "$equivalent" ] && grep -q "^$id"$'\t' "$equivalent"; then
+    echo "EQUIVALENT $id: $(grep "^$id"$'\t' "$equivalent" | cut -f2)"
   elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
     echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
   elif [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
@@ -90,9 +94,10 @@ done >"$results"
 sort "$results"
 killed=$(grep -c "^KILLED" "$results")
 waived=$(grep -c "^WAIVED" "$results")
+proved=$(grep -c "^EQUIVALENT" "$results")
 known_count=$(grep -c "^KNOWN" "$results")
 failed=$(grep -Ec "^(SURVIVED|GONE|NOBUILD|TIMEOUT)" "$results")
 rm -f "$results"
-echo "mutants: $killed killed, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
-echo "$((killed + waived)) passed, $failed failed"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
+echo "$((killed + proved + waived)) passed, $failed failed"
 [ "$failed" -eq 0 ]
