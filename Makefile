@@ -15,7 +15,6 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
   export CCACHE_BASEDIR ?= $(abspath .)
   export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
-  export CCACHE_MAXSIZE ?= 20G
 endif
 
 .PHONY: all lint elab test model mutants clean FORCE
