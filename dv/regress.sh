@@ -46,17 +46,17 @@ fi
 # are listed first so that the longest builds start first.
 mkdir -p "$build/runs" "$build/logs"
 first=()
-rest=()
+others=()
 for r in "${runs[@]}"; do
   rm -f "$build/runs/$r"
   IFS=. read -r name v _ <<<"$r"
   if [ "$name" != unit ] || grep -q "rtl/ahn.f" "dv/unit/$v/tb.f"; then
     first+=("$build/runs/$r")
   else
-    rest+=("$build/runs/$r")
+    others+=("$build/runs/$r")
   fi
 done
-targets=("${first[@]}" "${rest[@]}")
+targets=("${first[@]}" "${others[@]}")
 make -s -k -j"$jobs" BUILD="$build" "${targets[@]}" >"$build/logs/make.log" 2>&1
 
 results=$(mktemp)
@@ -93,7 +93,9 @@ done < <(sort -k2 "$results")
 rm -f "$results"
 
 # Figures printed by the measurement tests
-grep -h "^FIGURE" "$build"/logs/*.log 2>/dev/null | sort -u
+for r in "${runs[@]}"; do
+  grep -h "^FIGURE" "$build/logs/$r.log" 2>/dev/null
+done | sort -u
 
 echo "known failures (listed in the README): $known_failed"
 echo "$passed passed, $failed failed"
