@@ -68,7 +68,17 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches. A clean build of the ten testbenches takes about 2,300 CPU seconds (about 550 for each top-level variant and 400 for `top_smoke`), while all test runs take 140, lint 70 and elab 80. The mutants take about 1,000 CPU seconds because 95% of their compiles are cache hits, where full rebuilds would take about 5,700.
 
-CI_FIGURES
+The CI figures below were taken on an 8-core Xeon at 2.0 GHz that was shared with seven other build jobs and a synthesis run, at a load average of 20 to 25. Wall times on that machine are several times what an idle one gives, so the CPU time (user plus sys) of each stage is given as well. The stages were run one at a time with the scripts of this tree, from an empty `build/` except where noted.
+
+| Stage | Command | CPU time | Wall time, 8 shared cores |
+| --- | --- | --- | --- |
+| lint | `make -j7 lint` | 66 s | 194 s |
+| elab | `make elab` | 82 s | 274 s (beside lint) |
+| test | `make test JOBS=4` | 2,431 s | 2,507 s |
+| mutants | `make mutants JOBS=6`, cache filled by `make test` | 1,016 s | 897 s |
+| total | | about 3,600 s | |
+
+On an idle machine the jobserver keeps every core busy apart from the single-threaded verilation of the largest testbenches (about 45 s each), so the whole of `.ci/run` should take about 10 minutes on 8 cores and about 32 minutes on 2. These two figures are estimates from the CPU time. `.ci/run` under `taskset -c 0,1` was not measured, because on the shared machine it could not finish in time.
 
 ## Measured results
 
