@@ -3,7 +3,6 @@
 VARIANT ?= MESH
 SEED    ?= 1
 TEST    ?=
-JOBS    ?= $(shell nproc)
 
 BUILD   ?= build
 VFLAGS  := --cc --exe --main --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique
@@ -17,7 +16,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint elab test model mutants clean FORCE
+.PHONY: all lint elab test model mutants clean
 
 all: lint elab test
 
@@ -38,7 +37,7 @@ elab:
 
 # One test: make test TEST=name [VARIANT=MESH|AXI] [SEED=n]; all tests: make test
 test:
-	@BUILD=$(BUILD) JOBS=$(JOBS) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
+	@BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
@@ -49,12 +48,6 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread || exit 1; \
 	  timeout 300 $(BUILD)/model/$$m || exit 1; \
 	done
-
-clean:
-	rm -rf $(BUILD)
-
-mutants:
-	@JOBS=$(JOBS) bash dv/mutants/run.sh
 
 # Testbench builds, called by dv/regress.sh. Verilator skips verilation when no
 # source changed, and its C++ compile takes job slots from the calling make.
@@ -85,3 +78,9 @@ $(BUILD)/mutants/%/done: FORCE
 	  >$(BUILD)/mutants/$*/result.log 2>&1; true
 
 FORCE:
+
+clean:
+	rm -rf $(BUILD)
+
+mutants:
+	@bash dv/mutants/run.sh
