@@ -68,7 +68,7 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches. A clean build of the ten testbenches takes about 2,300 CPU seconds (about 550 for each top-level variant and 400 for `top_smoke`), while all test runs take 140, lint 70 and elab 80. The mutants take about 1,000 CPU seconds because 95% of their compiles are cache hits, where full rebuilds would take about 5,700.
 
-The CI figures below were taken on an 8-core Xeon at 2.0 GHz that was shared with other builds and a synthesis run, at a load average of 20 to 25. Wall times on that machine are several times what an idle one gives, so the CPU time (user plus sys) of each stage is given as well. Lint and elab were run side by side by `.ci/run` on a fresh clone with an empty HOME. Test and mutants were run one after the other from an empty `build/`.
+The CI figures below were taken on an 8-core Xeon at 2.0 GHz that was shared with other builds and a synthesis run, at a load average of 20 to 25. Wall times on that machine are several times what an idle one gives, so the CPU time (user plus sys) of each stage is given as well. Lint and elab were run side by side by `.ci/run` on a fresh clone with an empty HOME, and their CPU times come from separate runs of the same commands. Test and mutants were run one after the other from an empty `build/`.
 
 | Stage | Command | CPU time | Wall time, 8 shared cores |
 | --- | --- | --- | --- |
