@@ -38,7 +38,7 @@ mutate() {
 }
 
 [ -f "$table" ] || printf '# Deliberate test bugs: one-line faults applied to a copy of the tree, never to the product. Each row must be caught by its test.\nid\tfile\tline\told\tnew\ttest\n' >"$table"
-next_id=$(($(grep -c "^M" "$table") + 1))
+next_id=$(($(awk -F'\t' '/^M/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table") + 1))
 all=$(mktemp)
 candidates "$@" | while IFS=: read -r file line text; do
   if mutate "$text" >/dev/null; then
