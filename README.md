@@ -66,19 +66,19 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache of the unmutated build.
 
-CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches. A clean build of the ten testbenches takes about 2,300 CPU seconds (about 550 for each top-level variant and 400 for `top_smoke`), while all test runs take 140, lint 70 and elab 80. The mutants take about 1,000 CPU seconds because 95% of their compiles are cache hits, where full rebuilds would take about 5,700.
+CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches. On the loaded machine a clean build of the ten testbenches took about 2,300 CPU seconds (about 550 for each top-level variant and 400 for `top_smoke`), while all test runs took 140, lint 70 and elab 80. The mutants took about 1,000 CPU seconds because 95% of their compiles were cache hits, where full rebuilds would take about 5,700.
 
-The CI figures below were taken on an 8-core Xeon at 2.0 GHz that was shared with other builds and a synthesis run, at a load average of 20 to 25. Wall times on that machine are several times what an idle one gives, so the CPU time (user plus sys) of each stage is given as well. Lint and elab were run side by side by `.ci/run` on a fresh clone with an empty HOME, and their CPU times come from separate runs of the same commands. Test and mutants were run one after the other from an empty `build/`.
+The CI figures below come from `.ci/run` on a fresh clone with an empty HOME, on an 8-core Xeon at 2.0 GHz that was shared with other builds and a synthesis run (load average 6 to 9 during the run). The CPU time is user plus sys, as printed by `.ci/run`.
 
-| Stage | Command | CPU time | Wall time, 8 shared cores |
-| --- | --- | --- | --- |
-| lint | `make -j7 lint` | 66 s | 194 s |
-| elab | `make elab` | 82 s | 274 s (beside lint) |
-| test | `make test JOBS=4` | 2,431 s | 2,507 s |
-| mutants | `make mutants JOBS=6`, cache filled by `make test` | 1,016 s | 897 s |
-| total | | about 3,600 s | |
+| Stage | Wall time, 8 cores | CPU time |
+| --- | --- | --- |
+| lint | 26 s | 54 s |
+| elab (beside lint) | 49 s | 114 s (lint's 54 s included in this run) |
+| test | 302 s | 1,869 s |
+| mutants | 143 s | 867 s |
+| total | 496 s | 2,855 s |
 
-On an idle machine the jobserver keeps every core busy apart from the single-threaded verilation of the largest testbenches (about 45 s each), so the whole of `.ci/run` should take about 10 minutes on 8 cores and about 32 minutes on 2. These two figures are estimates from the CPU time. `.ci/run` under `taskset -c 0,1` was not measured, because on the shared machine it could not finish in time.
+An earlier run of the same scripts at a load average of 20 to 25 took 2,369 s and 3,512 CPU seconds. `.ci/run` under `taskset -c 0,1` was not measured in time. The jobserver keeps both cores busy apart from the single-threaded verilation of the largest testbenches (about 45 s each), so we expect about 25 minutes on 2 cores from the CPU time above.
 
 ## Measured results
 
