@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its catching test.
 # Rows whose test is "pending" have not joined CI yet. A survivor fails the run unless it is
-# proved equivalent (equivalent.tsv, with its proof), waived (waivers.tsv, at most two) or
-# listed as a known survivor (known_survivors.tsv, in the README).
+# proved equivalent (proved.tsv, by dv/mutants/prove.sh outside CI), waived (waivers.tsv, at most
+# two) or listed as a known survivor (known_survivors.tsv, in the README).
 set -u
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
-equivalent=dv/mutants/equivalent.tsv
 known=dv/mutants/known_survivors.tsv
+proved=dv/mutants/proved.tsv
 build=${BUILD:-build}
 root=$build/mutants
 jobs=${JOBS:-$(nproc)}
@@ -80,8 +80,8 @@ for id in "${ids[@]}"; do
     echo "TIMEOUT $id $(cat "$copy/line") with $test"
   elif grep -q "^FAIL" "$result"; then
     echo "KILLED $id by $test"
-  elif [ -f "$equivalent" ] && grep -q "^$id"$'\t' "$equivalent"; then
-    echo "EQUIVALENT $id: $(grep "^$id"$'\t' "$equivalent" | cut -f2)"
+  elif [ -f "$proved" ] && grep -q "^$id"$'\t' "$proved"; then
+    echo "PROVED $id equivalent: $(grep "^$id"$'\t' "$proved" | cut -f2)"
   elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
     echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
   elif [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
@@ -94,10 +94,10 @@ done >"$results"
 sort "$results"
 killed=$(grep -c "^KILLED" "$results")
 waived=$(grep -c "^WAIVED" "$results")
-proved=$(grep -c "^EQUIVALENT" "$results")
+proved_count=$(grep -c "^PROVED" "$results")
 known_count=$(grep -c "^KNOWN" "$results")
 failed=$(grep -Ec "^(SURVIVED|GONE|NOBUILD|TIMEOUT)" "$results")
 rm -f "$results"
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
-echo "$((killed + proved + waived)) passed, $failed failed"
+echo "mutants: $killed killed, $proved_count proved equivalent, $waived waived, $known_count known survivors, $failed not killed, $pending pending"
+echo "$((killed + proved_count + waived)) passed, $failed failed"
 [ "$failed" -eq 0 ]
