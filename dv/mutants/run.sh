@@ -6,8 +6,8 @@
 set -u
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
-proved=dv/mutants/proved.tsv
 known=dv/mutants/known_survivors.tsv
+proved=dv/mutants/proved.tsv
 build=${BUILD:-build}
 root=$build/mutants
 jobs=${JOBS:-$(nproc)}
