@@ -411,15 +411,15 @@ task automatic test_malformed();
       req_op_e'(7'h07),
       req_op_e'(7'h3f),
       req_op_e'(7'h7f),
-      REQ_WRITE_UNIQUE_FULL,
-      REQ_WRITE_NO_SNP_PTL,
+      req_op_e'(7'h0e),
+      req_op_e'(7'h10),
       REQ_ATOMIC_STORE_ADD,
       REQ_ATOMIC_COMPARE,
       REQ_STASH_ONCE_SHARED,
       REQ_WRITE_UNIQUE_FULL_STASH,
-      REQ_CLEAN_SHARED,
-      REQ_MAKE_UNIQUE,
-      REQ_CLEAN_UNIQUE
+      req_op_e'(7'h1b),
+      req_op_e'(7'h32),
+      req_op_e'(7'h0f)
   };
   req_op_e good_ops[5] = '{
       REQ_READ_SHARED,
