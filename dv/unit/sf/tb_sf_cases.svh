@@ -690,6 +690,38 @@ task automatic case_overflow_writes_nothing();
   finish_case();
 endtask
 
+// Parked lookups fill the park table, and later lookups wait at the input
+task automatic case_park_full();
+  sf_rsp_t result;
+  int set = 1000;
+  int ids[$];
+  line_t lines[$];
+  case_name = "sf_park_full";
+  auto_retire = 0;
+  fill_set(set, 100, SF_WAYS);
+  for (int index = 0; index < NUM_BINV; index++) begin
+    lookup_now(REQ_READ_SHARED, 6, make_line(set, 400 + index), result);
+  end
+  check(binv_free == '0, "slots not all busy");
+
+  // Back to back, so that up to three new lookups are between S2 and S4
+  for (int index = 0; index < ahn_sf_pkg::SF_PARK_DEPTH + 4; index++) begin
+    lines.push_back(make_line(set, 600 + index));
+    ids.push_back(send_lookup(REQ_READ_SHARED, 8, lines[index]));
+  end
+  wait_cycles(60);
+  foreach (ids[index]) check(!answer.exists(ids[index]), "lookup answered with no free slot");
+
+  auto_retire = 1;
+  retire_all_slots();
+  foreach (ids[index]) begin
+    wait_answer(ids[index]);
+    release_id(ids[index], lines[index]);
+  end
+  wait_idle();
+  finish_case();
+endtask
+
 task automatic run_cases();
   case_init_random();
   case_latency();
@@ -699,6 +731,7 @@ task automatic run_cases();
   case_same_set_bank_conflict();
   case_binv_park_replay();
   case_park_slot_retires_in_s4();
+  case_park_full();
   case_ecc_single();
   case_ecc_poison_dirty();
   case_poison_clear();
