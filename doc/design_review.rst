@@ -7,8 +7,10 @@ requirements by reviewers who had no part in writing it. They worked
 concrete cases through it and recomputed its budgets, and every fault below
 was shown with a failing case. A second review of the protocol decisions
 found six more (rows S1 to S6). Rows L1 to L3 were found later, by tests and
-by reading the Interface chapter against the RTL. The architecture and the
-Interface chapter carry every fix.
+by reading the Interface chapter against the RTL. Rows R1 to R8 come from
+the same kind of review of the new request flows, the bandwidth regulator
+and the AXI memory port, held while they were built. The architecture and
+the Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -265,3 +267,69 @@ fails is marked "fails", and the README lists it as a known issue.
      - The waits of retries of capped partitions are printed apart, and the
        target is checked on the other partitions' retries in the same run.
      - ``retry_flood``
+   * - R1
+     - R1 holds a line UD. R0 sends WriteUniquePtl with DERR on one data
+       beat. SnpUnique takes R1's dirty line into the buffer, the bad data
+       cancels the memory write, and the line's last value is lost.
+     - data corruption
+     - A WriteUnique snoops only after both of its data beats have arrived
+       without error. With bad data it sends no snoop and writes nothing.
+     - ``write_unique_ptl_fields`` and ``write_unique_full_fields`` (bad
+       write data against a UD owner, then the line is read back)
+   * - R2
+     - R0 holds a line UD and R1 sends WriteNoSnpFull to it. The write
+       reaches memory without a snoop, and a later ReadShared is forwarded
+       R0's stale copy.
+     - data corruption
+     - A requester sends WriteNoSnp only for a line no requester caches,
+       and an exclusive WriteNoSnp follows an exclusive ReadNoSnp. The home
+       does not check it.
+     - none, a requester obligation. The requester models keep WriteNoSnp
+       to lines of their own
+   * - R3
+     - The register table gave BUCKET_MIN_RATE a reset value of 0xFFFF.
+       Every flooding partition then holds minimum tokens, and memory is
+       served by age as if no regulator were built.
+     - broken isolation
+     - The reset value is 0, so a partition has no guaranteed bandwidth
+       until software sets it.
+     - the register unit test (reset values) and ``partition_flood``
+   * - R4
+     - The monitors section named an integrated occupancy and held credits
+       that the monitors do not count, so no test could be written from it.
+     - wrong registers
+     - The specification describes the monitors as built, with their
+       snapshot and clear rules.
+     - ``monitors``
+   * - R5
+     - R1 holds a line UD and R0 sends MakeUnique. SnpMakeInvalid discards
+       R1's data, and if R0 then evicts without writing, the last value is
+       lost.
+     - data corruption
+     - A requester sends MakeUnique only to write all 64 bytes, and holds
+       the line UD from its Comp on.
+     - none, a requester obligation. The requester models follow it
+   * - R6
+     - A write Comp with NDERR and a read beat with DERR reach a memory port
+       in one cycle. The port reports one error and the other status bit
+       is never set.
+     - wrong error log
+     - Each memory port holds events that lose the cycle and reports them
+       in the next.
+     - the case ``errors_same_cycle`` of the memory port unit test
+   * - R7
+     - R0 holds an exclusive monitor on a line whose dirty data a MakeInvalid
+       from R1 discards. R0's exclusive CleanUnique then passes on a value
+       that no longer exists.
+     - broken exclusive
+     - MakeInvalid clears the other requesters' monitors of the line.
+     - the reference model's monitor rule under ``random``. No directed case
+   * - R8
+     - The AXI port offered write data only after its AW was accepted. A
+       memory that raises AWREADY only with WVALID, as AXI4 allows, hangs
+       the port.
+     - hang
+     - Write data is queued when AW is raised, so W can be offered before
+       AW is accepted.
+     - the AXI port unit test, whose memory holds AWREADY until WVALID, and
+       the top-level AXI memory model, which does so at random

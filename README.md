@@ -9,10 +9,10 @@ Angler-HN is one home node slice of a coherent mesh: the point of coherence and 
         |              |      |                        |        ^
    +----v----+    +----v------v----+              +----v--------+---+
    | link_rx |    |    link_rx     |              |    ahn_regs      |
-   +----+----+    +---+-------+----+              +------------------+
-        |             |       |  (RXRSP/RXDAT heads seen by tracker,
-   +----v---------+   |       |   snoop, memory port and data buffer)
-   | ahn_ingress  |   |       |
+   +----+----+    +---+-------+----+              | ahn_part_mon     |
+        |             |       |                   +------------------+
+   +----v---------+   |       |  (RXRSP/RXDAT heads seen by tracker,
+   | ahn_ingress  |   |       |   snoop, memory port and data buffer)
    | ahn_admission+---|-------|---------------------------> TXRSP (RetryAck,
    +--+-----------+   |       |                               PCrdGrant, errors)
       | alloc         |       |
@@ -26,28 +26,36 @@ Angler-HN is one home node slice of a coherent mesh: the point of coherence and 
    | 4 stages, 64 RAMs  |    |       |             | 96 lines, masks  |
    +--+-----------------+    |       |             +--------^---------+
       |victim                |  +----v-------------+        |
-   +--v-----------------+    |  | ahn_memport_mesh +--------+
-   |     ahn_binv       +------>| memory queue     +--> TXREQ
-   |  8 slots, IDs 88+  |    |  +------------------+
-   +--------------------+    +--> TXRSP (Comp, DBIDResp, CompDBIDResp)
+   +--v-----------------+    |  | ahn_mem_sched    |        |
+   |     ahn_binv       +------>| ahn_bwreg        +--------+
+   |  8 slots, IDs 88+  |    |  | ahn_memport_mesh +--> TXREQ  (MESH)
+   +--------------------+    |  | ahn_memport_axi  +--> AXI4   (AXI)
+                             |  +------------------+
+                             +--> TXRSP (Comp, DBIDResp, CompDBIDResp)
+
+   ahn_atomic and ahn_operand_store are built and unit-tested but not yet
+   connected to the tracker.
 ```
 
 ## Features
 
-Built and tested at the top level (MESH build):
+Built and tested at the top level, in both builds (MESH: memory is a subordinate on the fabric with DMT; AXI: an AXI4 manager, every memory read returns through the home):
 
 - Seven credited flit channels with link credits. RXREQ credits are released only after the 2,048-cycle filter initialization.
-- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class, and a credit arbiter (class by weighted round robin with aging, then the oldest admissible retry across partitions). PCrdGrant and RetryAck carry class and partition. PCrdReturn is supported.
+- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class (a requester rule in the specification, checked by the testbench), and a credit arbiter (class by weighted round robin with aging, then the oldest admissible retry across partitions). PCrdReturn is supported.
 - Partition admission with minimum and maximum quotas, the shared pool and four IDs held for the top class.
 - Hazard CAM with per-line wait chains in arrival order and insert bypass.
 - Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
 - Eight back-invalidation slots on IDs 88 to 95.
-- Tracker flows for ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique (DMT, DCT, fallback to memory, partial snooped data merged through the buffer), CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl (partial data merged with snooped data by rank) and PCrdReturn, with the 32 exclusive monitors and exclusive CleanUnique and WriteNoSnp.
-- Snoop engine with multicast and response collection, data buffer with merge by source rank, MESH memory port with the memory slot limit.
-- APB4 register file with quotas, class weights, counters, error log and interrupt, and the C header `sw/ahn_regs.h`.
+- Tracker flows for ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl and PCrdReturn, with DMT (MESH), DCT, partial data merged by source rank, and the 32 exclusive monitors with exclusive CleanUnique and WriteNoSnp.
+- Snoop engine with multicast and response collection, and a data buffer with merge by source rank and beat checks (source, repeat, DataID) before a merge.
+- Bandwidth regulator with a minimum and a maximum token bucket per partition and one memory scheduler for both ports, under the memory slot limit. Back-invalidation work bypasses the buckets.
+- AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses.
+- Partition monitors (trackers held and their peak, memory lines read and written), read over APB from a snapshot.
+- APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, error log and interrupt, and the C header `sw/ahn_regs.h`.
 - Error responses with the reserved sink DBID for malformed requests and for request classes not yet built.
 
-Not built yet: atomics, stash, the bandwidth regulator and monitors, and the AXI memory port. Ingress answers the missing request classes with an error response, and the AXI build drives its AXI outputs to zero.
+Built with its own unit testbench, not yet connected: the far atomic unit (`ahn_atomic`, three stages, one operation per cycle, every operation and size) and the 32-byte operand store. Not built: the atomic and stash flows, which ingress answers with an error response.
 
 ## Building and testing
 
@@ -61,39 +69,41 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
 | `make model` | the two rumur models in `dv/model/` (outside CI; about 3 minutes, each model bounded to 5 requests or operations, see `doc/models.rst`) |
+| `bash dv/mutants/prove.sh <id>` | eqy proof that a surviving mutant is equivalent, from `dv/mutants/eqy/<id>.eqy` (outside CI, minutes each); proved rows are listed in `dv/mutants/proved.tsv` |
 | `make synth [VARIANT=MESH\|AXI] [UNITS="name ..."]` | synthesis in the ASAP7 flow of `$FLOW_HOME` with the macros as black boxes, and setup timing at the slow corner before placement, printed by unit (outside CI, see the Timing section of `doc/architecture.rst`) |
 
 A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. Runs listed in `dv/tests/cases/known_failures.txt` are reported as KNOWN and do not fail CI.
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache of the unmutated build.
 
-CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches. On the loaded machine a clean build of the ten testbenches took about 2,300 CPU seconds (about 550 for each top-level variant and 400 for `top_smoke`), while all test runs took 140, lint 70 and elab 80. The mutants took about 1,000 CPU seconds because 95% of their compiles were cache hits, where full rebuilds would take about 5,700.
+CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (eleven unit testbenches and the top-level testbench in two variants), while the 110 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits.
 
-The CI figures below come from `.ci/run` on a fresh clone with an empty HOME, on an 8-core Xeon at 2.0 GHz that was shared with other builds and a synthesis run (load average 6 to 9 during the run). The CPU time is user plus sys, as printed by `.ci/run`.
+The CI figures below come from `.ci/run` on fresh clones with an empty HOME, on one 8-core Xeon at 2.0 GHz. The 2-core run was confined with `taskset -c 0,1` and the 6-core run with `taskset -c 2-7`, and both ran at the same time beside an eqy proof, so neither had the whole machine. The CPU time is user plus sys, as printed by `.ci/run`.
 
-| Stage | Wall time, 8 cores | CPU time |
-| --- | --- | --- |
-| lint | 26 s | 54 s |
-| elab (beside lint) | 49 s | 114 s (lint's 54 s included in this run) |
-| test | 302 s | 1,869 s |
-| mutants | 143 s | 867 s |
-| total | 496 s | 2,855 s |
-
-An earlier run of the same scripts at a load average of 20 to 25 took 2,369 s and 3,512 CPU seconds. `.ci/run` under `taskset -c 0,1` was not measured in time. The jobserver keeps both cores busy apart from the single-threaded verilation of the largest testbenches (about 45 s each), so we expect about 25 minutes on 2 cores from the CPU time above.
+| Stage | Wall time, 6 cores | Wall time, 2 cores | CPU time (6-core run) |
+| --- | --- | --- | --- |
+| lint (beside elab) | 33 s | 73 s | 64 s |
+| elab | 60 s | 65 s | 68 s |
+| test | 475 s | 1,205 s | 2,157 s |
+| mutants | 269 s | 751 s | 1,205 s |
+| total | 805 s | 2,030 s | about 3,500 s |
 
 ## Measured results
 
-Figures printed by the tests on the MESH build, seed 1 (`make test TEST=<test>`; the measurement lines start with `FIGURE`):
+Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIANT=<build>`; the measurement lines start with `FIGURE`). The throughput target is the MESH build's; the AXI figure is printed beside it.
 
-| Target | Requirement | Measured | Test |
-| --- | --- | --- | --- |
-| Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle | 0.470 lines per cycle | `throughput_four_class` |
-| Throughput, one class | at least 0.45 lines per cycle | 0.451 lines per cycle | `throughput_one_class` |
-| Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | `fairness_saturate` |
-| Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 grants | `fairness_saturate` |
-| Isolation, protected partition under a flood of the other 15 | at least 90% of solo | 56.4% (missed, see known issues) | `partition_flood` |
-| RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | `top_smoke` |
-| CompAck to ID reusable | at most 2 cycles | 2 cycles | `top_smoke` |
+| Target | Requirement | MESH | AXI | Test |
+| --- | --- | --- | --- | --- |
+| Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle (MESH) | 0.470 | 0.448 | `throughput_four_class` |
+| Throughput, one class | at least 0.45 lines per cycle (MESH) | 0.451 | 0.438 | `throughput_one_class` |
+| Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | 1367 / 1366 = 1.001 | `fairness_saturate` |
+| Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 | 45 | `fairness_saturate` |
+| Starvation with partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 31, 11 grants (classes 0 to 2; class 3 had none) | 22, 30, 27, 19 grants | `retry_flood` |
+| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% (seed 11) | `partition_flood` |
+| RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | | `top_smoke` |
+| CompAck to ID reusable | at most 2 cycles | 2 cycles | | `top_smoke` |
+
+`retry_flood` also prints the worst waits of retries of the two capped partitions (up to 164 grants on MESH and 158 on AXI), which include the time their own partition stays at its maximum quota. The 64-grant target is not applied to them.
 
 Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% of the period outside each unit's ports (`make synth UNITS=<unit>`). The repaired slack is taken after the resizer's design repair.
 
@@ -106,24 +116,24 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | `ahn_credit_arb`, all-pairs age compare after the class pick, before the admission masks left the compare | 56,568 | 69 | 0 | -940 ps | -940 ps | queue candidate through the class pick and age compare to the granted partition |
 | `ahn_credit_arb`, pairwise tree per class (tried, not kept) | 32,439 | 69 | 0 | -1,662 ps | -1,662 ps | queue candidate through five tree levels to the grant |
 
-`make test VARIANT=AXI SEED=11 TEST=partition_flood` stops at once with a message that the AXI memory port and the bandwidth regulator are not built yet.
-
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| `partition_flood` (MESH): the protected partition keeps 56.4% of its solo throughput against the 90% target | the bandwidth regulator (token buckets) is not built, so memory is served oldest first |
-| `partition_flood` (AXI) fails at once | the AXI memory port is not built; the AXI build drives its AXI outputs to zero |
-| `snoop_error` fails: a snoop response with an error is logged with address 0 | the snoop engine keeps no line address per ID; the log's code, status and interrupt are right |
-| Request classes not built: atomics, stash | ingress answers them with an error response of the right shape on the sink DBID; their flows are specified in `doc/interface.rst` |
-| Design review rows without a running test: `binv_throttle`, `atomic_operand` | they need the regulator and atomics, which are not built |
-| Mutants M13, M21 and M23 survive | each makes a loop run one step past its array; they are believed equivalent (an out-of-range read is X, which no `if` takes) but not proved; M02 and M18 are waived as equivalent, with reasons in `dv/mutants/waivers.tsv` |
-| The data buffer merges a beat by ID and rank alone | a write beat from the wrong source, a duplicate beat or DataID 2 or 3 is merged into the line, although the tracker logs it |
-| The memory port logs DBIDResp or Comp on the sink DBID | the specification says such responses are dropped without a log entry |
-| Starvation under capped partitions: `retry_flood` prints worst waits of 61 to 175 grants | those runs cap partitions at their maximum quota on purpose, and a retry then waits for its own partition's trackers; the 64-grant target is met in `fairness_saturate` (45) |
-| 450 MHz not yet shown for the whole design | `make synth` of the whole design has not been run to completion (ABC's timing-driven mapping took over an hour for each large unit on a shared machine), so only the unit runs in the synthesis table were measured; the ingress as a whole (its 128 retry queues alone come to about 265,000 cells), the back-invalidation unit, the tracker, snoop engine, data buffer, memory port and registers were not timed with `make synth`; `make pnr`, coverage and formal are not set up yet |
-| The credit arbiter fails as a unit: -940 ps with 1,333 ps of the path in the port budgets | the path runs from a queue's candidate through the class pick into the 32-way age compare; a per-class pairwise tree was slower (-1,662 ps), and the arbiter as committed, with the admission masks moved off the compare, has not been synthesized |
-| Admission fails as a unit: -478 ps with 1,333 ps of the path in the port budgets | the path is the 88-entry credit match from the head's partition to the credit's below-minimum flag; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
-| The filter's macro row address fails before repair (-103 ps) | the row address of a bank drives 32 macros from one driver; it meets timing once the resizer sizes or buffers that net (+400 ps), as placement will |
-| The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` |
+| Atomic and stash flows are not built | `ahn_atomic` and the operand store pass their unit testbench (`make test TEST=atomic`) but are not connected; ingress answers atomics and stash with an error response of the right shape, and `atomic_operand`, `atomic_counter`, `atomic_vs_owner_same_cycle` and the stash tests do not exist yet |
+| `binv_throttle` fails on both builds: the protected partition keeps 25.8% (MESH) and 26.1% (AXI) of its throughput against 90% | a throttled tenant missing in the same full filter set keeps every back-invalidation slot busy; heads that a slot waits on skip the token check, so the tenant is not held to its rate there and the protected partition's misses park behind the slots |
+| 450 MHz is not shown for the whole design | a flat `make synth` of the whole design sat in ABC for over 90 minutes on a shared machine and was stopped, so only the units in the synthesis table were timed; the ingress as a whole (its 128 retry queues alone come to about 265,000 cells), the back-invalidation unit, tracker, snoop engine, data buffer, memory ports, regulator, registers and atomic unit were not timed with `make synth`; `make pnr`, coverage and formal are not set up yet |
+| The credit arbiter fails as a unit: -940 ps with 1,333 ps of the path in the port budgets | the path runs from a queue's candidate through the class pick into the 32-way age compare; a per-class pairwise tree was slower (-1,662 ps), and the arbiter as committed, with the admission masks checked on the winner only, has not been synthesized |
+| Admission fails as a unit: -478 ps with 1,333 ps of the path in the port budgets | the 88-entry credit match from the head's partition to the credit's below-minimum flag; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
+| The filter's macro row address fails before repair (-103 ps) | one driver feeds 32 macros; the resizer's repair gives +400 ps, as placement will |
+| The Interface chapter's Broadcast lookups section says an allocating broadcast lookup writes U with every presence bit; the filter writes nothing on a broadcast lookup | every later lookup of that set broadcasts too until software clears the way after flushing every cache, so no holder is missed, but the two disagree and the specification has not settled it |
+| Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
+| Memory CompData in MESH is not checked for its source node | the data buffer checks only write data for its source |
+| A memory port error that meets a held error of the same kind is not logged | each port holds one event per kind while another is logged; the held event sets the same status bit, but OVERFLOW may stay clear |
+| The filter logs the set and way of an ECC error but not the tag bits of the line address | found by the error-source audit against the Errors section, not yet changed |
+| `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
+| Snoop response errors are not injected in the new request classes, and the DBIDResp Resp field and RetToSrc are not checked by the reference model | the tests were written for the normal and write-data error paths first |
+| Mutants M23, M37 and M45 survive | M23 and M45 make a loop run one step past its array, an out-of-range access that SystemVerilog ignores; their eqy runs (`bash dv/mutants/prove.sh <id>`) were stopped undecided after 30 and 20 minutes. M37 changes a reset value that is rewritten before it is read; not proved. M13, M21, M41 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Mutant M41 is counted as killed by `atomic` | the kill comes only from Verilator letting an out-of-range write corrupt a neighbouring variable; eqy proves the mutant equivalent |
+| The back-invalidation unit has no unit testbench | it is exercised at the top level by the set-overflow phase of `random` and the directed back-invalidation tests |
 | Counterexample `stash_pull_filter_miss` has no test | stash is not built |
