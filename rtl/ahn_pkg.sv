@@ -725,6 +725,16 @@ package ahn_pkg;
     class_t grant_class;
   } ingress_stat_t;
 
+  // Flow events, tracker -> regs (no ready). Each is raised in at most one
+  // place per cycle, so one bit of each is enough.
+  typedef struct packed {
+    logic excl_pass;
+    logic excl_fail;
+    logic atomic_done;
+    logic stash_pulled;
+    logic stash_declined;
+  } flow_stat_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

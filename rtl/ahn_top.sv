@@ -223,6 +223,9 @@ module ahn_top
   logic                          mon_snapshot;
   logic                          mon_clear;
   err_event_t                    err                [NUM_ERR_SRC];
+  /* verilator lint_off UNUSEDSIGNAL */  // counted by the register file once its counters land
+  flow_stat_t                    flow_stat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // RXREQ takes no request until the filter has initialized.
   ahn_link_rx #(
@@ -480,7 +483,8 @@ module ahn_top
       .i_rxdat          (rxdat),
       .o_expect_req_data(expect_req_data),
       .o_lookup_excl    (lookup_excl),
-      .o_err            (err[ERR_SRC_TRACKER])
+      .o_err            (err[ERR_SRC_TRACKER]),
+      .o_flow_stat      (flow_stat)
   );
 
   // Snoop engine

@@ -71,7 +71,8 @@ module ahn_tracker
 
     output id_mask_t   o_expect_req_data,
     output id_mask_t   o_lookup_excl,
-    output err_event_t o_err
+    output err_event_t o_err,
+    output flow_stat_t o_flow_stat
 );
 
   localparam int unsigned ENTRIES = TRK_ENTRIES;
@@ -218,6 +219,13 @@ module ahn_tracker
   assign lookup_result_view = lookup_view(i_sf_rsp);
   assign start_step = flow_start(lookup_req, lookup_result_view, monitor_pass);
   assign start_view = flow_start_view(lookup_req, lookup_result_view, start_step);
+
+  // Flow events
+  always_comb begin
+    o_flow_stat = '0;
+    o_flow_stat.excl_pass = (start_hit != '0) && (start_step.action.grant_err == RESPERR_EXOK);
+    o_flow_stat.excl_fail = (start_hit != '0) && start_step.action.excl_fail;
+  end
 
   assign lookup_held = lookup_result_view.broadcast ||
       lookup_result_view.presence[lookup_req.rn];
