@@ -1926,6 +1926,10 @@ CleanUnique or WriteNoSnp reports the outcome.
 Because a failed exclusive clears nothing, two requesters that contend for
 one line cannot keep failing each other, so one of them always succeeds.
 
+EXCL_PASS_COUNT and EXCL_FAIL_COUNT count the success and failure rows of
+the table and nothing else, so a MakeInvalid or a store that clears a
+monitor counts in neither (see Event counters).
+
 Where requests meet
 ===================
 

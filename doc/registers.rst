@@ -99,7 +99,32 @@ the poisoned-way table entry (0 to 3).
      - WO
      -
      - [0] INGRESS clears RETRY_COUNT and GRANT_COUNT, [1] SF clears the
-       two filter counts
+       two filter counts, [2] FLOW clears the five flow counts
+   * - 0x240
+     - EXCL_PASS_COUNT
+     - RO
+     - 0
+     - exclusive stores that passed
+   * - 0x244
+     - EXCL_FAIL_COUNT
+     - RO
+     - 0
+     - exclusive stores that failed
+   * - 0x248
+     - ATOMIC_COUNT
+     - RO
+     - 0
+     - atomics executed
+   * - 0x24C
+     - STASH_PULLED_COUNT
+     - RO
+     - 0
+     - stashes pulled by their target
+   * - 0x250
+     - STASH_DECLINED_COUNT
+     - RO
+     - 0
+     - stashes declined by their target
    * - 0x300
      - SF_STATUS
      - RO
@@ -223,9 +248,42 @@ ingress sends, by the class it carries. SF_CORRECTED_COUNT and
 SF_UNCORRECTABLE_COUNT go up by one in every cycle in which the filter
 reports a corrected or an uncorrectable error.
 
-Writing COUNT_CLEAR with INGRESS or SF set clears that group. An event in
-the cycle of the clearing access phase is counted after the clear, so the
-counter then reads 1.
+The five flow counts go up by one per event, at the point where the
+outcome is decided:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Counter
+     - Counts
+   * - EXCL_PASS_COUNT
+     - exclusive CleanUnique or WriteNoSnp whose monitor check passes,
+       when its lookup result returns
+   * - EXCL_FAIL_COUNT
+     - exclusive CleanUnique or WriteNoSnp whose monitor check fails,
+       when its lookup result returns
+   * - ATOMIC_COUNT
+     - atomic whose operation the ALU applies
+   * - STASH_PULLED_COUNT
+     - stash whose target answers with DataPull 1
+   * - STASH_DECLINED_COUNT
+     - stash whose target answers with DataPull 0
+
+Only exclusive stores count as a pass or a failure. Without errors, the
+two counts match the EXOK and OK responses to exclusive stores. An
+exclusive that passes and then meets a snoop or memory error is still
+counted as a pass. An exclusive read, and
+a request that clears other monitors (a MakeInvalid, a store without Excl
+or an atomic, see Exclusive monitors), changes neither count. Requests that
+the ingress answers with an error response never reach the monitors and
+are not counted. An atomic that writes nothing because its line or operand
+is bad (see Atomics) is not counted, and neither is a stash without a valid
+target or one whose target is already recorded, because no snoop is sent.
+
+Writing COUNT_CLEAR with INGRESS, SF or FLOW set clears that group. An
+event in the cycle of the clearing access phase is counted after the clear,
+so the counter then reads 1.
 
 Partition monitors
 ------------------

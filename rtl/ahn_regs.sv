@@ -26,6 +26,7 @@ module ahn_regs
     input  err_event_t    i_err         [NUM_ERR_SRC],
     input  ingress_stat_t i_ingress_stat,
     input  sf_stat_t      i_sf_stat,
+    input  flow_stat_t    i_flow_stat,
     output sf_ctrl_t      o_sf_ctrl,
 
     // Partition monitors
@@ -53,6 +54,7 @@ module ahn_regs
   localparam logic [APB_ADDR_W-1:0] SF_CORRECTED_COUNT_ADDR = 12'h220;
   localparam logic [APB_ADDR_W-1:0] SF_UNCORRECTABLE_COUNT_ADDR = 12'h224;
   localparam logic [APB_ADDR_W-1:0] COUNT_CLEAR_ADDR = 12'h228;
+  localparam logic [APB_ADDR_W-1:0] FLOW_COUNT_BASE = 12'h240;
   localparam logic [APB_ADDR_W-1:0] SF_STATUS_ADDR = 12'h300;
   localparam logic [APB_ADDR_W-1:0] SF_REINIT_ADDR = 12'h304;
   localparam logic [APB_ADDR_W-1:0] SF_POISON_CLEAR_ADDR = 12'h308;
@@ -86,6 +88,8 @@ module ahn_regs
   localparam int unsigned LOG_OVERFLOW_BIT = 30;
   localparam int unsigned LOG_CLEAR_BIT = 31;
   localparam int unsigned MIN_SUM_W = ID_W + $clog2(NUM_PART) + 1;
+  localparam int unsigned FLOW_COUNTERS = 5;
+  localparam int unsigned FLOW_INDEX_W = $clog2(FLOW_COUNTERS);
 
   function automatic logic in_block(input logic [APB_ADDR_W-1:0] offset,
                                     input logic [APB_ADDR_W-1:0] base, input int unsigned count);
@@ -108,6 +112,7 @@ module ahn_regs
   logic [NUM_CLASS-1:0][31:0] grant_count_r;
   logic [31:0] sf_corrected_count_r;
   logic [31:0] sf_uncorrectable_count_r;
+  logic [FLOW_COUNTERS-1:0][31:0] flow_count_r;
 
   // Errors
   logic [NUM_ERR_CODE-1:0] err_status_r;
@@ -127,6 +132,7 @@ module ahn_regs
   logic [PART_W-1:0] part;
   logic [CLASS_W-1:0] class_index;
   logic [1:0] poison_index;
+  logic [FLOW_INDEX_W-1:0] flow_index;
   logic hit_quota_min;
   logic hit_quota_max;
   logic hit_class_weight;
@@ -171,11 +177,14 @@ module ahn_regs
   logic [LOG_UNIT_W-1:0] err_first;
   logic count_clear_ingress;
   logic count_clear_sf;
+  logic count_clear_flow;
+  logic [FLOW_COUNTERS-1:0] flow_events;
 
   assign address = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
   assign part = address[2+:PART_W];
   assign class_index = address[2+:CLASS_W];
   assign poison_index = address[3:2];
+  assign flow_index = address[2+:FLOW_INDEX_W];
 
   assign hit_quota_min = in_block(address, QUOTA_MIN_BASE, NUM_PART);
   assign hit_quota_max = in_block(address, QUOTA_MAX_BASE, NUM_PART);
@@ -225,6 +234,9 @@ module ahn_regs
       read_only = 1'b1;
     end else if (address == SF_UNCORRECTABLE_COUNT_ADDR) begin
       read_data = sf_uncorrectable_count_r;
+      read_only = 1'b1;
+    end else if (in_block(address, FLOW_COUNT_BASE, FLOW_COUNTERS)) begin
+      read_data = flow_count_r[flow_index];
       read_only = 1'b1;
     end else if (hit_count_clear || hit_sf_reinit || hit_sf_poison_clear || hit_err_clear ||
                  hit_mon_control) begin
@@ -395,6 +407,16 @@ module ahn_regs
   // A clear and an event in the same cycle leave the counter at one.
   assign count_clear_ingress = write_commit && hit_count_clear && write_value_r[0];
   assign count_clear_sf = write_commit && hit_count_clear && write_value_r[1];
+  assign count_clear_flow = write_commit && hit_count_clear && write_value_r[2];
+
+  // Flow counters in register order
+  assign flow_events = {
+    i_flow_stat.stash_declined,
+    i_flow_stat.stash_pulled,
+    i_flow_stat.atomic_done,
+    i_flow_stat.excl_fail,
+    i_flow_stat.excl_pass
+  };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -402,6 +424,7 @@ module ahn_regs
       grant_count_r <= '0;
       sf_corrected_count_r <= '0;
       sf_uncorrectable_count_r <= '0;
+      flow_count_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASS; c++) begin
         retry_count_r[c] <= (count_clear_ingress ? '0 : retry_count_r[c])
@@ -413,6 +436,9 @@ module ahn_regs
           + 32'(i_sf_stat.corrected);
       sf_uncorrectable_count_r <= (count_clear_sf ? '0 : sf_uncorrectable_count_r)
           + 32'(i_sf_stat.uncorrectable);
+      for (int n = 0; n < FLOW_COUNTERS; n++) begin
+        flow_count_r[n] <= (count_clear_flow ? '0 : flow_count_r[n]) + 32'(flow_events[n]);
+      end
     end
   end
 
@@ -555,6 +581,10 @@ module ahn_regs
     a_bucket_nonzero :
     assert property ((bucket_max_rate_r[p] != '0) && (bucket_max_depth_r[p] != '0));
   end
+
+  // Flow events
+  a_flow_excl_one_outcome :
+  assert property (!(i_flow_stat.excl_pass && i_flow_stat.excl_fail));
 
   // Error events
   for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_err_check

@@ -223,9 +223,7 @@ module ahn_top
   logic                          mon_snapshot;
   logic                          mon_clear;
   err_event_t                    err                [NUM_ERR_SRC];
-  /* verilator lint_off UNUSEDSIGNAL */  // counted by the register file once its counters land
   flow_stat_t                    flow_stat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RXREQ takes no request until the filter has initialized.
   ahn_link_rx #(
@@ -719,6 +717,7 @@ module ahn_top
       .i_err         (err),
       .i_ingress_stat(ingress_stat),
       .i_sf_stat     (sf_stat),
+      .i_flow_stat   (flow_stat),
       .o_sf_ctrl     (sf_ctrl),
       .i_mon_trackers     (mon_trackers),
       .i_mon_trackers_peak(mon_trackers_peak),

@@ -46,6 +46,14 @@
 #define AHN_COUNT_CLEAR                  0x228u
 #define AHN_COUNT_CLEAR_INGRESS          (1u << 0)
 #define AHN_COUNT_CLEAR_SF               (1u << 1)
+#define AHN_COUNT_CLEAR_FLOW             (1u << 2)
+
+/* Flow counters */
+#define AHN_EXCL_PASS_COUNT              0x240u
+#define AHN_EXCL_FAIL_COUNT              0x244u
+#define AHN_ATOMIC_COUNT                 0x248u
+#define AHN_STASH_PULLED_COUNT           0x24cu
+#define AHN_STASH_DECLINED_COUNT         0x250u
 
 /* Snoop filter */
 #define AHN_SF_STATUS                    0x300u

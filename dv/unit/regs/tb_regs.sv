@@ -13,6 +13,7 @@ module tb_regs;
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int unsigned WORDS = 1024;
   localparam int unsigned RANDOM_TRANSFERS = 20000;
+  localparam int unsigned FLOW_COUNTERS = 5;
 
   typedef enum {
     R_NONE,
@@ -29,6 +30,7 @@ module tb_regs;
     R_SF_CORRECTED_COUNT,
     R_SF_UNCORRECTABLE_COUNT,
     R_COUNT_CLEAR,
+    R_FLOW_COUNT,
     R_SF_STATUS,
     R_SF_REINIT,
     R_SF_POISON_CLEAR,
@@ -62,6 +64,7 @@ module tb_regs;
   err_event_t                     err          [NUM_ERR_SRC];
   ingress_stat_t                  ingress_stat;
   sf_stat_t                       sf_stat;
+  flow_stat_t                     flow_stat;
   sf_ctrl_t                       sf_ctrl;
   logic [NUM_PART-1:0][ID_W-1:0]  mon_trackers;
   logic [NUM_PART-1:0][ID_W-1:0]  mon_trackers_peak;
@@ -88,6 +91,7 @@ module tb_regs;
       .i_err         (err),
       .i_ingress_stat(ingress_stat),
       .i_sf_stat     (sf_stat),
+      .i_flow_stat   (flow_stat),
       .o_sf_ctrl     (sf_ctrl),
       .i_mon_trackers     (mon_trackers),
       .i_mon_trackers_peak(mon_trackers_peak),
@@ -123,7 +127,8 @@ module tb_regs;
   int unsigned BUCKET_RATE_MASK, BUCKET_MIN_RATE_RESET, BUCKET_MAX_RATE_RESET;
   int unsigned
       BUCKET_DEPTH_MIN_SHIFT, BUCKET_DEPTH_MAX_SHIFT, BUCKET_DEPTH_MASK, BUCKET_DEPTH_RESET;
-  int unsigned COUNT_CLEAR_INGRESS, COUNT_CLEAR_SF;
+  int unsigned COUNT_CLEAR_INGRESS, COUNT_CLEAR_SF, COUNT_CLEAR_FLOW;
+  int unsigned                      FLOW_COUNT_OFFSET   [FLOW_COUNTERS];
   int unsigned SF_STATUS_INIT_DONE, SF_STATUS_POISON_OVERFLOW, SF_REINIT_START;
   int unsigned SF_POISON_CLEAR_INDEX_MASK, SF_POISON_SET_SHIFT, SF_POISON_SET_MASK;
   int unsigned SF_POISON_WAY_SHIFT, SF_POISON_WAY_MASK, SF_POISON_VALID;
@@ -148,6 +153,7 @@ module tb_regs;
   int unsigned                      grant_count         [  NUM_CLASS];
   int unsigned                      sf_corrected;
   int unsigned                      sf_uncorrectable;
+  int unsigned                      flow_count          [FLOW_COUNTERS];
   int unsigned                      err_status;
   int unsigned                      err_enable;
   bit                               log_valid;
@@ -173,6 +179,7 @@ module tb_regs;
   ingress_stat_t                    next_ingress;
   bit                               next_corrected;
   bit                               next_uncorrectable;
+  flow_stat_t                       next_flow;
   err_event_t                       next_err            [NUM_ERR_SRC];
 
   // Bookkeeping
@@ -240,6 +247,12 @@ module tb_regs;
     BUCKET_DEPTH_RESET = ahn_reg_constant("AHN_BUCKET_DEPTH_RESET");
     COUNT_CLEAR_INGRESS = ahn_reg_constant("AHN_COUNT_CLEAR_INGRESS");
     COUNT_CLEAR_SF = ahn_reg_constant("AHN_COUNT_CLEAR_SF");
+    COUNT_CLEAR_FLOW = ahn_reg_constant("AHN_COUNT_CLEAR_FLOW");
+    FLOW_COUNT_OFFSET[0] = ahn_reg_constant("AHN_EXCL_PASS_COUNT");
+    FLOW_COUNT_OFFSET[1] = ahn_reg_constant("AHN_EXCL_FAIL_COUNT");
+    FLOW_COUNT_OFFSET[2] = ahn_reg_constant("AHN_ATOMIC_COUNT");
+    FLOW_COUNT_OFFSET[3] = ahn_reg_constant("AHN_STASH_PULLED_COUNT");
+    FLOW_COUNT_OFFSET[4] = ahn_reg_constant("AHN_STASH_DECLINED_COUNT");
     SF_STATUS_INIT_DONE = ahn_reg_constant("AHN_SF_STATUS_INIT_DONE");
     SF_STATUS_POISON_OVERFLOW = ahn_reg_constant("AHN_SF_STATUS_POISON_OVERFLOW");
     SF_REINIT_START = ahn_reg_constant("AHN_SF_REINIT_START");
@@ -285,6 +298,9 @@ module tb_regs;
     add_register(R_SF_CORRECTED_COUNT, ahn_reg_constant("AHN_SF_CORRECTED_COUNT"), 0);
     add_register(R_SF_UNCORRECTABLE_COUNT, ahn_reg_constant("AHN_SF_UNCORRECTABLE_COUNT"), 0);
     add_register(R_COUNT_CLEAR, ahn_reg_constant("AHN_COUNT_CLEAR"), 0);
+    for (int n = 0; n < FLOW_COUNTERS; n++) begin
+      add_register(R_FLOW_COUNT, FLOW_COUNT_OFFSET[n], n);
+    end
     add_register(R_SF_STATUS, ahn_reg_constant("AHN_SF_STATUS"), 0);
     add_register(R_SF_REINIT, ahn_reg_constant("AHN_SF_REINIT"), 0);
     add_register(R_SF_POISON_CLEAR, ahn_reg_constant("AHN_SF_POISON_CLEAR"), 0);
@@ -346,7 +362,7 @@ module tb_regs;
 
   function automatic bit is_read_only(input reg_kind_e kind);
     return kind inside {R_RETRY_COUNT, R_GRANT_COUNT, R_SF_CORRECTED_COUNT, R_SF_UNCORRECTABLE_COUNT,
-                        R_SF_STATUS, R_SF_POISON, R_ERR_STATUS, R_ERR_LOG_INFO, R_ERR_LOG_ADDR_LO,
+                        R_FLOW_COUNT, R_SF_STATUS, R_SF_POISON, R_ERR_STATUS, R_ERR_LOG_INFO, R_ERR_LOG_ADDR_LO,
                         R_ERR_LOG_ADDR_HI, R_ERR_LOG_TXN, R_MON_TRACKERS, R_MON_READS,
                         R_MON_WRITES};
   endfunction
@@ -373,6 +389,9 @@ module tb_regs;
     end
     sf_corrected = 0;
     sf_uncorrectable = 0;
+    for (int n = 0; n < FLOW_COUNTERS; n++) begin
+      flow_count[n] = 0;
+    end
     err_status = 0;
     err_enable = ERR_ENABLE_RESET;
     log_valid = 1'b0;
@@ -402,6 +421,7 @@ module tb_regs;
       R_GRANT_COUNT: return grant_count[index];
       R_SF_CORRECTED_COUNT: return sf_corrected;
       R_SF_UNCORRECTABLE_COUNT: return sf_uncorrectable;
+      R_FLOW_COUNT: return flow_count[index];
       R_SF_STATUS:
       return (sf_stat.init_done ? SF_STATUS_INIT_DONE : 0)
           | (sf_stat.poison_overflow ? SF_STATUS_POISON_OVERFLOW : 0);
@@ -430,6 +450,7 @@ module tb_regs;
   // Effects of an accepted write that act in the same cycle as events
   bit          pending_clear_ingress;
   bit          pending_clear_sf;
+  bit          pending_clear_flow;
   int unsigned pending_status_clear;
   bit          pending_log_clear;
 
@@ -502,6 +523,7 @@ module tb_regs;
       R_COUNT_CLEAR: begin
         pending_clear_ingress = (merged & COUNT_CLEAR_INGRESS) != 0;
         pending_clear_sf = (merged & COUNT_CLEAR_SF) != 0;
+        pending_clear_flow = (merged & COUNT_CLEAR_FLOW) != 0;
       end
       R_SF_REINIT: expect_reinit = (merged & SF_REINIT_START) != 0;
       R_MON_CONTROL: begin
@@ -545,6 +567,16 @@ module tb_regs;
     end
     sf_corrected += int'(next_corrected);
     sf_uncorrectable += int'(next_uncorrectable);
+    for (int n = 0; n < FLOW_COUNTERS; n++) begin
+      if (pending_clear_flow) begin
+        flow_count[n] = 0;
+      end
+    end
+    flow_count[0] += int'(next_flow.excl_pass);
+    flow_count[1] += int'(next_flow.excl_fail);
+    flow_count[2] += int'(next_flow.atomic_done);
+    flow_count[3] += int'(next_flow.stash_pulled);
+    flow_count[4] += int'(next_flow.stash_declined);
 
     err_status &= ~pending_status_clear;
     if (pending_log_clear) begin
@@ -570,6 +602,7 @@ module tb_regs;
 
     pending_clear_ingress = 1'b0;
     pending_clear_sf = 1'b0;
+    pending_clear_flow = 1'b0;
     pending_status_clear = 0;
     pending_log_clear = 1'b0;
   endfunction
@@ -578,9 +611,19 @@ module tb_regs;
     next_ingress = '0;
     next_corrected = 1'b0;
     next_uncorrectable = 1'b0;
+    next_flow = '0;
     for (int s = 0; s < NUM_ERR_SRC; s++) begin
       next_err[s] = '0;
     end
+  endfunction
+
+  // An exclusive either passes or fails, so the two never come together
+  function automatic flow_stat_t random_flow();
+    flow_stat_t flow = flow_stat_t'($urandom());
+    if (flow.excl_pass) begin
+      flow.excl_fail = 1'b0;
+    end
+    return flow;
   endfunction
 
   function automatic err_event_t random_error();
@@ -668,6 +711,7 @@ module tb_regs;
     ingress_stat = next_ingress;
     sf_stat.corrected = next_corrected;
     sf_stat.uncorrectable = next_uncorrectable;
+    flow_stat = next_flow;
     err = next_err;
     #1;
 
@@ -930,6 +974,61 @@ module tb_regs;
     expect_read(retry2, 1);
   endtask
 
+  task automatic case_flow_counters();
+    logic [APB_ADDR_W-1:0] count_clear = ahn_reg_constant("AHN_COUNT_CLEAR");
+    case_name = "flow_counters";
+    reset_for(2);
+    for (int n = 0; n < FLOW_COUNTERS; n++) begin
+      expect_read(FLOW_COUNT_OFFSET[n], 0);
+    end
+
+    for (int index = 0; index < 2000; index++) begin
+      next_flow = random_flow();
+      tick();
+    end
+    for (int n = 0; n < FLOW_COUNTERS; n++) begin
+      apb_read(FLOW_COUNT_OFFSET[n]);
+      check(seen_rdata > 0, $sformatf("flow counter %0d moved", n));
+      expect_write(FLOW_COUNT_OFFSET[n], 0, 1'b1);
+      expect_write(FLOW_COUNT_OFFSET[n], 32'hffff_ffff, 1'b1);
+      expect_read(FLOW_COUNT_OFFSET[n], flow_count[n]);
+    end
+
+    // Other groups and a strobed-off FLOW bit leave the counts
+    expect_write(count_clear, COUNT_CLEAR_INGRESS | COUNT_CLEAR_SF, 1'b0);
+    apb_transfer(1'b1, count_clear, COUNT_CLEAR_FLOW, 4'b1110);
+    check(!seen_error, "strobed count clear");
+    apb_read(FLOW_COUNT_OFFSET[2]);
+    check(seen_rdata > 0, "flow counter kept by other clears");
+
+    // Clear with every event in the access phase
+    next_psel = 1'b1;
+    next_penable = 1'b0;
+    next_pwrite = 1'b1;
+    next_paddr = count_clear;
+    next_pwdata = COUNT_CLEAR_FLOW;
+    next_pstrb = 4'b1111;
+    tick();
+    next_penable = 1'b1;
+    next_flow = '1;
+    next_flow.excl_fail = 1'b0;
+    tick();
+    next_psel = 1'b0;
+    next_penable = 1'b0;
+    expect_read(FLOW_COUNT_OFFSET[0], 1);
+    expect_read(FLOW_COUNT_OFFSET[1], 0);
+    expect_read(FLOW_COUNT_OFFSET[4], 1);
+
+    // Wrap past the top
+    flow_count[3] = 32'hffff_fffe;
+    dut.flow_count_r[3] = 32'hffff_fffe;
+    next_flow.stash_pulled = 1'b1;
+    tick();
+    next_flow.stash_pulled = 1'b1;
+    tick();
+    expect_read(FLOW_COUNT_OFFSET[3], 0);
+  endtask
+
   task automatic case_error_log();
     logic [APB_ADDR_W-1:0] info = ahn_reg_constant("AHN_ERR_LOG_INFO");
     logic [APB_ADDR_W-1:0] status = ahn_reg_constant("AHN_ERR_STATUS");
@@ -1114,6 +1213,9 @@ module tb_regs;
       next_ingress.retry = 1'($urandom());
       next_ingress.retry_class = class_t'($urandom());
       next_corrected = $urandom_range(7) == 0;
+      if ($urandom_range(3) == 0) begin
+        next_flow = random_flow();
+      end
       if ($urandom_range(15) == 0) begin
         randomize_monitors();
       end
@@ -1138,6 +1240,7 @@ module tb_regs;
     case_name = "map";
     pending_clear_ingress = 1'b0;
     pending_clear_sf = 1'b0;
+    pending_clear_flow = 1'b0;
     pending_status_clear = 0;
     pending_log_clear = 1'b0;
     sf_stat = '0;
@@ -1153,6 +1256,7 @@ module tb_regs;
     case_refusals();
     case_unmapped();
     case_counters();
+    case_flow_counters();
     case_error_log();
     case_filter();
     case_monitors();
