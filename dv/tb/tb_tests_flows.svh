@@ -363,6 +363,22 @@
     end
   endtask
 
+  // Exclusive counters against the EXOK and OK responses that the requesters counted
+  task check_excl_counts();
+    longint excl_pass = 0, excl_fail = 0;
+    logic [31:0] pass_count, fail_count;
+    for (int r = 0; r < NUM_RN; r++) begin
+      excl_pass += env.rn[r].excl_pass;
+      excl_fail += env.rn[r].excl_fail;
+    end
+    apb_read(REG_EXCL_PASS_COUNT, pass_count);
+    apb_read(REG_EXCL_FAIL_COUNT, fail_count);
+    $display("exclusive counters: %0d passed, %0d failed, requesters saw %0d EXOK and %0d OK",
+             pass_count, fail_count, excl_pass, excl_fail);
+    `TB_CHECK("EXCL_PASS_COUNT", excl_pass, longint'(pass_count))
+    `TB_CHECK("EXCL_FAIL_COUNT", excl_fail, longint'(fail_count))
+  endtask
+
   task t_excl_livelock();
     int offsets[7] = '{0, 3, 9, 17, 26, 41, 63};
     int write_delays[7] = '{0, 40, 15, 70, 5, 100, 30};
@@ -411,6 +427,9 @@
       check_line(k, 20);
       k++;
     end
+    `TB_ASSERT("exclusive stores both passed and failed", env.rn[a].excl_pass + env.rn[b].excl_pass > 0
+               && env.rn[a].excl_fail + env.rn[b].excl_fail > 0)
+    check_excl_counts();
   endtask
 
   // ------------------------------------------------------------------
