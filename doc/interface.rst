@@ -2185,8 +2185,10 @@ means that the home could not tie the message to a line.
    * - ERR_SF_UNCORRECTABLE, ERR_SF_POISON_FULL
      - 4 (filter)
      - 0
-     - line address of the lookup, with the way in bits 3 to 0
-     - home ID of the lookup
+     - line address of the lookup or update that found the error, with
+       the way in bits 3 to 0 (a poison clear that finds one logs only the
+       set bits and the way)
+     - home ID of the lookup or update
 
 Registers
 =========

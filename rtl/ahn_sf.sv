@@ -605,6 +605,8 @@ module ahn_sf
     o_err = '0;
     o_err.valid = poison_insert;
     o_err.code = poison_full ? ERR_SF_POISON_FULL : ERR_SF_UNCORRECTABLE;
+    // A poison clear carries no line, so only its set and the way are logged for it
+    o_err.addr[PA_W-1:LINE_OFFSET_W] = s4_op_r.req.line;
     o_err.addr[SF_SET_LSB+:SF_SET_W] = s4_op_r.set;
     o_err.addr[SF_WAY_W-1:0] = s4_new_double_way_r;
     o_err.txn_id = TXN_W'(s4_op_r.req.id);

@@ -722,6 +722,99 @@ task automatic case_park_full();
   finish_case();
 endtask
 
+// The error event carries the whole line address of the operation that found
+// the double error, with the way in bits 3 to 0. A poison clear has no line.
+task automatic expect_error_address(int id, pa_t expected, string what);
+  err_event_t seen = '0;
+  longint start = cycle;
+  while (!answer.exists(id)) begin
+    @(negedge clk);
+    if (err.valid) seen = err;
+    if (cycle - start > QUIET_LIMIT) fail($sformatf("no answer for ID %0d", id));
+  end
+  check(seen.valid && seen.addr == expected, $sformatf(
+        "%s: error address expected %h seen %h (valid %0b)", what, expected, seen.addr, seen.valid));
+  check(seen.txn_id == TXN_W'(id), $sformatf(
+        "%s: error TxnID expected %0d seen %0d", what, id, seen.txn_id));
+endtask
+
+function automatic pa_t error_address(line_t line, int way);
+  pa_t address = {line, LINE_OFFSET_W'(0)};
+  address[SF_WAY_W-1:0] = SF_WAY_W'(way);
+  return address;
+endfunction
+
+task automatic damage_way(int set, line_t held, int first, int second, output int way);
+  wait_idle();
+  find_way(held, way);
+  check(way >= 0, "line to damage not found in the macros");
+  flip_bit(set, way, first);
+  flip_bit(set, way, second);
+  model.plant_double(set, way, line_tag(held), 1);
+endtask
+
+task automatic case_error_address();
+  sf_rsp_t result;
+  int set = 1810;
+  int way;
+  int id;
+  line_t held = make_line(set, 40, 3);
+  line_t asked = make_line(set, 12'hA5C, 11);
+  line_t updated = make_line(set + 1, 41, 9);
+  pa_t expected;
+  longint start;
+  case_name = "sf_error_address";
+
+  // Start from an empty poisoned-way table
+  @(posedge clk);
+  #2;
+  ctrl.reinit = 1'b1;
+  wait_cycles(2);
+  model.reset();
+  check_init("reinitialization");
+
+  // Found by a lookup of another line of the set
+  lookup_now(REQ_READ_SHARED, 4, held, result);
+  lookup_now(REQ_READ_SHARED, 5, make_line(set, 41, 3), result);
+  damage_way(set, held, 5, 61, way);
+  id = send_lookup(REQ_READ_CLEAN, 6, asked);
+  expect_error_address(id, error_address(asked, way), "lookup");
+  release_id(id, asked);
+
+  // Found by an update
+  lookup_now(REQ_READ_SHARED, 7, make_line(set + 1, 40, 9), result);
+  lookup_now(REQ_READ_SHARED, 8, updated, result);
+  damage_way(set + 1, make_line(set + 1, 40, 9), 9, 70, way);
+  id = take_id();
+  line_busy[updated] = 1;
+  send_update(id, updated, SF_S, 8, 32'h0000_0100);
+  expect_error_address(id, error_address(updated, way), "update");
+  release_id(id, updated);
+
+  // Found by the poison clear of another way of the set
+  damage_way(set, make_line(set, 41, 3), 14, 33, way);
+  expected = '0;
+  expected[SF_SET_LSB+:SF_SET_W] = SF_SET_W'(set);
+  expected[SF_WAY_W-1:0] = SF_WAY_W'(way);
+  @(posedge clk);
+  #2;
+  ctrl.poison_clear = 1'b1;
+  ctrl.poison_clear_index = 2'd0;
+  start = cycle;
+  while (!err.valid) begin
+    @(negedge clk);
+    if (cycle - start > 100) fail("poison clear found no error");
+  end
+  check(err.addr == expected, $sformatf(
+        "poison clear: error address expected %h seen %h", expected, err.addr));
+  while (stat.poison[0].valid) begin
+    @(negedge clk);
+    if (cycle - start > 100) fail("poison entry not cleared");
+  end
+  model.clear_way(set);
+  finish_case();
+endtask
+
 task automatic run_cases();
   case_init_random();
   case_latency();
@@ -741,4 +834,5 @@ task automatic run_cases();
   case_random();
   case_reset_mid_traffic();
   case_poison_bypass();
+  case_error_address();
 endtask
