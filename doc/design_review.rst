@@ -6,7 +6,7 @@ Before design work started, the architecture was reviewed against the
 requirements by reviewers who had no part in writing it. They worked
 concrete cases through it and recomputed its budgets, and every fault below
 was shown with a failing case. A second review of the protocol decisions
-found six more (rows S1 to S6). Rows L1 to L3 were found later, by tests and
+found six more (rows S1 to S6). Rows L1 to L4 were found later, by tests and
 by reading the Interface chapter against the RTL. Rows R1 to R8 come from
 the same kind of review of the new request flows, the bandwidth regulator
 and the AXI memory port, held while they were built. The architecture and
@@ -267,6 +267,20 @@ fails is marked "fails", and the README lists it as a known issue.
      - The waits of retries of capped partitions are printed apart, and the
        target is checked on the other partitions' retries in the same run.
      - ``retry_flood``
+   * - L4
+     - R0 reads line L in a set with a poisoned way. The Interface chapter
+       had the allocating lookup write U, owner R0, with every presence
+       bit, while the filter writes nothing on a broadcast lookup, so a
+       test written from the chapter expects the next lookup of L to hit
+       and sees a broadcast miss.
+     - specification does not match the design
+     - The chapter now gives the filter's rule. A broadcast lookup writes
+       nothing and its update is dropped unless the line has an entry.
+       Every later lookup of L broadcasts until software flushes every
+       cache and clears the way, so no holder is missed, and no victim is
+       needed in a set that may have no usable way.
+     - the cases ``sf_broadcast_writes_nothing`` and
+       ``sf_overflow_writes_nothing`` of the filter unit test
    * - R1
      - R1 holds a line UD. R0 sends WriteUniquePtl with DERR on one data
        beat. SnpUnique takes R1's dirty line into the buffer, the bad data

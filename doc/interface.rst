@@ -1604,10 +1604,19 @@ treats the line as possibly held dirty by every requester except R.
   takes it as UD_PD.
 * Other classes send their usual snoop to all 31 other requesters, and a
   class that sends no snoop still sends none.
-* A class whose lookup write allocates writes U, owner R, with every
-  presence bit set. The update records the real holders from the responses
-  (owner and state as the responses show, R included where it keeps a
-  copy).
+* The lookup writes nothing, whether it hits or misses and whatever its
+  class, so a requester that takes a copy is not recorded. The update
+  still carries the real holders from the responses. It writes them if the
+  line has an entry (a hit while the poisoned-way table has overflowed) and
+  is dropped otherwise.
+
+This is safe because the line stays unrecorded only while its set holds a
+poisoned way or the table has overflowed, and every lookup of the line
+broadcasts again in that time. Software clears the way, or reinitializes
+the filter, only after flushing every cache (see Errors). For example, R0
+reads line L in a set with a poisoned way and keeps SC without being
+recorded. A later ReadUnique of L from R1 misses again, broadcasts, and
+snoops R0 with SnpUnique.
 
 Data buffer merge rule
 ----------------------

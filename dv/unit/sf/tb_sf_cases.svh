@@ -815,6 +815,47 @@ task automatic case_error_address();
   finish_case();
 endtask
 
+// A broadcast lookup in a poisoned set writes nothing, whatever its opcode, and
+// the update that follows it is dropped. The line stays unrecorded and every
+// later lookup of it broadcasts again.
+task automatic case_broadcast_writes_nothing();
+  sf_rsp_t result;
+  int set = 1830;
+  int way;
+  line_t damaged = make_line(set, 60);
+  line_t kept = make_line(set, 61);
+  req_op_e opcodes[$] = '{REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY,
+                          REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+  case_name = "sf_broadcast_writes_nothing";
+  lookup_now(REQ_READ_SHARED, 2, damaged, result);
+  lookup_now(REQ_READ_UNIQUE, 3, kept, result);
+  damage_way(set, damaged, 22, 57, way);
+  lookup_now(REQ_READ_SHARED, 4, damaged, result);
+  check(result.broadcast && !result.hit, "lookup that found the double error not broadcast");
+
+  foreach (opcodes[index]) begin
+    line_t line = make_line(set, 70 + index);
+    lookup_now(opcodes[index], 5 + index, line, result);
+    check(result.broadcast && !result.hit, $sformatf(
+          "%s miss in a poisoned set not broadcast", opcodes[index].name()));
+    lookup_now(REQ_READ_NO_SNP, 0, line, result);
+    check(result.broadcast && !result.hit, $sformatf(
+          "%s broadcast lookup wrote an entry", opcodes[index].name()));
+    update_now(line, SF_U, 5 + index, rn_mask_t'(1) << (5 + index), result);
+    check(result.dropped, $sformatf(
+          "update after a %s broadcast lookup was not dropped", opcodes[index].name()));
+    lookup_now(REQ_READ_ONCE, 1, line, result);
+    check(result.broadcast && !result.hit, $sformatf(
+          "update after a %s broadcast lookup wrote an entry", opcodes[index].name()));
+  end
+
+  // The recorded line of the set is untouched and still hits normally
+  lookup_now(REQ_READ_NO_SNP, 0, kept, result);
+  check(result.hit && !result.broadcast && result.state == SF_U && result.owner == 3,
+        "recorded line of the poisoned set changed");
+  finish_case();
+endtask
+
 task automatic run_cases();
   case_init_random();
   case_latency();
@@ -835,4 +876,5 @@ task automatic run_cases();
   case_reset_mid_traffic();
   case_poison_bypass();
   case_error_address();
+  case_broadcast_writes_nothing();
 endtask

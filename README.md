@@ -126,7 +126,6 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | The credit arbiter fails as a unit: -940 ps with 1,333 ps of the path in the port budgets | the path runs from a queue's candidate through the class pick into the 32-way age compare; a per-class pairwise tree was slower (-1,662 ps), and the arbiter as committed, with the admission masks checked on the winner only, has not been synthesized |
 | Admission fails as a unit: -478 ps with 1,333 ps of the path in the port budgets | the 88-entry credit match from the head's partition to the credit's below-minimum flag; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
 | The filter's macro row address fails before repair (-103 ps) | one driver feeds 32 macros; the resizer's repair gives +400 ps, as placement will |
-| The Interface chapter's Broadcast lookups section says an allocating broadcast lookup writes U with every presence bit; the filter writes nothing on a broadcast lookup | every later lookup of that set broadcasts too until software clears the way after flushing every cache, so no holder is missed, but the two disagree and the specification has not settled it |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | Memory CompData in MESH is not checked for its source node | the data buffer checks only write data for its source |
 | A memory port error that meets a held error of the same kind is not logged | each port holds one event per kind while another is logged; the held event sets the same status bit, but OVERFLOW may stay clear |
