@@ -957,7 +957,8 @@ Resp and RespErr
      - SD_PD
      - in CopyBackWrData, the copy was SD. Never sent by the home
 
-In Comp and CompData the Resp is the state the receiver takes. In snoop
+In Comp and CompData the Resp is the state the receiver takes, and
+DBIDResp and CompDBIDResp carry Resp I. In snoop
 responses it is the snoopee's new state, with bit 2 set when dirty data is
 passed to the home. In CopyBackWrData it is the state of the copy when the
 data was sent, so I means the requester lost the line to a crossing snoop.

@@ -672,7 +672,7 @@ static void serialize(txn_rec *t) {
         if (P & (1u << i)) add_exp(t, X_SNP, i, SNP_UNIQUE, 0, 0, 0, 0);
     }
   } else if (is_copyback(op)) {
-    add_exp(t, X_RSP, r, RSP_COMP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+    add_exp(t, X_RSP, r, RSP_COMP_DBID_RESP, RESP_I, RESPERR_OK, 0, 0);
     t->owe_cbwd = 1;
     t->decided = 1;
   } else if (op == REQ_EVICT) {
@@ -714,12 +714,12 @@ static void serialize(txn_rec *t) {
   } else if (op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL) {
     t->flow = FLOW_WRITE_NO_SNP;
     t->owe_wdata = 1;
-    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, RESP_I, RESPERR_OK, 0, 0);
   } else if (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL) {
     t->flow = op == REQ_WRITE_UNIQUE_FULL ? FLOW_WRITE_UNIQUE_FULL : FLOW_WRITE_UNIQUE_PTL;
     t->owe_wdata = 1;
     t->wr_snoops = P;
-    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, RESP_I, RESPERR_OK, 0, 0);
   }
   lookup_write(t);
   if (t->flow) decide_flow(t);
@@ -991,6 +991,18 @@ static void decide_flow(txn_rec *t) {
   for (int i = 0; i < NUM_RN; i++)
     if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
   t->decided = 1;
+
+  /* After a snoop error no snooped data reaches memory and R's Comp carries NDERR with its
+     usual state. A WriteUnique writes nothing, so the line falls back to memory, as it does
+     wherever returned dirty data is lost. */
+  if (t->snp_err) {
+    int wu = t->flow == FLOW_WRITE_UNIQUE_FULL || t->flow == FLOW_WRITE_UNIQUE_PTL;
+    if (wu || t->snp_dirty || t->flow == FLOW_MAKE_INVALID) memcpy(L->gold, L->mem, 64);
+    add_exp(t, X_RSP, r, RSP_COMP, t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE ? RESP_UC : RESP_I,
+            RESPERR_NDERR, 0, 0);
+    return;
+  }
+
   switch (t->flow) {
     case FLOW_CLEAN_UNIQUE:
     case FLOW_CLEAN_SHARED:
@@ -1042,10 +1054,10 @@ static void decide_flow(txn_rec *t) {
 }
 
 /* A snoop response or snoop data beat carried an error. The specification leaves R's
-   response open where R would be served by DMT or from a full snooped line, so those
+   response open where a read would be served by DMT or from a full snooped line, so those
    cases stop the run rather than pass unpredicted. */
 static int snoop_error(txn_rec *t, int r, int kind) {
-  if (!t->binv && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
+  if (!t->binv && !t->flow && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
     return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
                 r, t->id, op_name(t->req.opcode), kind);
   if (!t->snp_err) log_error(ERR_SNOOP, -1, -1, t->line << 6, -1);
@@ -1167,6 +1179,14 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
 
 /* ------------------------------------------------------------------ */
 /* Home outputs */
+
+/* RetToSrc is set only on broadcast read snoops. The model keeps no poisoned sets, so none
+   of the snoops it sees is a broadcast and each must carry 0. */
+int cm_txsnp_ret_to_src(int txn, int opcode, int ret_to_src) {
+  if (ret_to_src) return fail("snoop 0x%02x on ID %d carries RetToSrc 1 outside a broadcast", opcode, txn);
+  g_checks++;
+  return 0;
+}
 
 int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_txn,
              int *e_opcode, int *e_fwd_nid, int *e_fwd_txn) {
@@ -1331,12 +1351,13 @@ static int ingress_rsp(int r, int tgt, int txn, int opcode, int resp_err, int db
     if (p->err_stage != 0) return fail("second error RSP 0x%02x to node 0x%02x TxnID 0x%03x for an atomic", opcode, tgt, txn);
     *e_opcode = RSP_DBID_RESP;
     *e_resp_err = resp_err;
+    *e_resp = RESP_I;
     p->err_stage = 1;
     g_checks++;
     return 0;
   }
   *e_opcode = is_write_shape(p->opcode) ? RSP_COMP_DBID_RESP : RSP_COMP;
-  if (*e_opcode == RSP_COMP) *e_resp = RESP_I;
+  *e_resp = RESP_I;
   if (*e_opcode != opcode)
     return fail("error response to node 0x%02x TxnID 0x%03x for opcode 0x%02x (error code %d): expected RSP opcode 0x%02x seen 0x%02x",
                 tgt, txn, p->opcode, p->error, *e_opcode, opcode);

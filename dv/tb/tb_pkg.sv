@@ -53,6 +53,7 @@ package tb_pkg;
   import "DPI-C" function int cm_txsnp(int tgt, int txn, int opcode, longint line, int fwd_nid,
                                       int fwd_txn, output int e_opcode, output int e_fwd_nid,
                                       output int e_fwd_txn);
+  import "DPI-C" function int cm_txsnp_ret_to_src(int txn, int opcode, int ret_to_src);
   import "DPI-C" function int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp,
                                       int dbid, int data_id, int home_nid, bit [31:0] be,
                                       bit [255:0] data, output int e_opcode, output int e_resp_err,

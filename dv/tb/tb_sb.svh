@@ -130,6 +130,7 @@ class tb_sb;
       binv_snoops[f.addr]++;
     end
     `TB_CHECK({"TXSNP ", snp_str(f), ": DoNotGoToSD"}, 0, f.do_not_go_to_sd)
+    tb_ctx::model(cm_txsnp_ret_to_src(int'(f.txn_id), int'(f.opcode), int'(f.ret_to_src)));
     if (f.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_ONCE_FWD, SNP_NOT_SHARED_DIRTY_FWD,
                          SNP_UNIQUE_FWD}) begin
       `TB_CHECK({"TXSNP ", snp_str(f), ": FwdNID"}, e_nid, f.fwd_nid)

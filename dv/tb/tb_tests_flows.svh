@@ -184,6 +184,9 @@
       k++;
     end
 
+    // Snoop answers with an error
+    if (!no_snp) snoop_error_cases(op, k);
+
     // Exclusive pass and fail
     if (op == REQ_CLEAN_UNIQUE) excl_clean_unique_cases(k);
     if (no_snp) excl_write_no_snp_cases(op, k);
@@ -193,6 +196,75 @@
 
     // Malformed forms
     malformed_forms(op, k + 60);
+  endtask
+
+  // One snooped holder answers with an error: NDERR on a dataless response, or DERR on the
+  // given beats of snoop data. The model gives R's response and the value the line keeps.
+  task snoop_error_case(req_op_e op, longint unsigned k, int r, int armed, logic [1:0] beats,
+                        int after_armed, int after_r);
+    env.rn[armed].snoop_err_beats[k_line(k)] = beats;
+    if (req_kind(op) == KIND_WRITE) env.rn[r].cmd_req(op, k, 2, 7, 6, 0, 0, 64'h00ff_0000_ff00_0f0f);
+    else env.rn[r].cmd_req(op, k, 2, 7);
+    wait_idle();
+    `TB_CHECK($sformatf("%s: armed snoop error used by requester %0d", op.name(), armed), 0,
+              env.rn[armed].snoop_err_beats.size())
+    expect_state(armed, k, after_armed);
+    expect_state(r, k, after_r);
+    check_one_error();
+    flush_line(k);
+    check_line(k, r + 5);
+  endtask
+
+  task snoop_error_cases(req_op_e op, inout longint unsigned k);
+    int q = 7, helper = 13, r = 20;
+    case (op)
+      REQ_CLEAN_UNIQUE: begin
+        // From SC beside an SC sharer, and from SD beside one
+        set_holders(k, r, helper, HOLD_SHARED);
+        snoop_error_case(op, k, r, helper, 2'b11, ST_I, ST_UC);
+        k++;
+        make_holder(r, helper, k, ST_SD);
+        snoop_error_case(op, k, r, helper, 2'b11, ST_I, ST_UD);
+        k++;
+      end
+      REQ_MAKE_UNIQUE: begin
+        make_holder(q, q, k, ST_UD);
+        snoop_error_case(op, k, r, q, 2'b11, ST_I, ST_UD);
+        k++;
+        set_holders(k, q, helper, HOLD_SHARED);
+        snoop_error_case(op, k, r, helper, 2'b11, ST_I, ST_UD);
+        k++;
+      end
+      REQ_CLEAN_SHARED: begin
+        make_holder(q, q, k, ST_UC);
+        snoop_error_case(op, k, r, q, 2'b11, ST_UC, ST_I);
+        k++;
+      end
+      REQ_CLEAN_INVALID, REQ_WRITE_UNIQUE_PTL: begin
+        // Dirty data with a bad beat is lost, so the line keeps its value in memory
+        logic [1:0] beats[2] = '{2'b01, 2'b10};
+        foreach (beats[b]) begin
+          make_holder(q, q, k, ST_UD);
+          snoop_error_case(op, k, r, q, beats[b], ST_I, ST_I);
+          k++;
+        end
+        make_holder(q, q, k, ST_UDP);
+        snoop_error_case(op, k, r, q, 2'b10, ST_I, ST_I);
+        k++;
+        set_holders(k, q, helper, HOLD_SHARED);
+        snoop_error_case(op, k, r, helper, 2'b11, ST_I, ST_I);
+        k++;
+      end
+      REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL: begin
+        make_holder(q, q, k, ST_UD);
+        snoop_error_case(op, k, r, q, 2'b11, ST_I, ST_I);
+        k++;
+        set_holders(k, q, helper, HOLD_SHARED);
+        snoop_error_case(op, k, r, q, 2'b11, ST_I, ST_I);
+        k++;
+      end
+      default: ;
+    endcase
   endtask
 
   task excl_clean_unique_cases(inout longint unsigned k);
