@@ -264,22 +264,19 @@ outcome is decided:
      - exclusive CleanUnique or WriteNoSnp whose monitor check fails,
        when its lookup result returns
    * - ATOMIC_COUNT
-     - atomic whose operation the ALU applies
+     - atomic that the ALU executes on a good line and operand, a
+       failed compare included
    * - STASH_PULLED_COUNT
      - stash whose target answers with DataPull 1
    * - STASH_DECLINED_COUNT
      - stash whose target answers with DataPull 0
 
-Only exclusive stores count as a pass or a failure. Without errors, the
-two counts match the EXOK and OK responses to exclusive stores. An
-exclusive that passes and then meets a snoop or memory error is still
-counted as a pass. An exclusive read, and
-a request that clears other monitors (a MakeInvalid, a store without Excl
-or an atomic, see Exclusive monitors), changes neither count. Requests that
-the ingress answers with an error response never reach the monitors and
-are not counted. An atomic that writes nothing because its line or operand
-is bad (see Atomics) is not counted, and neither is a stash without a valid
-target or one whose target is already recorded, because no snoop is sent.
+Without errors, the two exclusive counts match the EXOK and OK responses
+to exclusive stores. An exclusive that passes and then meets a snoop or
+memory error is still counted as a pass, although its Comp carries NDERR.
+Requests that the ingress answers with an error response are not counted.
+A stash without a valid target, or whose target is already recorded, sends
+no snoop and counts in neither stash count.
 
 Writing COUNT_CLEAR with INGRESS, SF or FLOW set clears that group. An
 event in the cycle of the clearing access phase is counted after the clear,
