@@ -753,7 +753,7 @@
     end
   endfunction
 
-  function void print_mix();
+  task print_mix();
     longint issued[req_op_e];
     longint excl_pass = 0, excl_fail = 0;
     string line = "";
@@ -768,4 +768,5 @@
     foreach (issued[op]) line = {line, $sformatf(" %s %0d", op.name(), issued[op])};
     $display("random: requests issued:%s", line);
     $display("random: exclusive stores %0d passed, %0d failed", excl_pass, excl_fail);
-  endfunction
+    check_excl_counts();
+  endtask
