@@ -46,6 +46,13 @@ module ahn_admission
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  function automatic id_t id_of(input logic [NUM_REQ_ID-1:0] onehot);
+    id_of = '0;
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      id_of = id_of | (onehot[i] ? id_t'(i) : '0);
+    end
+  endfunction
+
   // Admission state
   logic [NUM_REQ_ID-1:0] free_r;
   logic [NUM_REQ_ID-1:0] held_r;
@@ -82,6 +89,11 @@ module ahn_admission
   logic room_top_next;
   logic head_shared;
   logic [NUM_REQ_ID-1:0] credit_match;
+  logic [NUM_REQ_ID-1:0] credit_first;
+  logic [NUM_REQ_ID-1:0] head_first;
+  logic [NUM_REQ_ID-1:0] free_reversed;
+  logic [NUM_REQ_ID-1:0] grant_last_reversed;
+  logic [NUM_REQ_ID-1:0] grant_last;
   id_t grant_id;
   logic grant_below_min;
   sum_t delta;
@@ -140,20 +152,18 @@ module ahn_admission
   assign o_head_below_min = below_min[i_head_part];
 
   // Lowest free ID for the head, highest for a grant
+  // The lowest set bit is isolated with a two's complement add, which maps to
+  // a prefix tree, and the IDs are read out of one-hot vectors by OR, so that
+  // no 88-step priority chain sits on the path.
   always_comb begin
-    o_head_id = '0;
-    grant_id  = '0;
-    for (int i = NUM_REQ_ID - 1; i >= 0; i--) begin
-      if (free_r[i]) begin
-        o_head_id = id_t'(i);
-      end
-    end
-    for (int i = 0; i < NUM_REQ_ID; i++) begin
-      if (free_r[i]) begin
-        grant_id = id_t'(i);
-      end
-    end
+    head_first = free_r & (~free_r + 1'b1);
+    free_reversed = {<<{free_r}};
+    grant_last_reversed = free_reversed & (~free_reversed + 1'b1);
+    grant_last = {<<{grant_last_reversed}};
   end
+
+  assign o_head_id = id_of(head_first);
+  assign grant_id  = id_of(grant_last);
 
   // Credit lookup, lowest matching ID
   always_comb begin
@@ -161,16 +171,12 @@ module ahn_admission
       credit_match[i] = held_r[i] && (held_node_r[i] == i_credit_node) &&
                         (held_class_r[i] == i_credit_class) && (held_part_r[i] == i_credit_part);
     end
-    o_credit_id = '0;
-    for (int i = NUM_REQ_ID - 1; i >= 0; i--) begin
-      if (credit_match[i]) begin
-        o_credit_id = id_t'(i);
-      end
-    end
+    credit_first = credit_match & (~credit_match + 1'b1);
   end
 
   assign o_credit_hit = |credit_match;
-  assign o_credit_below_min = held_below_min_r[o_credit_id];
+  assign o_credit_id = id_of(credit_first);
+  assign o_credit_below_min = |(credit_first & held_below_min_r);
 
   // The head goes first within a cycle, so a grant to its partition sees its ID
   assign grant_below_min = (i_head_alloc && (i_grant_part == i_head_part)) ?
@@ -223,19 +229,19 @@ module ahn_admission
     held_nxt = held_r;
     used_nxt = used_r;
     if (i_head_alloc) begin
-      free_nxt[o_head_id]   = 1'b0;
+      free_nxt = free_nxt & ~head_first;
       used_nxt[i_head_part] = used_nxt[i_head_part] + 1'b1;
     end
     if (i_grant) begin
-      free_nxt[grant_id] = 1'b0;
-      held_nxt[grant_id] = 1'b1;
+      free_nxt = free_nxt & ~grant_last;
+      held_nxt = held_nxt | grant_last;
       used_nxt[i_grant_part] = used_nxt[i_grant_part] + 1'b1;
     end
     if (i_credit_use || i_credit_release) begin
-      held_nxt[o_credit_id] = 1'b0;
+      held_nxt = held_nxt & ~credit_first;
     end
     if (i_credit_release) begin
-      free_nxt[o_credit_id]   = 1'b1;
+      free_nxt = free_nxt | credit_first;
       used_nxt[i_credit_part] = used_nxt[i_credit_part] - 1'b1;
     end
     if (retire) begin
@@ -261,11 +267,13 @@ module ahn_admission
 
   // Credit records
   always_ff @(posedge i_clk) begin
-    if (i_grant) begin
-      held_node_r[grant_id] <= i_grant_node;
-      held_class_r[grant_id] <= i_grant_class;
-      held_part_r[grant_id] <= i_grant_part;
-      held_below_min_r[grant_id] <= grant_below_min;
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      if (i_grant && grant_last[i]) begin
+        held_node_r[i] <= i_grant_node;
+        held_class_r[i] <= i_grant_class;
+        held_part_r[i] <= i_grant_part;
+        held_below_min_r[i] <= grant_below_min;
+      end
     end
   end
 
