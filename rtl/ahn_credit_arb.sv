@@ -1,9 +1,9 @@
-// Second stage of the credit arbiter. The retry queues offer the first two
-// retries of every requester and class whose partition is within its quota,
-// one cycle ahead. Here we patch the queue granted last cycle, pick a class by
-// weighted round robin with aging, find the oldest retry of that class, ties
-// going round robin over requesters, and grant it if its partition is
-// admissible now.
+// Credit arbiter. The retry queues offer the first two retries of every
+// requester and class whose partition is within its quota, and we register
+// the offers. In the next cycle we patch the queue granted last cycle, pick a
+// class by weighted round robin with aging, find the oldest retry of that
+// class, ties going round robin over requesters, and grant it if its
+// partition is admissible now.
 module ahn_credit_arb
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -34,6 +34,8 @@ module ahn_credit_arb
   logic [TURN_W-1:0] turn_r;
   logic [NUM_CLASS-1:0][AGE_W-1:0] age_r;
   rn_t [NUM_CLASS-1:0] next_rn_r;
+  retry_cand_t first_r[NUM_CLASS][NUM_RN];
+  retry_cand_t second_r[NUM_CLASS][NUM_RN];
 
   retry_cand_t cand[NUM_CLASS][NUM_RN];
   logic [NUM_CLASS-1:0][NUM_RN-1:0] present;
@@ -45,7 +47,9 @@ module ahn_credit_arb
   logic [NUM_RN-1:0] upper;
   logic [NUM_RN-1:0][NUM_RN-1:0] beats;
   logic [NUM_RN-1:0] winner;
+  logic [NUM_RN-1:0] row_admissible;
   rn_t winner_rn;
+  retry_idx_t winner_idx;
   part_t winner_part;
   logic grant;
 
@@ -62,6 +66,27 @@ module ahn_credit_arb
     weight = (value == '0) ? TURN_W'(1) : value;
   endfunction
 
+  // Offers of the retry queues
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int r = 0; r < NUM_RN; r++) begin
+        if (!i_rst_n) begin
+          first_r[c][r].valid  <= 1'b0;
+          second_r[c][r].valid <= 1'b0;
+        end else begin
+          first_r[c][r].valid  <= i_first[c][r].valid;
+          second_r[c][r].valid <= i_second[c][r].valid;
+        end
+        first_r[c][r].idx      <= i_first[c][r].idx;
+        first_r[c][r].part_id  <= i_first[c][r].part_id;
+        first_r[c][r].age      <= i_first[c][r].age;
+        second_r[c][r].idx     <= i_second[c][r].idx;
+        second_r[c][r].part_id <= i_second[c][r].part_id;
+        second_r[c][r].age     <= i_second[c][r].age;
+      end
+    end
+  end
+
   // Patch the queue granted last cycle
   // Admission is checked on the winner only, so that the late admission masks
   // stay off the age compare. A winner whose partition stopped being
@@ -72,8 +97,8 @@ module ahn_credit_arb
       for (int r = 0; r < NUM_RN; r++) begin
         retry_cand_t first;
         retry_cand_t second;
-        first  = i_first[c][r];
-        second = i_second[c][r];
+        first  = first_r[c][r];
+        second = second_r[c][r];
         if (last_valid_r && (last_class_r == class_t'(c)) && (last_rn_r == rn_t'(r))) begin
           first  = patch(first, last_idx_r);
           second = patch(second, last_idx_r);
@@ -126,22 +151,26 @@ module ahn_credit_arb
     end
   end
 
+  // Winner fields by OR over the one-hot winner, so that no 32-step
+  // priority chain follows the compare
   always_comb begin
-    winner_rn = '0;
+    winner_rn   = '0;
+    winner_idx  = '0;
+    winner_part = '0;
     for (int i = 0; i < NUM_RN; i++) begin
-      if (winner[i]) begin
-        winner_rn = rn_t'(i);
-      end
+      row_admissible[i] = i_admissible[pick][row[i].part_id];
+      winner_rn   = winner_rn | (winner[i] ? rn_t'(i) : '0);
+      winner_idx  = winner_idx | (winner[i] ? row[i].idx : '0);
+      winner_part = winner_part | (winner[i] ? row[i].part_id : '0);
     end
   end
 
-  assign winner_part = row[winner_rn].part_id;
-  assign grant = i_enable && pick_valid && (|winner) && i_admissible[pick][winner_part];
+  assign grant = i_enable && |(winner & row_admissible);
 
   assign o_grant_valid = grant;
   assign o_grant_class = pick;
   assign o_grant_rn = winner_rn;
-  assign o_grant_idx = row[winner_rn].idx;
+  assign o_grant_idx = winner_idx;
   assign o_grant_part = winner_part;
 
   // Arbiter state
@@ -186,7 +215,7 @@ module ahn_credit_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner));
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant |-> row[winner_rn].valid && i_admissible[pick][winner_part]);
+    grant |-> pick_valid && row[winner_rn].valid && i_admissible[pick][winner_part]);
 `endif
 
 endmodule

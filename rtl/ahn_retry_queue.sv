@@ -20,8 +20,6 @@ module ahn_retry_queue
   part_t [RETRY_DEPTH-1:0] part_r;
   stamp_t [RETRY_DEPTH-1:0] stamp_r;
   retry_count_t count_r;
-  retry_cand_t first_r;
-  retry_cand_t second_r;
 
   part_t [RETRY_DEPTH-1:0] part_nxt;
   stamp_t [RETRY_DEPTH-1:0] stamp_nxt;
@@ -96,18 +94,9 @@ module ahn_retry_queue
     second.age     = i_grant_count - stamp_r[second.idx];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      first_r  <= '0;
-      second_r <= '0;
-    end else begin
-      first_r  <= first;
-      second_r <= second;
-    end
-  end
-
-  assign o_first  = first_r;
-  assign o_second = second_r;
+  // The credit arbiter registers the candidates
+  assign o_first  = first;
+  assign o_second = second;
 
 `ifndef SYNTHESIS
   a_no_overflow :
