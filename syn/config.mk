@@ -30,15 +30,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE =
 
-# Units stay separate modules in the whole design, so that cells and paths can
-# be reported per unit. Everything below a unit is flattened into it.
-ifeq ($(DESIGN_NAME),ahn_top)
-  export SYNTH_HIERARCHICAL = 1
-  export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-  export SYNTH_KEEP_MODULES = ahn_ingress ahn_admission ahn_credit_arb ahn_hazard ahn_sf \
-                              ahn_binv ahn_tracker ahn_snoop ahn_databuf ahn_regs \
-                              $(if $(filter AXI,$(AHN_VARIANT)),ahn_memport_axi,ahn_memport_mesh)
-endif
+# Units stay separate modules in the whole design, see keep.tcl
+export SYNTH_CANONICALIZE_TCL = $(AHN_ROOT)/syn/keep.tcl
 
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \

@@ -10,10 +10,10 @@ set top_unit $::env(DESIGN_NAME)
 # Unit of an instance name
 # Units are the instances under the top, with admission and the credit
 # arbiter counted apart from the rest of the ingress and the seven link
-# channels counted as one. A flat netlist names
-# flops by their path with dots, so its flops and paths still find their unit,
-# while its gates count with the top. A unit synthesized as its own top counts
-# as one.
+# channels counted as one. The memory port sits in a generate block whose
+# name is dropped. A flat netlist names flops by their path with dots, so its
+# flops and paths still find their unit, while its gates count with the top.
+# A unit synthesized as its own top counts as one.
 proc unit_of { name } {
   if { $::top_unit != "ahn_top" } {
     return $::top_unit
@@ -25,7 +25,7 @@ proc unit_of { name } {
   if { [regexp {^u_(rx|tx)[a-z]+[/.]} $name] } {
     return links
   }
-  if { [regexp {^(u_[^/.]+)[/.]} $name -> unit] } {
+  if { [regexp {^(?:g_[a-z]+\.)?(u_[^/.]+)[/.]} $name -> unit] } {
     return $unit
   }
   return $::top_unit
@@ -120,16 +120,61 @@ dict for {unit worst} [worst_by_unit] {
 # one we judge a unit by. The unrepaired slack is kept beside it.
 repair_design
 
+proc pin_unit { pin } {
+  if { [get_property $pin is_port] } {
+    return $::top_unit
+  }
+  return [unit_of [get_full_name [$pin instance]]]
+}
+
+# Failing path ends by unit, each end counted once at its worst path
+set failing {}
+foreach path_end [find_timing_paths -path_delay max -corner WC -slack_max 0 \
+  -group_path_count 1000000 -endpoint_path_count 1] {
+  dict incr failing [pin_unit [get_property $path_end endpoint]]
+}
+
+# Worst path between two units
+# Only the worst path to each of the 2,000 worst ends is searched, so a
+# crossing path that is beaten at its own end goes unseen.
+set crossing ""
+foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count 2000 \
+  -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  if { [pin_unit $start] != [pin_unit $end] } {
+    set crossing [list [get_property $path_end slack] [path_text $path_end] $start $end]
+    break
+  }
+}
+
 set summary [open $summary_file w]
 puts $summary "period [get_property [get_clocks clk] period]"
 set report [open $report_file w]
 close $report
+set design_worst ""
 dict for {unit worst} [worst_by_unit] {
   lassign $worst slack text start end
   set counts [dict get $units $unit]
-  puts $summary [format "unit %s cells %d flops %d macros %d raw_slack %.1f slack %.1f %s" \
+  set fail_count 0
+  if { [dict exists $failing $unit] } {
+    set fail_count [dict get $failing $unit]
+  }
+  puts $summary [format "unit %s cells %d flops %d macros %d raw_slack %.1f slack %.1f failing %d %s" \
     $unit [dict get $counts cells] [dict get $counts flops] [dict get $counts macros] \
-    [dict get $raw $unit] $slack $text]
+    [dict get $raw $unit] $slack $fail_count $text]
+  report_checks -path_delay max -corner WC -from $start -to $end \
+    -fields {fanout cap slew} -digits 1 >> $report_file
+  if { $design_worst == "" || $slack < [lindex $design_worst 0] } {
+    set design_worst [list $slack $text]
+  }
+}
+puts $summary [format "worst slack %.1f %s" {*}$design_worst]
+if { $crossing == "" } {
+  puts $summary "crossing none among the 2000 worst ends"
+} else {
+  lassign $crossing slack text start end
+  puts $summary [format "crossing slack %.1f %s" $slack $text]
   report_checks -path_delay max -corner WC -from $start -to $end \
     -fields {fanout cap slew} -digits 1 >> $report_file
 }
