@@ -30,12 +30,26 @@ module ahn_credit_arb
   class_t last_class_r;
   rn_t last_rn_r;
   retry_idx_t last_idx_r;
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] last_queue_r;
   class_t current_r;
   logic [TURN_W-1:0] turn_r;
   logic [NUM_CLASS-1:0][AGE_W-1:0] age_r;
   rn_t [NUM_CLASS-1:0] next_rn_r;
   retry_cand_t first_r[NUM_CLASS][NUM_RN];
   retry_cand_t second_r[NUM_CLASS][NUM_RN];
+  logic [NUM_CLASS-1:0] offered_r;
+  logic [NUM_CLASS-1:0] single_r;
+  rn_t [NUM_CLASS-1:0] single_rn_r;
+  retry_idx_t [NUM_CLASS-1:0] single_idx_r;
+  logic [NUM_CLASS-1:0][3:0] weight_r;
+  logic [AGE_W-1:0] age_limit_r;
+
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] offer_in;
+  logic [NUM_CLASS-1:0] offered_in;
+  logic [NUM_CLASS-1:0] single_in;
+  rn_t [NUM_CLASS-1:0] single_rn_in;
+  retry_idx_t [NUM_CLASS-1:0] single_idx_in;
+  logic [NUM_CLASS-1:0] single_gone;
 
   retry_cand_t cand[NUM_CLASS][NUM_RN];
   logic [NUM_CLASS-1:0][NUM_RN-1:0] present;
@@ -87,6 +101,52 @@ module ahn_credit_arb
     end
   end
 
+  // Class summaries of the offers
+  // A class still has an offer after the patch below unless its only offer
+  // was the retry granted last cycle. We find that single offer here, a cycle
+  // ahead, so that the class pick does not wait for the patch and a 32-way OR.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      logic second_any;
+      for (int r = 0; r < NUM_RN; r++) begin
+        offer_in[c][r] = i_first[c][r].valid;
+      end
+      offered_in[c] = |offer_in[c];
+      single_rn_in[c] = '0;
+      single_idx_in[c] = '0;
+      second_any = 1'b0;
+      for (int r = 0; r < NUM_RN; r++) begin
+        single_rn_in[c] = single_rn_in[c] | (offer_in[c][r] ? rn_t'(r) : '0);
+        single_idx_in[c] = single_idx_in[c] | (offer_in[c][r] ? i_first[c][r].idx : '0);
+        second_any = second_any | i_second[c][r].valid;
+      end
+      single_in[c] = offered_in[c] && ((offer_in[c] & (offer_in[c] - 1'b1)) == '0) && !second_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r <= '0;
+      single_r <= '0;
+    end else begin
+      offered_r <= offered_in;
+      single_r <= single_in;
+    end
+    single_rn_r <= single_rn_in;
+    single_idx_r <= single_idx_in;
+  end
+
+  // Class settings, registered to keep them off the class pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weight_r <= '0;
+      age_limit_r <= '0;
+    end else begin
+      weight_r <= i_class_weight;
+      age_limit_r <= i_class_age_limit;
+    end
+  end
+
   // Patch the queue granted last cycle
   // Admission is checked on the winner only, so that the late admission masks
   // stay off the age compare. A winner whose partition stopped being
@@ -99,21 +159,23 @@ module ahn_credit_arb
         retry_cand_t second;
         first  = first_r[c][r];
         second = second_r[c][r];
-        if (last_valid_r && (last_class_r == class_t'(c)) && (last_rn_r == rn_t'(r))) begin
+        if (last_queue_r[c][r]) begin
           first  = patch(first, last_idx_r);
           second = patch(second, last_idx_r);
         end
         present[c][r] = first.valid || second.valid;
         cand[c][r] = first.valid ? first : second;
       end
-      has[c] = |present[c];
+      single_gone[c] = last_valid_r && (last_class_r == class_t'(c)) && single_r[c] &&
+                       (single_rn_r[c] == last_rn_r) && (single_idx_r[c] == last_idx_r);
+      has[c] = offered_r[c] && !single_gone[c];
     end
   end
 
   // Class by weighted round robin, aged classes first
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
-      aged[c] = has[c] && (i_class_age_limit != '0) && (age_r[c] >= i_class_age_limit);
+      aged[c] = has[c] && (age_limit_r != '0) && (age_r[c] >= age_limit_r);
     end
     pick_valid = |has;
     pick = current_r;
@@ -123,7 +185,7 @@ module ahn_credit_arb
           pick = class_t'(c);
         end
       end
-    end else if (!(has[current_r] && (turn_r < weight(i_class_weight[current_r])))) begin
+    end else if (!(has[current_r] && (turn_r < weight(weight_r[current_r])))) begin
       for (int k = NUM_CLASS; k >= 1; k--) begin
         if (has[current_r+class_t'(k)]) begin
           pick = current_r + class_t'(k);
@@ -177,6 +239,7 @@ module ahn_credit_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_valid_r <= 1'b0;
+      last_queue_r <= '0;
       last_class_r <= '0;
       last_rn_r    <= '0;
       last_idx_r   <= '0;
@@ -186,6 +249,9 @@ module ahn_credit_arb
       next_rn_r    <= '0;
     end else begin
       last_valid_r <= grant;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        last_queue_r[c] <= (grant && (pick == class_t'(c))) ? winner : '0;
+      end
       if (grant) begin
         last_class_r    <= pick;
         last_rn_r       <= winner_rn;
@@ -216,6 +282,10 @@ module ahn_credit_arb
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant |-> pick_valid && row[winner_rn].valid && i_admissible[pick][winner_part]);
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_class_check
+    a_has_matches_offers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) has[c] == |present[c]);
+  end
 `endif
 
 endmodule
