@@ -1,9 +1,9 @@
-// Second stage of the credit arbiter. The retry queues offer the first two
-// retries of every requester and class whose partition is within its quota,
-// one cycle ahead. Here we patch the queue granted last cycle, pick a class by
-// weighted round robin with aging, find the oldest retry of that class, ties
-// going round robin over requesters, and grant it if its partition is
-// admissible now.
+// Credit arbiter. The retry queues offer the first two retries of every
+// requester and class whose partition is within its quota, and we register
+// the offers. In the next cycle we patch the queue granted last cycle, pick a
+// class by weighted round robin with aging, find the oldest retry of that
+// class, ties going round robin over requesters, and grant it if its
+// partition is admissible now.
 module ahn_credit_arb
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -30,10 +30,26 @@ module ahn_credit_arb
   class_t last_class_r;
   rn_t last_rn_r;
   retry_idx_t last_idx_r;
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] last_queue_r;
   class_t current_r;
   logic [TURN_W-1:0] turn_r;
   logic [NUM_CLASS-1:0][AGE_W-1:0] age_r;
   rn_t [NUM_CLASS-1:0] next_rn_r;
+  retry_cand_t first_r[NUM_CLASS][NUM_RN];
+  retry_cand_t second_r[NUM_CLASS][NUM_RN];
+  logic [NUM_CLASS-1:0] offered_r;
+  logic [NUM_CLASS-1:0] single_r;
+  rn_t [NUM_CLASS-1:0] single_rn_r;
+  retry_idx_t [NUM_CLASS-1:0] single_idx_r;
+  logic [NUM_CLASS-1:0][3:0] weight_r;
+  logic [AGE_W-1:0] age_limit_r;
+
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] offer_in;
+  logic [NUM_CLASS-1:0] offered_in;
+  logic [NUM_CLASS-1:0] single_in;
+  rn_t [NUM_CLASS-1:0] single_rn_in;
+  retry_idx_t [NUM_CLASS-1:0] single_idx_in;
+  logic [NUM_CLASS-1:0] single_gone;
 
   retry_cand_t cand[NUM_CLASS][NUM_RN];
   logic [NUM_CLASS-1:0][NUM_RN-1:0] present;
@@ -45,7 +61,9 @@ module ahn_credit_arb
   logic [NUM_RN-1:0] upper;
   logic [NUM_RN-1:0][NUM_RN-1:0] beats;
   logic [NUM_RN-1:0] winner;
+  logic [NUM_RN-1:0] row_admissible;
   rn_t winner_rn;
+  retry_idx_t winner_idx;
   part_t winner_part;
   logic grant;
 
@@ -62,6 +80,73 @@ module ahn_credit_arb
     weight = (value == '0) ? TURN_W'(1) : value;
   endfunction
 
+  // Offers of the retry queues
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int r = 0; r < NUM_RN; r++) begin
+        if (!i_rst_n) begin
+          first_r[c][r].valid  <= 1'b0;
+          second_r[c][r].valid <= 1'b0;
+        end else begin
+          first_r[c][r].valid  <= i_first[c][r].valid;
+          second_r[c][r].valid <= i_second[c][r].valid;
+        end
+        first_r[c][r].idx      <= i_first[c][r].idx;
+        first_r[c][r].part_id  <= i_first[c][r].part_id;
+        first_r[c][r].age      <= i_first[c][r].age;
+        second_r[c][r].idx     <= i_second[c][r].idx;
+        second_r[c][r].part_id <= i_second[c][r].part_id;
+        second_r[c][r].age     <= i_second[c][r].age;
+      end
+    end
+  end
+
+  // Class summaries of the offers
+  // A class still has an offer after the patch below unless its only offer
+  // was the retry granted last cycle. We find that single offer here, a cycle
+  // ahead, so that the class pick does not wait for the patch and a 32-way OR.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      logic second_any;
+      for (int r = 0; r < NUM_RN; r++) begin
+        offer_in[c][r] = i_first[c][r].valid;
+      end
+      offered_in[c] = |offer_in[c];
+      single_rn_in[c] = '0;
+      single_idx_in[c] = '0;
+      second_any = 1'b0;
+      for (int r = 0; r < NUM_RN; r++) begin
+        single_rn_in[c] = single_rn_in[c] | (offer_in[c][r] ? rn_t'(r) : '0);
+        single_idx_in[c] = single_idx_in[c] | (offer_in[c][r] ? i_first[c][r].idx : '0);
+        second_any = second_any | i_second[c][r].valid;
+      end
+      single_in[c] = offered_in[c] && ((offer_in[c] & (offer_in[c] - 1'b1)) == '0) && !second_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r <= '0;
+      single_r <= '0;
+    end else begin
+      offered_r <= offered_in;
+      single_r <= single_in;
+    end
+    single_rn_r <= single_rn_in;
+    single_idx_r <= single_idx_in;
+  end
+
+  // Class settings, registered to keep them off the class pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weight_r <= '0;
+      age_limit_r <= '0;
+    end else begin
+      weight_r <= i_class_weight;
+      age_limit_r <= i_class_age_limit;
+    end
+  end
+
   // Patch the queue granted last cycle
   // Admission is checked on the winner only, so that the late admission masks
   // stay off the age compare. A winner whose partition stopped being
@@ -72,23 +157,25 @@ module ahn_credit_arb
       for (int r = 0; r < NUM_RN; r++) begin
         retry_cand_t first;
         retry_cand_t second;
-        first  = i_first[c][r];
-        second = i_second[c][r];
-        if (last_valid_r && (last_class_r == class_t'(c)) && (last_rn_r == rn_t'(r))) begin
+        first  = first_r[c][r];
+        second = second_r[c][r];
+        if (last_queue_r[c][r]) begin
           first  = patch(first, last_idx_r);
           second = patch(second, last_idx_r);
         end
         present[c][r] = first.valid || second.valid;
         cand[c][r] = first.valid ? first : second;
       end
-      has[c] = |present[c];
+      single_gone[c] = last_valid_r && (last_class_r == class_t'(c)) && single_r[c] &&
+                       (single_rn_r[c] == last_rn_r) && (single_idx_r[c] == last_idx_r);
+      has[c] = offered_r[c] && !single_gone[c];
     end
   end
 
   // Class by weighted round robin, aged classes first
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
-      aged[c] = has[c] && (i_class_age_limit != '0) && (age_r[c] >= i_class_age_limit);
+      aged[c] = has[c] && (age_limit_r != '0) && (age_r[c] >= age_limit_r);
     end
     pick_valid = |has;
     pick = current_r;
@@ -98,7 +185,7 @@ module ahn_credit_arb
           pick = class_t'(c);
         end
       end
-    end else if (!(has[current_r] && (turn_r < weight(i_class_weight[current_r])))) begin
+    end else if (!(has[current_r] && (turn_r < weight(weight_r[current_r])))) begin
       for (int k = NUM_CLASS; k >= 1; k--) begin
         if (has[current_r+class_t'(k)]) begin
           pick = current_r + class_t'(k);
@@ -126,28 +213,33 @@ module ahn_credit_arb
     end
   end
 
+  // Winner fields by OR over the one-hot winner, so that no 32-step
+  // priority chain follows the compare
   always_comb begin
-    winner_rn = '0;
+    winner_rn   = '0;
+    winner_idx  = '0;
+    winner_part = '0;
     for (int i = 0; i < NUM_RN; i++) begin
-      if (winner[i]) begin
-        winner_rn = rn_t'(i);
-      end
+      row_admissible[i] = i_admissible[pick][row[i].part_id];
+      winner_rn   = winner_rn | (winner[i] ? rn_t'(i) : '0);
+      winner_idx  = winner_idx | (winner[i] ? row[i].idx : '0);
+      winner_part = winner_part | (winner[i] ? row[i].part_id : '0);
     end
   end
 
-  assign winner_part = row[winner_rn].part_id;
-  assign grant = i_enable && pick_valid && (|winner) && i_admissible[pick][winner_part];
+  assign grant = i_enable && |(winner & row_admissible);
 
   assign o_grant_valid = grant;
   assign o_grant_class = pick;
   assign o_grant_rn = winner_rn;
-  assign o_grant_idx = row[winner_rn].idx;
+  assign o_grant_idx = winner_idx;
   assign o_grant_part = winner_part;
 
   // Arbiter state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_valid_r <= 1'b0;
+      last_queue_r <= '0;
       last_class_r <= '0;
       last_rn_r    <= '0;
       last_idx_r   <= '0;
@@ -157,6 +249,9 @@ module ahn_credit_arb
       next_rn_r    <= '0;
     end else begin
       last_valid_r <= grant;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        last_queue_r[c] <= (grant && (pick == class_t'(c))) ? winner : '0;
+      end
       if (grant) begin
         last_class_r    <= pick;
         last_rn_r       <= winner_rn;
@@ -186,7 +281,11 @@ module ahn_credit_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner));
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant |-> row[winner_rn].valid && i_admissible[pick][winner_part]);
+    grant |-> pick_valid && row[winner_rn].valid && i_admissible[pick][winner_part]);
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_class_check
+    a_has_matches_offers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) has[c] == |present[c]);
+  end
 `endif
 
 endmodule
