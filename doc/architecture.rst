@@ -335,6 +335,17 @@ that a slot waits on issues its memory request at once and charges its
 partition's tokens as debt. When a slot frees, parked lookups of partitions
 below their minimum quota replay first.
 
+Debt alone did not keep a throttled partition in check. Take a tenant held
+to 1/1024 lines per cycle with 32 ReadUniques outstanding in one full set.
+Each of its lookups allocates a way and then waits for tokens, so the set
+fills with its pending lines. Every other partition's miss in that set
+evicts one of them, and the slot has to wait for the tenant's memory read,
+which debt lets through at once. The tenant then runs far above its rate,
+paid for by the other partition's slots. The regulator therefore tells the
+hazard unit which partitions are in debt (both buckets below zero), and
+their heads keep their lookups back until the debt is repaid. A throttled
+partition then allocates ways only while it can pay for them.
+
 Tracker and snoop engine
 ========================
 

@@ -6,7 +6,7 @@ Before design work started, the architecture was reviewed against the
 requirements by reviewers who had no part in writing it. They worked
 concrete cases through it and recomputed its budgets, and every fault below
 was shown with a failing case. A second review of the protocol decisions
-found six more (rows S1 to S6). Rows L1 to L3 were found later, by tests and
+found six more (rows S1 to S6). Rows L1 to L4 were found later, by tests and
 by reading the Interface chapter against the RTL. Rows R1 to R8 come from
 the same kind of review of the new request flows, the bandwidth regulator
 and the AXI memory port, held while they were built. The architecture and
@@ -189,8 +189,7 @@ fails is marked "fails", and the README lists it as a known issue.
      - A head that a slot waits on issues its memory request at once and
        charges its tokens as debt. Parked lookups of partitions below their
        minimum quota replay first when a slot frees.
-     - ``binv_throttle`` in both builds (fails: the protected partition
-       keeps about 26% of its throughput, see the known issues)
+     - ``binv_throttle`` in both builds, with the fix of row L4
    * - S2
      - Software clears a poisoned way. If the clear frees the way while a
        cache still holds the line it recorded, a later request snoops
@@ -267,6 +266,19 @@ fails is marked "fails", and the README lists it as a known issue.
      - The waits of retries of capped partitions are printed apart, and the
        target is checked on the other partitions' retries in the same run.
      - ``retry_flood``
+   * - L4
+     - With the fix of row S1, ``binv_throttle`` still failed. A tenant held
+       to 1/1024 lines per cycle keeps 32 ReadUniques in one full set. Each
+       lookup allocates a way and waits for tokens, so every miss of the
+       protected partition in that set evicts a pending tenant line, and
+       its slot waits for the tenant's memory read, which debt lets through
+       at once. The tenant runs far above its rate and the protected
+       partition kept about 26% of its solo throughput.
+     - broken isolation
+     - A partition with both buckets below zero is in debt, and its heads
+       keep their filter lookups back until the debt is repaid.
+     - ``binv_throttle`` in both builds, which also prints the tenant's
+       rate
    * - R1
      - R1 holds a line UD. R0 sends WriteUniquePtl with DERR on one data
        beat. SnpUnique takes R1's dirty line into the buffer, the bad data

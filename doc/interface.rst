@@ -1841,6 +1841,17 @@ skips the token test. Back-invalidation writes are charged to no partition,
 and a head's request is charged to its partition as debt. A head stays in
 level 1 from the moment a back-invalidation slot finds it until it retires.
 
+A partition is in debt while both of its buckets are below zero, which only
+a level 1 request can cause. While a partition is in debt, its heads that
+have not looked up yet keep their filter lookups back, and lookups of other
+partitions go ahead of them. Requests behind such a head on the same line
+wait with it. This keeps a throttled partition from allocating filter ways
+that back-invalidation would then have to wait on, so its level 1 requests
+are limited to heads that had looked up before it fell into debt. The hold
+starts in the third cycle after the request that takes the partition into
+debt is sent, and ends in the cycle after a refill lifts either bucket to
+zero.
+
 The scheduler sorts the waiting requests into levels one cycle ahead, so a
 request sent while others wait leaves at least one cycle after it arrived,
 and a level that has just emptied can leave one cycle without a send. A

@@ -37,7 +37,10 @@ module ahn_bwreg
     output id_mask_t o_eligible,
     output logic     o_push_allowed,
     input  logic     i_issue,
-    input  id_t      i_issue_id
+    input  id_t      i_issue_id,
+
+    // Partitions whose new lookups wait
+    output logic [NUM_PART-1:0] o_debt
 );
 
   localparam int unsigned FRAC_W = 16;
@@ -181,6 +184,23 @@ module ahn_bwreg
       end
     end
   end
+
+  // Debt
+  // Only level 1 takes both buckets below zero, so a partition in that state
+  // owes lines it was never given tokens for.
+  logic [NUM_PART-1:0] debt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      debt_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        debt_r[p] <= min_bucket_r[p][BUCKET_W-1] && max_bucket_r[p][BUCKET_W-1];
+      end
+    end
+  end
+
+  assign o_debt = debt_r;
 
   // ------------------------------------------------------------------
   // Priority levels

@@ -20,6 +20,9 @@ module ahn_hazard
     output sf_req_t o_lookup,
     input  logic    i_lookup_ready,
 
+    // Partitions whose heads hold their lookups
+    input logic [NUM_PART-1:0] i_lookup_hold,
+
     input logic    i_sf_rsp_valid,
     input sf_rsp_t i_sf_rsp,
 
@@ -91,6 +94,8 @@ module ahn_hazard
   id_t wake_id;
   logic [ENTRIES-1:0] wake_select;
 
+  logic [ENTRIES-1:0] lookup_ready;
+  logic insert_held;
   logic [ENTRIES-1:0] pick_above;
   logic [ENTRIES-1:0] pick_select;
   id_t pick_id;
@@ -152,14 +157,17 @@ module ahn_hazard
   end
 
   // Round-robin pick of a pending lookup
+  // Heads of a partition in memory debt keep their lookups back, so that they
+  // allocate no filter way that a back-invalidation would have to wait on.
   always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
+      lookup_ready[j] = lookup_pending_r[j] && !i_lookup_hold[request_r[j].part_id];
       pick_above[j] = ID_W'(j) > pick_pointer_r;
     end
-    if ((lookup_pending_r & pick_above) != '0) begin
-      pick_select = first_one(lookup_pending_r & pick_above);
+    if ((lookup_ready & pick_above) != '0) begin
+      pick_select = first_one(lookup_ready & pick_above);
     end else begin
-      pick_select = first_one(lookup_pending_r);
+      pick_select = first_one(lookup_ready);
     end
     pick_id = '0;
     pick_request = '0;
@@ -174,9 +182,10 @@ module ahn_hazard
   // A new head goes straight to the output only when nothing else is pending,
   // so the fast path never overtakes a waiting lookup.
   assign lookup_free = !lookup_valid_r || i_lookup_ready;
-  assign pending_any = |lookup_pending_r;
+  assign pending_any = |lookup_ready;
+  assign insert_held = i_lookup_hold[insert_request.part_id];
   assign lookup_from_pending = lookup_free && pending_any;
-  assign lookup_from_insert = lookup_free && !pending_any && insert_new_head;
+  assign lookup_from_insert = lookup_free && !pending_any && insert_new_head && !insert_held;
 
   // Entry control state
   always_ff @(posedge i_clk) begin

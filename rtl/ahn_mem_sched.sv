@@ -43,7 +43,10 @@ module ahn_mem_sched
     input  id_t      i_line_id,
     output line_t    o_line,
     input  id_t      i_request_id,
-    output mem_req_t o_request
+    output mem_req_t o_request,
+
+    // Partitions in debt
+    output logic [NUM_PART-1:0] o_debt
 );
 
   typedef enum logic {
@@ -128,7 +131,8 @@ module ahn_mem_sched
       .o_eligible    (eligible),
       .o_push_allowed(push_allowed),
       .i_issue       (o_issue_valid && i_issue_ready),
-      .i_issue_id    (o_issue_id)
+      .i_issue_id    (o_issue_id),
+      .o_debt        (o_debt)
   );
 
   assign slot_free = (slots_used_r < SLOT_W'(i_cfg.mem_slots));

@@ -28,6 +28,7 @@ module ahn_memport_axi
     input retire_t       i_retire,
     input logic          i_found_valid,
     input hazard_found_t i_found,
+    output logic [NUM_PART-1:0] o_debt,
 
     // Requests as they leave, for the partition monitors
     output logic     o_issue_valid,
@@ -162,7 +163,8 @@ module ahn_memport_axi
       .i_line_id       (err_line_id),
       .o_line          (err_line),
       .i_request_id    (reply_id),
-      .o_request       (reply_req)
+      .o_request       (reply_req),
+      .o_debt          (o_debt)
   );
 
   assign ar_free = !o_axi_arvalid || i_axi_arready;

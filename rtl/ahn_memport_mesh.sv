@@ -52,6 +52,7 @@ module ahn_memport_mesh
     // Heads that back-invalidation waits on
     input logic          i_found_valid,
     input hazard_found_t i_found,
+    output logic [NUM_PART-1:0] o_debt,
 
     // Requests as they leave, for the partition monitors
     output logic     o_issue_valid,
@@ -130,7 +131,8 @@ module ahn_memport_mesh
       .i_line_id       (err_line_id),
       .o_line          (err_line),
       .i_request_id    ('0),
-      .o_request       (stored_unused)
+      .o_request       (stored_unused),
+      .o_debt          (o_debt)
   );
 
   assign txreq_free = !o_txreq_valid || i_txreq_ready;

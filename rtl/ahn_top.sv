@@ -191,6 +191,7 @@ module ahn_top
   mem_done_t                     mem_done;
   logic                          mem_issue_valid;
   mem_req_t                      mem_issue;
+  logic          [ NUM_PART-1:0] part_debt;
 
   // Data buffer
   logic                          db_send_valid      [ DB_CLIENTS];
@@ -375,6 +376,7 @@ module ahn_top
       .o_lookup_valid(lookup_valid),
       .o_lookup      (lookup),
       .i_lookup_ready(lookup_ready),
+      .i_lookup_hold (part_debt),
       .i_sf_rsp_valid(sf_rsp_valid),
       .i_sf_rsp      (sf_rsp),
       .i_retire_valid(retire_valid),
@@ -580,6 +582,7 @@ module ahn_top
         .i_retire         (retire),
         .i_found_valid    (found_valid),
         .i_found          (found),
+        .o_debt           (part_debt),
         .o_issue_valid    (mem_issue_valid),
         .o_issue          (mem_issue),
         .o_expect_mem_data(expect_mem_data),
@@ -638,6 +641,7 @@ module ahn_top
         .i_retire        (retire),
         .i_found_valid   (found_valid),
         .i_found         (found),
+        .o_debt          (part_debt),
         .o_issue_valid   (mem_issue_valid),
         .o_issue         (mem_issue),
         .o_axi_awvalid   (o_axi_awvalid),

@@ -38,6 +38,7 @@ module tb_hazard;
       .o_lookup_valid(lookup_valid),
       .o_lookup      (lookup),
       .i_lookup_ready(lookup_ready),
+      .i_lookup_hold ('0),
       .i_sf_rsp_valid(sf_rsp_valid),
       .i_sf_rsp      (sf_rsp),
       .i_retire_valid(retire_valid),

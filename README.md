@@ -100,6 +100,7 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 | 45 | `fairness_saturate` |
 | Starvation with partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 31, 11 grants (classes 0 to 2; class 3 had none) | 22, 30, 27, 19 grants | `retry_flood` |
 | Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% (seed 11) | `partition_flood` |
+| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 99.6% (tenant at 0.0009 lines per cycle) | 99.7% | `binv_throttle` |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | | `top_smoke` |
 
@@ -121,7 +122,6 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | Issue | Reason |
 | --- | --- |
 | Atomic and stash flows are not built | `ahn_atomic` and the operand store pass their unit testbench (`make test TEST=atomic`) but are not connected; ingress answers atomics and stash with an error response of the right shape, and `atomic_operand`, `atomic_counter`, `atomic_vs_owner_same_cycle` and the stash tests do not exist yet |
-| `binv_throttle` fails on both builds: the protected partition keeps 25.8% (MESH) and 26.1% (AXI) of its throughput against 90% | a throttled tenant missing in the same full filter set keeps every back-invalidation slot busy; heads that a slot waits on skip the token check, so the tenant is not held to its rate there and the protected partition's misses park behind the slots |
 | 450 MHz is not shown for the whole design | a flat `make synth` of the whole design sat in ABC for over 90 minutes on a shared machine and was stopped, so only the units in the synthesis table were timed; the ingress as a whole (its 128 retry queues alone come to about 265,000 cells), the back-invalidation unit, tracker, snoop engine, data buffer, memory ports, regulator, registers and atomic unit were not timed with `make synth`; `make pnr`, coverage and formal are not set up yet |
 | The credit arbiter fails as a unit: -940 ps with 1,333 ps of the path in the port budgets | the path runs from a queue's candidate through the class pick into the 32-way age compare; a per-class pairwise tree was slower (-1,662 ps), and the arbiter as committed, with the admission masks checked on the winner only, has not been synthesized |
 | Admission fails as a unit: -478 ps with 1,333 ps of the path in the port budgets | the 88-entry credit match from the head's partition to the credit's below-minimum flag; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
