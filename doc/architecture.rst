@@ -127,7 +127,7 @@ Units
      - ``ahn_memport_mesh``, ``ahn_memport_axi``
      - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI),
        with the shared scheduler ``ahn_mem_sched`` (request queue ``ahn_mem_queue``,
-       memory slots) and ``ahn_err_hold`` for error events.
+       memory slots) and the error output ``ahn_mem_err``.
      - in design, both ports
    * - Bandwidth regulation
      - ``ahn_bwreg``, ``ahn_part_mon``

@@ -2031,8 +2031,10 @@ Where requests meet
        logged.
    * - Two errors of the memory port in one cycle
      - They reach the log on successive cycles, so the second sets the
-       overflow flag. An error that meets a held error of the same kind is
-       dropped, because the held one sets the same status bit.
+       overflow flag. An error that meets a held error of the same kind
+       waits behind it and reaches the log after it, so it sets the
+       overflow flag too. At most one error waits behind each held one,
+       and a newer error of that kind replaces it.
 
 Errors
 ======

@@ -98,8 +98,6 @@ module ahn_memport_axi
   localparam int unsigned WRITE_ALIAS_W = 2;
   localparam int unsigned NUM_RID = 1 << AXI_RID_W;
   localparam int unsigned NUM_WID = 1 << AXI_WID_W;
-  localparam int unsigned READ_ORDER_DEPTH = 2;
-  localparam int unsigned WRITE_ORDER_DEPTH = 3;
   localparam logic [3:0] AXI_CACHE = 4'b0011;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [7:0] AXI_LEN_LINE = 8'd1;
@@ -241,76 +239,75 @@ module ahn_memport_axi
   // ------------------------------------------------------------------
 
   // Each FIFO holds the upper bits of the home IDs in flight on one AXI ID,
-  // oldest at entry 0.
-  read_alias_t  [NUM_RID-1:0][ READ_ORDER_DEPTH-1:0] read_order_r;
-  logic         [NUM_RID-1:0][$clog2(READ_ORDER_DEPTH+1)-1:0] read_count_r;
-  write_alias_t [NUM_WID-1:0][WRITE_ORDER_DEPTH-1:0] write_order_r;
-  logic         [NUM_WID-1:0][$clog2(WRITE_ORDER_DEPTH+1)-1:0] write_count_r;
-
+  // and is as deep as the number of home IDs that share that AXI ID (two or
+  // one for a read ID, three for a write ID), so it cannot overflow.
   logic                 r_pop;
   logic [AXI_RID_W-1:0] r_pop_rid;
   logic                 b_pop;
   logic [AXI_WID_W-1:0] b_pop_wid;
+  read_alias_t  [NUM_RID-1:0] read_head;
+  logic         [NUM_RID-1:0] read_empty;
+  write_alias_t [NUM_WID-1:0] write_head;
+  logic         [NUM_WID-1:0] write_empty;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_count_r <= '0;
-      write_count_r <= '0;
-    end else begin
-      for (int rid = 0; rid < NUM_RID; rid++) begin
-        logic pushed;
-        logic popped;
+  for (genvar rid = 0; rid < NUM_RID; rid++) begin : g_read_order
+    localparam int unsigned DEPTH = (NUM_ID - 1 - rid) / NUM_RID + 1;
 
-        pushed = ar_take && (o_axi_arid == AXI_RID_W'(rid));
-        popped = r_pop && (r_pop_rid == AXI_RID_W'(rid));
-        read_count_r[rid] <= read_count_r[rid] + 2'(pushed) - 2'(popped);
-      end
-      for (int wid = 0; wid < NUM_WID; wid++) begin
-        logic pushed;
-        logic popped;
+    logic                       order_push;
+    logic                       order_pop;
+    logic                       full;
+    logic [$clog2(DEPTH+1)-1:0] count;
 
-        pushed = aw_take && (o_axi_awid == AXI_WID_W'(wid));
-        popped = b_pop && (b_pop_wid == AXI_WID_W'(wid));
-        write_count_r[wid] <= write_count_r[wid] + 2'(pushed) - 2'(popped);
-      end
-    end
+    assign order_push = ar_take && (o_axi_arid == AXI_RID_W'(rid));
+    assign order_pop  = r_pop && (r_pop_rid == AXI_RID_W'(rid));
+
+    ahn_fifo #(
+        .WIDTH(READ_ALIAS_W),
+        .DEPTH(DEPTH)
+    ) u_order (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (order_push),
+        .i_data (ar_home_r[ID_W-1-:READ_ALIAS_W]),
+        .i_pop  (order_pop),
+        .o_data (read_head[rid]),
+        .o_empty(read_empty[rid]),
+        .o_full (full),
+        .o_count(count)
+    );
+
+    logic unused_status;
+    assign unused_status = ^{full, count};
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int rid = 0; rid < NUM_RID; rid++) begin
-      logic pushed;
-      logic popped;
-      int unsigned slot;
+  for (genvar wid = 0; wid < NUM_WID; wid++) begin : g_write_order
+    localparam int unsigned DEPTH = (NUM_ID - 1 - wid) / NUM_WID + 1;
 
-      pushed = ar_take && (o_axi_arid == AXI_RID_W'(rid));
-      popped = r_pop && (r_pop_rid == AXI_RID_W'(rid));
-      if (popped) begin
-        for (int entry = 0; entry < READ_ORDER_DEPTH - 1; entry++) begin
-          read_order_r[rid][entry] <= read_order_r[rid][entry+1];
-        end
-      end
-      slot = 32'(read_count_r[rid]) - 32'(popped);
-      if (pushed && (slot < READ_ORDER_DEPTH)) begin
-        read_order_r[rid][slot] <= ar_home_r[ID_W-1-:READ_ALIAS_W];
-      end
-    end
-    for (int wid = 0; wid < NUM_WID; wid++) begin
-      logic pushed;
-      logic popped;
-      int unsigned slot;
+    logic                       order_push;
+    logic                       order_pop;
+    logic                       full;
+    logic [$clog2(DEPTH+1)-1:0] count;
 
-      pushed = aw_take && (o_axi_awid == AXI_WID_W'(wid));
-      popped = b_pop && (b_pop_wid == AXI_WID_W'(wid));
-      if (popped) begin
-        for (int entry = 0; entry < WRITE_ORDER_DEPTH - 1; entry++) begin
-          write_order_r[wid][entry] <= write_order_r[wid][entry+1];
-        end
-      end
-      slot = 32'(write_count_r[wid]) - 32'(popped);
-      if (pushed && (slot < WRITE_ORDER_DEPTH)) begin
-        write_order_r[wid][slot] <= aw_home_r[ID_W-1-:WRITE_ALIAS_W];
-      end
-    end
+    assign order_push = aw_take && (o_axi_awid == AXI_WID_W'(wid));
+    assign order_pop  = b_pop && (b_pop_wid == AXI_WID_W'(wid));
+
+    ahn_fifo #(
+        .WIDTH(WRITE_ALIAS_W),
+        .DEPTH(DEPTH)
+    ) u_order (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (order_push),
+        .i_data (aw_home_r[ID_W-1-:WRITE_ALIAS_W]),
+        .i_pop  (order_pop),
+        .o_data (write_head[wid]),
+        .o_empty(write_empty[wid]),
+        .o_full (full),
+        .o_count(count)
+    );
+
+    logic unused_status;
+    assign unused_status = ^{full, count};
   end
 
   // ------------------------------------------------------------------
@@ -327,8 +324,8 @@ module ahn_memport_axi
   logic                 r_take;
   logic                 r_last;
 
-  assign r_expected = (read_count_r[r_id_r] != '0);
-  assign r_home = {read_order_r[r_id_r][0], r_id_r};
+  assign r_expected = !read_empty[r_id_r];
+  assign r_home = {read_head[r_id_r], r_id_r};
   assign r_take = r_valid_r && (!r_expected || i_mem_ready);
   assign o_axi_rready = i_rst_n && (!r_valid_r || r_take);
 
@@ -381,8 +378,8 @@ module ahn_memport_axi
   end
 
   assign o_axi_bready = bready_r && i_rst_n;
-  assign b_expected = (write_count_r[b_id_r] != '0);
-  assign b_home = {write_order_r[b_id_r][0], b_id_r};
+  assign b_expected = !write_empty[b_id_r];
+  assign b_home = {write_head[b_id_r], b_id_r};
   assign b_pop = b_valid_r && b_expected;
   assign b_pop_wid = b_id_r;
 
@@ -641,8 +638,6 @@ module ahn_memport_axi
   logic                       read_err;
   logic       [ERR_KINDS-1:0] err_valid;
   err_event_t [ERR_KINDS-1:0] err_event;
-  logic                       err_out_valid;
-  err_event_t                 err_out;
 
   assign r_unexpected = r_valid_r && !r_expected;
   assign b_unexpected = b_valid_r && !b_expected;
@@ -663,32 +658,17 @@ module ahn_memport_axi
     err_event[3].txn_id = txn_t'(r_home);
   end
 
-  ahn_err_hold #(
+  ahn_mem_err #(
       .KINDS(ERR_KINDS)
-  ) u_err_hold (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(err_valid),
-      .i_event(err_event),
-      .o_valid(err_out_valid),
-      .o_event(err_out)
+  ) u_err (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (err_valid),
+      .i_event  (err_event),
+      .o_line_id(err_line_id),
+      .i_line   (err_line),
+      .o_err    (o_err)
   );
-
-  assign err_line_id = err_out.txn_id[ID_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_err <= '0;
-    end else begin
-      o_err <= err_out;
-      o_err.valid <= err_out_valid;
-      if (!(err_out.code inside {ERR_MEM_READ, ERR_MEM_WRITE})) begin
-        o_err.addr <= '0;
-      end else begin
-        o_err.addr <= {err_line, LINE_OFFSET_W'(0)};
-      end
-    end
-  end
 
 `ifndef SYNTHESIS
   id_mask_t busy;
@@ -720,14 +700,6 @@ module ahn_memport_axi
     o_mem_valid && !i_mem_ready |=> o_mem_valid && $stable(
       {o_mem_id, o_mem_beat, o_mem_data}
   ));
-  a_read_order_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ar_take |-> 32'(read_count_r[o_axi_arid]) < READ_ORDER_DEPTH ||
-                (r_pop && (r_pop_rid == o_axi_arid)));
-  a_write_order_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_take |-> 32'(write_count_r[o_axi_awid]) < WRITE_ORDER_DEPTH ||
-                (b_pop && (b_pop_wid == o_axi_awid)));
   a_reply_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reply_push |-> !reply_full);
   a_reply_count :

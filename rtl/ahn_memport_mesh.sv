@@ -474,8 +474,6 @@ module ahn_memport_mesh
   logic                       read_err;
   logic       [ERR_KINDS-1:0] err_valid;
   err_event_t [ERR_KINDS-1:0] err_event;
-  logic                       err_out_valid;
-  err_event_t                 err_out;
 
   assign write_err = comp_match && rsp_r.resp_err[1];
   assign read_err = read_last && (err_r[dat_id_r] || dat_err_r);
@@ -495,32 +493,17 @@ module ahn_memport_mesh
     err_event[2].txn_id = txn_t'(dat_id_r);
   end
 
-  ahn_err_hold #(
+  ahn_mem_err #(
       .KINDS(ERR_KINDS)
-  ) u_err_hold (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(err_valid),
-      .i_event(err_event),
-      .o_valid(err_out_valid),
-      .o_event(err_out)
+  ) u_err (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (err_valid),
+      .i_event  (err_event),
+      .o_line_id(err_line_id),
+      .i_line   (err_line),
+      .o_err    (o_err)
   );
-
-  assign err_line_id = err_out.txn_id[ID_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_err <= '0;
-    end else begin
-      o_err <= err_out;
-      o_err.valid <= err_out_valid;
-      if (!(err_out.code inside {ERR_MEM_READ, ERR_MEM_WRITE})) begin
-        o_err.addr <= '0;
-      end else begin
-        o_err.addr <= {err_line, LINE_OFFSET_W'(0)};
-      end
-    end
-  end
 
 `ifndef SYNTHESIS
   id_mask_t busy;

@@ -1,6 +1,6 @@
 ahn_snoop.sv
 ahn_databuf.sv
-ahn_err_hold.sv
+ahn_mem_err.sv
 ahn_mem_queue.sv
 ahn_bwreg.sv
 ahn_mem_sched.sv

@@ -41,6 +41,7 @@ module tb_memport;
   retire_t    retire;
   logic       found_valid;
   hazard_found_t found;
+  logic [NUM_PART-1:0] debt;
   logic       issue_valid;
   mem_req_t   issue;
   id_mask_t   expect_mem;
@@ -76,6 +77,7 @@ module tb_memport;
       .i_retire         (retire),
       .i_found_valid    (found_valid),
       .i_found          (found),
+      .o_debt           (debt),
       .o_issue_valid    (issue_valid),
       .o_issue          (issue),
       .o_expect_mem_data(expect_mem),
@@ -96,6 +98,10 @@ module tb_memport;
   err_event_t   err_log     [     $];
   dat_send_t    send_log    [     $];
   longint       accept_cycle[NUM_ID];
+  longint       issue_cycle [NUM_ID];
+  longint       debt_rise   [NUM_PART];
+  logic [NUM_PART-1:0] debt_before;
+  logic [NUM_PART-1:0] debt_seen;
   longint       txreq_first [NUM_ID];
 
   // Monitor
@@ -105,6 +111,12 @@ module tb_memport;
     if (rst_n) begin
       if (trk_req_valid && trk_req_ready) accept_cycle[trk_req.id] = cycle;
       if (binv_req_valid && binv_req_ready) accept_cycle[binv_req.id] = cycle;
+      if (issue_valid) issue_cycle[issue.id] = cycle;
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (debt[p] && !debt_before[p]) debt_rise[p] = cycle;
+      end
+      debt_before = debt;
+      debt_seen = debt_seen | debt;
       if (txreq_valid && txreq_first[txreq.txn_id[ID_W-1:0]] < 0) begin
         txreq_first[txreq.txn_id[ID_W-1:0]] = cycle;
       end
@@ -326,6 +338,8 @@ module tb_memport;
     passed = 0;
     cycle = 0;
     phase = "reset";
+    debt_before = '0;
+    debt_seen = '0;
     rst_n = 1'b0;
     trk_req_valid = 1'b0;
     trk_req = '0;
@@ -676,6 +690,7 @@ module tb_memport;
       request.bypass_tokens = 1'b1;
       push(1'b1, request);
       check_txreq(request);
+      debt_seen = '0;
       found_valid <= 1'b1;
       found.slot <= 3'd2;
       found.hit <= 1'b1;
@@ -692,10 +707,15 @@ module tb_memport;
       push(1'b0, request);
       step(10);
       expect_true(txreq_log.size() == 0, "partition 5 in debt waits");
+      expect_true(debt_seen == NUM_PART'(1 << 5), "partition 5 alone reported in debt");
+      expect_true(debt_rise[5] - issue_cycle[37] == 3,
+                  $sformatf("debt reported in the third cycle after the issue (%0d)",
+                            debt_rise[5] - issue_cycle[37]));
       retire_id(37);
       cfg.bucket_max_rate[5] <= 16'hffff;
       cfg.bucket_max_depth[5] <= 8'hff;
       check_txreq(request);
+      expect_true(debt == '0, "debt repaid once the refill lifts a bucket to zero");
       subordinate_rsp(RSP_DBID_RESP, 91, SN, 12'h005, RESPERR_OK);
       check_send(91, 12'h005, DAT_BE_ALL, make_req(91, MEM_WRITE_FULL, 46'h64).qos);
       data_sent(91, DB_CLIENT_MEMPORT);
@@ -738,6 +758,51 @@ module tb_memport;
         end
         seen = done_log.pop_front();
         expect_true(seen.err && (seen.id == id_t'(24) || seen.id == id_t'(25)), "done with error");
+      end
+    end
+    check_quiet();
+
+    // A read error meets the held read error of the cycle before, and both
+    // must reach the register file for its overflow rule to hold.
+    phase = "errors_same_kind";
+    begin
+      mem_req_t write_request;
+      mem_req_t first_read;
+      mem_req_t second_read;
+      write_request = make_req(26, MEM_WRITE_FULL, 46'h72);
+      first_read = make_req(27, MEM_READ_HOME, 46'h73);
+      second_read = make_req(28, MEM_READ_HOME, 46'h74);
+      push(1'b0, write_request);
+      check_txreq(write_request);
+      push(1'b1, first_read);
+      check_txreq(first_read);
+      push(1'b0, second_read);
+      check_txreq(second_read);
+      subordinate_rsp(RSP_DBID_RESP, 26, SN, 12'h007, RESPERR_OK);
+      check_send(26, 12'h007, DAT_BE_ALL, write_request.qos);
+      data_sent(26, DB_CLIENT_MEMPORT);
+      read_beat(27, 0, RESPERR_OK);
+      read_beat(28, 0, RESPERR_OK);
+      fork
+        subordinate_rsp(RSP_COMP, 26, SN, 12'h000, RESPERR_NDERR);
+        begin
+          read_beat(27, 1, RESPERR_DERR);
+          read_beat(28, 1, RESPERR_DERR);
+        end
+      join
+      check_err(ERR_MEM_WRITE, 26, 4, 1'b1, want_txreq(write_request).addr);
+      check_err(ERR_MEM_READ, 27, 4, 1'b1, want_txreq(first_read).addr);
+      check_err(ERR_MEM_READ, 28, 4, 1'b1, want_txreq(second_read).addr);
+      repeat (3) begin
+        mem_done_t seen;
+        int waited;
+        waited = 0;
+        while (done_log.size() == 0) begin
+          step();
+          if (++waited > 6) $fatal(1, "%s: missing done", phase);
+        end
+        seen = done_log.pop_front();
+        expect_true(seen.err && (seen.id inside {id_t'(26), id_t'(27), id_t'(28)}), "done with error");
       end
     end
     check_quiet();
