@@ -1,6 +1,6 @@
 // Back-invalidation: eight slots on IDs 88 to 95, each holding a line the
 // filter evicted. A slot waits for a head of its line that has already looked
-// up, snoops every holder with SnpUnique, writes dirty data back to memory
+// up, snoops every holder with SnpCleanInvalid, writes dirty data back to memory
 // outside the token buckets and then retires, which frees parked lookups.
 module ahn_binv
   import ahn_pkg::*;
@@ -137,7 +137,7 @@ module ahn_binv
     o_snp_job.line = line_r[snoop_slot];
     o_snp_job.opcode = SNP_CLEAN_INVALID;
     o_snp_job.targets = presence_r[snoop_slot];
-        o_snp_job.qos = HOME_QOS;
+    o_snp_job.qos = HOME_QOS;
   end
 
   assign o_snp_job_valid = |want_snoop;
