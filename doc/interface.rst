@@ -1526,9 +1526,10 @@ Stash
 -----
 
 A stash target T is valid when StashNIDValid is set, StashNID is one of the
-32 requesters and T is not R. A StashOnce request with no valid target gets
-Comp_I and changes nothing. A WriteUniqueFullStash with no valid target runs
-as WriteUniqueFull.
+32 requesters and T is not R. A stash is delivered when T is valid and its
+lookup does not return broadcast. A StashOnce request that is not delivered
+gets Comp_I and changes nothing, and a WriteUniqueFullStash that is not
+delivered runs as WriteUniqueFull.
 
 For a pulled stash, the CompData to T carries TxnID = the stash snoop's
 TxnID (the home ID) and DBID = the home ID, and T answers with CompAck. The
@@ -1567,9 +1568,9 @@ and the requester models decline when they hold a request to that line.
      - declined, the old entry. Pulled, U, owner T, {T}
    * - WriteUniqueFullStash
      - any
-     - H to T SnpMakeInvalidStash and H to the rest of P SnpMakeInvalid. H
-       to R DBIDResp, R sends the line. Pulled, buffer send UD_PD to T, T
-       sends CompAck, no memory write. Declined, memory write as
+     - H to R DBIDResp, R sends the line. Then H to T SnpMakeInvalidStash
+       and H to the rest of P SnpMakeInvalid. Pulled, buffer send UD_PD to
+       T, T sends CompAck, no memory write. Declined, memory write as
        WriteUniqueFull. H to R Comp after the CompAck or the write's Comp
      - as ReadUnique by T
      - pulled, U, owner T, {T}. Declined, I
@@ -1577,6 +1578,25 @@ and the requester models decline when they hold a request to that line.
 A stash writes its lookup entry as a read by the target would, because a
 target that pulls the line must be recorded before it can hold it. A
 decline narrows the entry back by an update.
+
+The Comp_I of a StashOnce carries DBID = the home ID and is sent once T has
+answered. When the stash is pulled, its order against the messages that
+take the line to T is free. A pulled StashOnce runs exactly as the read by
+T, so every requester other than T counts as a holder, and R is snooped
+too where the filter records it (SnpUnique as a member of the presence
+without T, or SnpSharedFwd with FwdNID T as the recorded owner). A
+WriteUniqueFullStash never snoops R. Like every WriteUnique, it snoops only
+after both of R's data beats have arrived without an error, and T is
+snooped whether or not the filter records it. DataPull is read only from
+T's response to the stash snoop and ignored in every other snoop response.
+
+If R's write data carries an error, a WriteUniqueFullStash sends no snoop,
+narrows its entry back to the old entry by an update and gets Comp with
+NDERR. A stash snoop response with an error is logged as any snoop error
+and its DataPull is still honoured. R's Comp_I or Comp then carries
+NDERR, and a declined WriteUniqueFullStash writes nothing to memory, as
+WriteUniqueFull does after a snoop error. A pull still sends T its line,
+because that line is R's own write data or comes from the read by T.
 
 Credit return
 -------------
