@@ -368,6 +368,29 @@ sends one snoop flit per cycle, and collects the responses into one
 data came back and whether it was full and dirty, and the forward outcome.
 Jobs from the tracker and the back-invalidation unit share it.
 
+A stash runs on the same entry. Its lookup is made as a read by the target
+would make it: the ingress checks the target once and passes it on as
+``stash_valid`` and ``stash_rn``, the hazard CAM puts it in the lookup's
+``rn`` and sets ``stash``, and the filter applies its ReadShared or
+ReadUnique rule to it. The tracker calls the stash rules of
+``ahn_trk_pkg`` (``flow_start_stash`` and its companions) in place of the
+common ones. They send the stash snoop, and once the target has answered
+they run a pulled StashOnce as the read by the target (``stash_reader``),
+or a WriteUniqueFullStash that could not be delivered as a
+WriteUniqueFull. Buffer sends, DMT returns and forwards of a stash go to
+the target on the home ID, which ``stash_route`` fills in after the
+scheduler's pick, so the entry keeps only the checked target and three
+result bits. For example, a StashOnceShared from requester 4 to requester
+12 for a line that requester 3 holds UD looks up with ``rn`` 12, which
+writes O, owner 3, with 12 added. Requester 12 pulls, requester 4 gets
+Comp_I, and requester 3 gets SnpSharedFwd with FwdNID 12 and FwdTxnID the
+home ID.
+
+The snoop engine sends the stash snoop of a job ahead of its other targets,
+as it does a forwarding snoop, and reads DataPull only from the stash
+target's response. ``o_flow_stat`` pulses once for every stash snoop
+answered.
+
 Data buffer
 ===========
 

@@ -41,6 +41,7 @@ module ahn_hazard
     rn_t     rn;
     part_t   part_id;
     logic    below_min;
+    logic    stash;
   } request_t;
 
   localparam int unsigned REQUEST_W = $bits(request_t);
@@ -108,12 +109,14 @@ module ahn_hazard
   assign insert_valid = i_alloc_valid && (i_alloc.id < ID_W'(ENTRIES));
   assign insert_id = i_alloc.id;
 
+  // A stash with a valid target looks the line up as a read by the target
   always_comb begin
     insert_request.line = pa_line(i_alloc.addr);
     insert_request.opcode = i_alloc.opcode;
-    insert_request.rn = i_alloc.rn;
+    insert_request.rn = i_alloc.stash_valid ? i_alloc.stash_rn : i_alloc.rn;
     insert_request.part_id = i_alloc.part_id;
     insert_request.below_min = i_alloc.below_min;
+    insert_request.stash = i_alloc.stash_valid;
   end
 
   // Per-entry compare and decode
@@ -270,6 +273,7 @@ module ahn_hazard
     o_lookup.rn = lookup_request_r.rn;
     o_lookup.part_id = lookup_request_r.part_id;
     o_lookup.below_min = lookup_request_r.below_min;
+    o_lookup.stash = lookup_request_r.stash;
   end
 
   assign o_lookup_valid = lookup_valid_r;

@@ -57,6 +57,8 @@ module ahn_ingress
   logic malformed;
   logic credited;
   rn_t head_rn;
+  node_t stash_offset;
+  logic stash_valid;
   class_t head_class;
   part_t head_part;
   shape_e head_shape;
@@ -155,6 +157,9 @@ module ahn_ingress
     rn_offset = i_req.src_id - i_rn_base;
     source_ok = rn_offset < node_t'(NUM_RN);
     head_rn = rn_offset[RN_W-1:0];
+    stash_offset = i_req.stash_nid - i_rn_base;
+    stash_valid = (head_kind == KIND_STASH) && i_req.stash_nid_valid &&
+        (stash_offset < node_t'(NUM_RN)) && (stash_offset[RN_W-1:0] != head_rn);
     head_class = qos_class(i_req.qos);
     head_part = i_req.part_id;
     opcode_ok = req_supported(i_req.opcode);
@@ -458,6 +463,8 @@ module ahn_ingress
       alloc_r.snoop_me <= i_req.snoop_me;
       alloc_r.stash_nid_valid <= i_req.stash_nid_valid;
       alloc_r.stash_nid <= i_req.stash_nid;
+      alloc_r.stash_valid <= stash_valid;
+      alloc_r.stash_rn <= stash_offset[RN_W-1:0];
     end
   end
 

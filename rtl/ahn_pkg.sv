@@ -508,7 +508,8 @@ package ahn_pkg;
   // every cycle.
   // ------------------------------------------------------------------
 
-  // ingress -> tracker, hazard, databuf (no ready): an admitted request on its ID
+  // ingress -> tracker, hazard, databuf (no ready): an admitted request on its ID.
+  // stash_valid marks a stash request whose target is a requester other than R.
   typedef struct packed {
     id_t     id;
     rn_t     rn;
@@ -525,6 +526,8 @@ package ahn_pkg;
     logic    snoop_me;
     logic    stash_nid_valid;
     node_t   stash_nid;
+    logic    stash_valid;
+    rn_t     stash_rn;
   } alloc_t;
 
   // tracker -> hazard, ingress, memport, binv (no ready): an ID is freed
@@ -540,7 +543,8 @@ package ahn_pkg;
     SF_OP_UPDATE = 1'b1
   } sf_op_e;
 
-  // hazard -> sf (lookup, ready), tracker -> sf (update, ready)
+  // hazard -> sf (lookup, ready), tracker -> sf (update, ready). A stash
+  // lookup with a valid target sets stash and carries the target in rn.
   typedef struct packed {
     sf_op_e    op;
     id_t       id;
@@ -553,6 +557,7 @@ package ahn_pkg;
     rn_t       upd_owner;
     rn_mask_t  upd_presence;
     logic      excl;
+    logic      stash;
   } sf_req_t;
 
   // sf -> tracker, hazard (no ready): lookup result or update done
@@ -594,7 +599,8 @@ package ahn_pkg;
     id_t   id;
   } hazard_found_t;
 
-  // tracker or binv -> snoop (ready): one snoop job per ID
+  // tracker or binv -> snoop (ready): one snoop job per ID. A stash snoop goes
+  // to stash_rn, which is also in targets, ahead of the other targets.
   typedef struct packed {
     id_t      id;
     line_t    line;
@@ -608,6 +614,9 @@ package ahn_pkg;
     logic     ret_to_src;
     logic     do_not_go_to_sd;
     qos_t     qos;
+    logic     stash_valid;
+    rn_t      stash_rn;
+    snp_op_e  stash_opcode;
   } snp_job_t;
 
   // snoop -> tracker, binv (no ready): every target of a job has answered

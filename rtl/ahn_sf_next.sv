@@ -30,6 +30,7 @@ module ahn_sf_next
   sf_state_e state;
   rn_t owner;
   presence_e presence;
+  req_op_e rule_opcode;
   sf_entry_t lookup_entry;
   sf_count_t lookup_count;
 
@@ -49,13 +50,35 @@ module ahn_sf_next
   assign owned_by_requester = owned && (old.owner == i_req.rn);
   assign other_owner = owned && (old.owner != i_req.rn);
 
+  // A stash is written as a read by its target, which the lookup carries in
+  // rn. A StashOnce to a target that is already recorded keeps its opcode,
+  // which leaves the entry as it was.
+  always_comb begin
+    rule_opcode = i_req.opcode;
+    unique case (i_req.opcode)
+      REQ_STASH_ONCE_SHARED: begin
+        if (!old.presence[i_req.rn]) begin
+          rule_opcode = REQ_READ_SHARED;
+        end
+      end
+      REQ_STASH_ONCE_UNIQUE: begin
+        if (!old.presence[i_req.rn]) begin
+          rule_opcode = REQ_READ_UNIQUE;
+        end
+      end
+      REQ_WRITE_UNIQUE_FULL_STASH: rule_opcode = REQ_READ_UNIQUE;
+      default: begin
+      end
+    endcase
+  end
+
   // Lookup write
   always_comb begin
     state = old.state;
     owner = old.owner;
     presence = PRESENCE_SAME;
 
-    unique case (i_req.opcode)
+    unique case (rule_opcode)
       REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED: begin
         if ((old.state == SF_I) || (others == '0)) begin
           state = SF_U;
@@ -174,6 +197,7 @@ module ahn_sf_next
   end
 
   logic unused_request;
-  assign unused_request = ^{i_req.op, i_req.id, i_req.part_id, i_req.below_min, i_req.excl};
+  assign unused_request = ^{i_req.op, i_req.id, i_req.part_id, i_req.below_min, i_req.excl,
+                            i_req.stash};
 
 endmodule

@@ -100,7 +100,10 @@ package ahn_sf_pkg;
       REQ_READ_SHARED,
       REQ_READ_UNIQUE,
       REQ_CLEAN_UNIQUE,
-      REQ_MAKE_UNIQUE:
+      REQ_MAKE_UNIQUE,
+      REQ_WRITE_UNIQUE_FULL_STASH,
+      REQ_STASH_ONCE_UNIQUE,
+      REQ_STASH_ONCE_SHARED:
       sf_opcode_allocates = 1'b1;
       default: sf_opcode_allocates = 1'b0;
     endcase
@@ -118,7 +121,10 @@ package ahn_sf_pkg;
       REQ_EVICT,
       REQ_WRITE_BACK_FULL,
       REQ_WRITE_BACK_PTL,
-      REQ_WRITE_CLEAN_FULL:
+      REQ_WRITE_CLEAN_FULL,
+      REQ_WRITE_UNIQUE_FULL_STASH,
+      REQ_STASH_ONCE_UNIQUE,
+      REQ_STASH_ONCE_SHARED:
       sf_opcode_writes = 1'b1;
       default: sf_opcode_writes = 1'b0;
     endcase
@@ -126,15 +132,18 @@ package ahn_sf_pkg;
 
   // An exclusive CleanUnique neither allocates nor writes, because only the
   // tracker knows whether it passes. It passes only on a hit that records R.
+  // A stash without a valid target writes nothing either.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic sf_lookup_allocates(input sf_req_t req);
     sf_lookup_allocates = sf_opcode_allocates(req.opcode) &&
-        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE));
+        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE)) &&
+        (req.stash || (req_kind(req.opcode) != KIND_STASH));
   endfunction
 
   function automatic logic sf_lookup_writes(input sf_req_t req);
     sf_lookup_writes = sf_opcode_writes(req.opcode) &&
-        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE));
+        !(req.excl && (req.opcode == REQ_CLEAN_UNIQUE)) &&
+        (req.stash || (req_kind(req.opcode) != KIND_STASH));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,11 +1,11 @@
 // Snoop engine
 //
 // Jobs from the tracker and from back-invalidation are taken round robin and
-// queued, and the head job sends one snoop flit per cycle, the forwarding
-// snoop first and then the other targets from the lowest requester up. Every
-// ID keeps the targets that still owe a response, the data responses still
-// owing their second beat and a running summary. A job whose targets have all
-// answered is reported on o_done, one per cycle, lowest ID first.
+// queued, and the head job sends one snoop flit per cycle, the forwarding or
+// stash snoop first and then the other targets from the lowest requester up.
+// Every ID keeps the targets that still owe a response, the data responses
+// still owing their second beat and a running summary. A job whose targets
+// have all answered is reported on o_done, one per cycle, lowest ID first.
 module ahn_snoop
   import ahn_pkg::*;
 (
@@ -86,10 +86,12 @@ module ahn_snoop
     rn_onehot[rn] = 1'b1;
   endfunction
 
-  function automatic rn_mask_t send_set(input rn_mask_t targets, input logic fwd_valid,
-                                        input rn_t fwd_rn);
-    send_set = targets | (fwd_valid ? rn_onehot(fwd_rn) : '0);
+  /* verilator lint_off UNUSEDSIGNAL */  // only the target fields of a job make up its send set
+  function automatic rn_mask_t send_set(input snp_job_t job);
+    send_set = job.targets | (job.fwd_valid ? rn_onehot(job.fwd_rn) : '0) |
+        (job.stash_valid ? rn_onehot(job.stash_rn) : '0);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-ID collection state
   id_mask_t                                         active_r;
@@ -105,6 +107,8 @@ module ahn_snoop
   line_t       [             NUM_ID-1:0]            line_r;
   id_mask_t                                         has_data_r;
   id_mask_t                                         has_data_nxt;
+  id_mask_t                                         stash_r;
+  rn_t         [             NUM_ID-1:0]            stash_rn_r;
   id_mask_t                                         complete;
   logic                                             done_pick;
   id_t                                              done_pick_id;
@@ -171,6 +175,8 @@ module ahn_snoop
   /* verilator lint_on UNUSEDSIGNAL */
   rn_mask_t issue_left_r;
   logic     issue_fwd_r;
+  logic     issue_stash_r;
+  logic     issue_first;
   rn_mask_t issue_lowest;
   rn_t      issue_rn;
   logic     issue_fire;
@@ -188,22 +194,26 @@ module ahn_snoop
     end
     if (issue_fwd_r) begin
       issue_rn = issue_job_r.fwd_rn;
+    end else if (issue_stash_r) begin
+      issue_rn = issue_job_r.stash_rn;
     end
   end
 
+  assign issue_first = issue_fwd_r || issue_stash_r;
   assign issue_fire = issue_valid_r && i_snp_ready;
-  assign issue_last = issue_fwd_r ? (issue_left_r == '0) : (issue_left_r == issue_lowest);
+  assign issue_last = issue_first ? (issue_left_r == '0) : (issue_left_r == issue_lowest);
 
   // The next job loads as the last snoop of the current one leaves. A job
   // with no target sends nothing and passes straight through.
   assign job_pop = !job_empty && (!issue_valid_r || (issue_fire && issue_last));
-  assign head_plain = job_head.targets & ~(job_head.fwd_valid ? rn_onehot(job_head.fwd_rn) : '0);
+  assign head_plain = job_head.targets & ~(job_head.fwd_valid ? rn_onehot(job_head.fwd_rn) : '0) &
+      ~(job_head.stash_valid ? rn_onehot(job_head.stash_rn) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
     end else if (job_pop) begin
-      issue_valid_r <= (send_set(job_head.targets, job_head.fwd_valid, job_head.fwd_rn) != '0);
+      issue_valid_r <= (send_set(job_head) != '0);
     end else if (issue_fire && issue_last) begin
       issue_valid_r <= 1'b0;
     end
@@ -211,12 +221,15 @@ module ahn_snoop
 
   always_ff @(posedge i_clk) begin
     if (job_pop) begin
-      issue_job_r  <= job_head;
-      issue_left_r <= head_plain;
-      issue_fwd_r  <= job_head.fwd_valid;
+      issue_job_r   <= job_head;
+      issue_left_r  <= head_plain;
+      issue_fwd_r   <= job_head.fwd_valid;
+      issue_stash_r <= job_head.stash_valid;
     end else if (issue_fire) begin
       if (issue_fwd_r) begin
         issue_fwd_r <= 1'b0;
+      end else if (issue_stash_r) begin
+        issue_stash_r <= 1'b0;
       end else begin
         issue_left_r <= issue_left_r & ~issue_lowest;
       end
@@ -237,6 +250,10 @@ module ahn_snoop
       o_snp.opcode = issue_job_r.fwd_opcode;
       o_snp.fwd_nid = issue_job_r.fwd_nid;
       o_snp.fwd_txn_id = issue_job_r.fwd_txn_id;
+    end else if (issue_stash_r) begin
+      o_snp.opcode = issue_job_r.stash_opcode;
+      o_snp.fwd_nid = '0;
+      o_snp.fwd_txn_id = '0;
     end else begin
       o_snp.opcode = issue_job_r.opcode;
       o_snp.fwd_nid = '0;
@@ -315,12 +332,22 @@ module ahn_snoop
   // ------------------------------------------------------------------
 
   logic rsp_match;
+  logic rsp_pull;
+  snoop_rsp_t rsp_folded;
   logic dat_first;
   logic dat_second;
   logic dat_match;
 
   assign rsp_match = rsp_r.valid && rsp_r.id_ok && rsp_r.rn_ok && active_r[rsp_r.id] &&
                      pending_r[rsp_r.id][rsp_r.rn];
+
+  // DataPull counts only in the stash target's answer to its stash snoop
+  assign rsp_pull = rsp_r.data_pull && stash_r[rsp_r.id] && (stash_rn_r[rsp_r.id] == rsp_r.rn);
+
+  always_comb begin
+    rsp_folded = rsp_r;
+    rsp_folded.data_pull = rsp_pull;
+  end
   assign dat_first = dat_r.valid && dat_r.id_ok && dat_r.rn_ok && active_r[dat_r.id] &&
                      pending_r[dat_r.id][dat_r.rn];
   assign dat_second = dat_r.valid && dat_r.id_ok && dat_r.rn_ok && active_r[dat_r.id] &&
@@ -367,7 +394,7 @@ module ahn_snoop
 
       if (rsp_match && (rsp_r.id == id_t'(id))) begin
         pending_nxt[id][rsp_r.rn] = 1'b0;
-        summary_nxt[id] = fold(summary_nxt[id], rsp_r, 1'b1);
+        summary_nxt[id] = fold(summary_nxt[id], rsp_folded, 1'b1);
       end
 
       if (dat_match && (dat_r.id == id_t'(id))) begin
@@ -387,7 +414,7 @@ module ahn_snoop
 
       if (job_push && (job_in.id == id_t'(id))) begin
         active_nxt[id] = 1'b1;
-        pending_nxt[id] = send_set(job_in.targets, job_in.fwd_valid, job_in.fwd_rn);
+        pending_nxt[id] = send_set(job_in);
         owing_nxt[id] = '0;
         summary_nxt[id] = '0;
         summary_nxt[id].id = id_t'(id);
@@ -416,10 +443,19 @@ module ahn_snoop
     has_data_r  <= has_data_nxt;
   end
 
-  // Line of each open job, for the error log
+  // Line of each open job, for the error log, and its stash target
   always_ff @(posedge i_clk) begin
     if (job_push) begin
       line_r[job_in.id] <= job_in.line;
+      stash_rn_r[job_in.id] <= job_in.stash_rn;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_r <= '0;
+    end else if (job_push) begin
+      stash_r[job_in.id] <= job_in.stash_valid;
     end
   end
 
@@ -523,6 +559,9 @@ module ahn_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_job_ready && o_binv_job_ready));
   a_job_id_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> !active_r[job_in.id]);
+  a_stash_target_in_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_push && job_in.stash_valid |-> job_in.targets[job_in.stash_rn] && !job_in.fwd_valid);
   a_job_id_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> (job_in.id < id_t'(NUM_ID)));
   a_job_count :

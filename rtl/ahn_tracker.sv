@@ -17,7 +17,8 @@ module ahn_tracker
     /* verilator lint_on UNUSEDSIGNAL */
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Size, stash and SnoopMe serve flows that are not built yet.
+    // Size and SnoopMe serve flows that are not built yet, and the stash
+    // target arrives checked in stash_valid and stash_rn.
     input logic   i_alloc_valid,
     input alloc_t i_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,7 +40,8 @@ module ahn_tracker
     output snp_job_t  o_snp_job,
     input  logic      i_snp_job_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Forwarded state and DataPull matter to the stash flows only.
+    // The forwarded state is not needed, since the forwarder's Resp tells
+    // whether it kept the line.
     input  logic      i_snp_done_valid,
     input  snp_done_t i_snp_done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -107,6 +109,7 @@ module ahn_tracker
   trk_view_t start_view;
   trk_step_t start_step;
   logic lookup_held;
+  logic lookup_stash;
   logic monitor_pass;
   trk_req_t snooped_req;
   trk_view_t snooped_view;
@@ -197,6 +200,9 @@ module ahn_tracker
     alloc_req.part_id = i_alloc.part_id;
     alloc_req.below_min = i_alloc.below_min;
     alloc_req.excl = i_alloc.excl;
+    alloc_req.stash_valid = i_alloc.stash_valid;
+    alloc_req.stash_rn = i_alloc.stash_rn;
+    alloc_req.stash_nid = i_alloc.stash_nid;
   end
 
   // Lookup results
@@ -217,14 +223,21 @@ module ahn_tracker
   end
 
   assign lookup_result_view = lookup_view(i_sf_rsp);
-  assign start_step = flow_start(lookup_req, lookup_result_view, monitor_pass);
-  assign start_view = flow_start_view(lookup_req, lookup_result_view, start_step);
+  assign lookup_stash = (req_kind(lookup_req.opcode) == KIND_STASH);
+  assign start_step = lookup_stash ?
+      flow_start_stash(lookup_req, lookup_result_view, monitor_pass) :
+      flow_start(lookup_req, lookup_result_view, monitor_pass);
+  assign start_view = lookup_stash ?
+      flow_start_view_stash(lookup_req, lookup_result_view, start_step) :
+      flow_start_view(lookup_req, lookup_result_view, start_step);
 
   // Flow events
   always_comb begin
     o_flow_stat = '0;
     o_flow_stat.excl_pass = (start_hit != '0) && (start_step.action.grant_err == RESPERR_EXOK);
     o_flow_stat.excl_fail = (start_hit != '0) && start_step.action.excl_fail;
+    o_flow_stat.stash_pulled = (snooped_hit != '0) && snooped_info.stash && i_snp_done.data_pull;
+    o_flow_stat.stash_declined = (snooped_hit != '0) && snooped_info.stash && !i_snp_done.data_pull;
   end
 
   assign lookup_held = lookup_result_view.broadcast ||
@@ -258,7 +271,9 @@ module ahn_tracker
     end
   end
 
-  assign snooped_info = flow_snooped(snooped_req, snooped_view, snooped_action, i_snp_done);
+  assign snooped_info = (req_kind(snooped_req.opcode) == KIND_STASH) ?
+      flow_snooped_stash(snooped_req, snooped_view, snooped_action, i_snp_done) :
+      flow_snooped(snooped_req, snooped_view, snooped_action, i_snp_done);
 
   // Memory and buffer completions
   assign mem_done_hit = id_onehot(i_mem_done_valid, txn_t'(i_mem_done.id));
@@ -276,7 +291,7 @@ module ahn_tracker
   always_comb begin
     for (int n = 0; n < ENTRIES; n++) begin
       ack_ready[n] = entry_active[n] && entry_owed[n].ack && !entry_owed[n].lookup &&
-          (entry_req[n].src_id == i_rxrsp.src_id);
+          (ack_source(entry_req[n]) == i_rxrsp.src_id);
     end
   end
 
@@ -493,6 +508,9 @@ module ahn_tracker
         retire_req = retire_req | entry_req[n];
       end
     end
+    dat_req = stash_route(dat_req, dat_index);
+    snp_req = stash_route(snp_req, snp_index);
+    mem_req = stash_route(mem_req, mem_index);
   end
 
   // TXRSP
@@ -545,6 +563,7 @@ module ahn_tracker
     end else begin
       o_snp_job.targets = snp_view.presence & ~rn_bit(snp_req.rn);
     end
+    o_snp_job = stash_job(o_snp_job, snp_req, snp_view, snp_action);
   end
 
   // Memory request. DMT reads return to the requester, home reads to this ID.
@@ -578,6 +597,7 @@ module ahn_tracker
     o_update.upd_owner = upd_view.owner;
     o_update.upd_presence = upd_view.presence;
     o_update.excl = 1'b0;
+    o_update.stash = 1'b0;
   end
 
   // Retire

@@ -79,7 +79,8 @@ module ahn_trk_entry
 
   // Next step from the results
   assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem && !owed_r.wdata;
-  assign next_step = flow_next(req_r, view_r, result_r, action_r);
+  assign next_step = (req_kind(req_r.opcode) == KIND_STASH) ?
+      flow_next_stash(req_r, view_r, result_r, action_r) : flow_next(req_r, view_r, result_r, action_r);
   assign step_valid = i_start || decide_now;
   assign step = i_start ? i_start_step : next_step;
 
@@ -107,7 +108,8 @@ module ahn_trk_entry
 
     todo_nxt = (todo_r & ~i_taken) | todo_set;
     owed_nxt = (owed_r & ~owed_clear) | owed_set;
-    decide_nxt = (decide_r && !decide_now) || i_snooped || i_mem_done || wdata_complete;
+    decide_nxt = (decide_r && !decide_now) || i_snooped || i_mem_done || wdata_complete ||
+        (i_ack && comp_after_ack(req_r));
     active_nxt = active_r && !i_retire;
   end
 
@@ -115,7 +117,7 @@ module ahn_trk_entry
   always_comb begin
     result_nxt = result_r;
     if (i_snooped) begin
-      result_nxt.snp_done = 1'b1;
+      result_nxt.snp_done = result_r.snp_done || !i_snooped_info.stash;
       result_nxt.snp_fwded = i_snooped_info.fwded;
       result_nxt.snp_data = i_snooped_info.data;
       result_nxt.snp_full = i_snooped_info.full;
@@ -134,6 +136,13 @@ module ahn_trk_entry
       result_nxt.wdata_partial = result_r.wdata_partial || !i_beat_full;
       result_nxt.wdata_err   = result_r.wdata_err || i_beat_err;
     end
+
+    // Stash answer and CompAck
+    if (i_snooped && i_snooped_info.stash) begin
+      result_nxt.stash_done   = 1'b1;
+      result_nxt.stash_pulled = i_snooped_info.pulled;
+    end
+    result_nxt.acked = result_r.acked || i_ack;
   end
 
   // View and message contents
@@ -213,7 +222,8 @@ module ahn_trk_entry
   assign o_owed = owed_r;
   assign o_beats = beats_r;
   assign o_idle = active_r && !decide_r && (todo_r == '0) && (owed_r == '0);
-  assign o_ack_last = active_r && !decide_r && (todo_r == '0) && (owed_r == OWED_ACK);
+  assign o_ack_last = active_r && !decide_r && (todo_r == '0) && (owed_r == OWED_ACK) &&
+      !comp_after_ack(req_r);
 
 `ifndef SYNTHESIS
   a_alloc_idle :

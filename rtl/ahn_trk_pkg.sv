@@ -36,6 +36,9 @@ package ahn_trk_pkg;
     part_t   part_id;
     logic    below_min;
     logic    excl;
+    logic    stash_valid;
+    rn_t     stash_rn;
+    node_t   stash_nid;
   } trk_req_t;
 
   // Filter view of the line, first the lookup result and later the update
@@ -61,6 +64,9 @@ package ahn_trk_pkg;
     logic wdata_dirty;
     logic wdata_partial;
     logic wdata_err;
+    logic stash_done;
+    logic stash_pulled;
+    logic acked;
   } trk_result_t;
 
   // Message contents, loaded with the to-do bit they belong to
@@ -95,6 +101,8 @@ package ahn_trk_pkg;
     logic      dirty;
     logic      kept_dirty;
     logic      err;
+    logic      stash;
+    logic      pulled;
   } trk_snooped_t;
 
   function automatic rn_mask_t rn_bit(input rn_t rn);
@@ -370,6 +378,8 @@ package ahn_trk_pkg;
     owner_bit = rn_bit(view.owner);
     owner_lost = !done.holders[view.owner];
     info.update = 1'b0;
+    info.stash = 1'b0;
+    info.pulled = 1'b0;
     info.view = view;
     info.fwded = done.fwded;
     info.data = done.data_valid;
@@ -500,6 +510,184 @@ package ahn_trk_pkg;
       end
     endcase
     flow_next = step;
+  endfunction
+
+  // Stash. A delivered stash snoops its target T first. A pulled StashOnce
+  // then runs the read by T, and a WriteUniqueFullStash that is not delivered
+  // runs as WriteUniqueFull. The tracker calls these rules in place of the
+  // ones above for the stash class.
+  function automatic logic stash_snoop(input snp_op_e opcode);
+    stash_snoop = (opcode == SNP_STASH_SHARED) || (opcode == SNP_STASH_UNIQUE) ||
+        (opcode == SNP_MAKE_INVALID_STASH);
+  endfunction
+
+  function automatic logic stash_delivered(input trk_req_t req, input trk_view_t view);
+    stash_delivered = req.stash_valid && !view.broadcast;
+  endfunction
+
+  function automatic trk_req_t stash_reader(input trk_req_t req);
+    stash_reader = req;
+    stash_reader.rn = req.stash_rn;
+    stash_reader.src_id = req.stash_nid;
+    stash_reader.opcode = (req.opcode == REQ_STASH_ONCE_SHARED) ? REQ_READ_SHARED : REQ_READ_UNIQUE;
+    stash_reader.excl = 1'b0;
+  endfunction
+
+  function automatic trk_req_t stash_writer(input trk_req_t req);
+    stash_writer = req;
+    stash_writer.opcode = REQ_WRITE_UNIQUE_FULL;
+  endfunction
+
+  // Data, DMT returns and forwards of a stash go to T on the home ID
+  function automatic trk_req_t stash_route(input trk_req_t req, input id_t id);
+    stash_route = req;
+    if ((req_kind(req.opcode) == KIND_STASH) && req.stash_valid) begin
+      stash_route.src_id = req.stash_nid;
+      stash_route.txn_id = txn_t'(id);
+    end
+  endfunction
+
+  function automatic node_t ack_source(input trk_req_t req);
+    if ((req_kind(req.opcode) == KIND_STASH) && req.stash_valid) begin
+      ack_source = req.stash_nid;
+    end else begin
+      ack_source = req.src_id;
+    end
+  endfunction
+
+  // The Comp of a pulled WriteUniqueFullStash waits for T's CompAck, so the
+  // CompAck is a decision point and never the last thing owed.
+  function automatic logic comp_after_ack(input trk_req_t req);
+    comp_after_ack = (req.opcode == REQ_WRITE_UNIQUE_FULL_STASH);
+  endfunction
+
+  function automatic trk_step_t flow_start_stash(input trk_req_t req, input trk_view_t view,
+                                                 input logic monitor_pass);
+    trk_req_t reader;
+    trk_step_t step;
+    reader = stash_reader(req);
+    step = '0;
+    if (req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+      if (stash_delivered(req, view)) begin
+        step = with_rsp(step, RSP_DBID_RESP, RESP_I, RESPERR_OK);
+        step.owed.wdata = 1'b1;
+      end else begin
+        step = flow_start(stash_writer(req), view, monitor_pass);
+      end
+    end else if (stash_delivered(req, view) && !view.presence[req.stash_rn]) begin
+      step.action.grant_resp = read_grant(reader.opcode);
+      step = with_snoop(step, (req.opcode == REQ_STASH_ONCE_SHARED) ? SNP_STASH_SHARED :
+                                                                       SNP_STASH_UNIQUE, 1'b0);
+    end else begin
+      step = with_rsp(step, RSP_COMP, RESP_I, RESPERR_OK);
+    end
+    flow_start_stash = step;
+  endfunction
+
+  function automatic trk_view_t flow_start_view_stash(input trk_req_t req, input trk_view_t view,
+                                                      input trk_step_t step);
+    if ((req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) && !stash_delivered(req, view)) begin
+      flow_start_view_stash = flow_start_view(stash_writer(req), view, step);
+    end else begin
+      flow_start_view_stash = view;
+    end
+  endfunction
+
+  // T's answer to the stash snoop. A declined StashOnce narrows the entry back
+  // to the old one, and a WriteUniqueFullStash leaves T alone or nobody.
+  function automatic trk_snooped_t flow_snooped_stash(input trk_req_t req, input trk_view_t view,
+                                                      input trk_action_t action,
+                                                      input snp_done_t done);
+    trk_snooped_t info;
+    if (stash_snoop(action.snp_opcode)) begin
+      info = '0;
+      info.view = view;
+      info.err = done.err;
+      info.stash = 1'b1;
+      info.pulled = done.data_pull;
+      if (req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+        info.update = 1'b1;
+        if (done.data_pull) begin
+          info.view.state = SF_U;
+          info.view.owner = req.stash_rn;
+          info.view.presence = rn_bit(req.stash_rn);
+        end else begin
+          info.view.state = SF_I;
+          info.view.presence = '0;
+        end
+      end else begin
+        info.update = !done.data_pull;
+      end
+    end else if (req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+      info = flow_snooped(stash_writer(req), view, action, done);
+    end else begin
+      info = flow_snooped(stash_reader(req), view, action, done);
+    end
+    flow_snooped_stash = info;
+  endfunction
+
+  // A WriteUniqueFullStash snoops once R's data is in. A StashOnce answers R
+  // once T has answered, together with the first step of the read by T, and
+  // the read goes on from its own snoop results.
+  function automatic trk_step_t flow_next_stash(input trk_req_t req, input trk_view_t view,
+                                                input trk_result_t result,
+                                                input trk_action_t action);
+    resperr_e err;
+    trk_step_t step;
+    err = (result.snp_err || result.mem_err) ? RESPERR_NDERR : RESPERR_OK;
+    step = '0;
+    if (req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+      if (!stash_delivered(req, view)) begin
+        step = flow_next(stash_writer(req), view, result, action);
+      end else if (!result.stash_done) begin
+        if (result.wdata_err) begin
+          step = with_rsp(step, RSP_COMP, RESP_I, RESPERR_NDERR);
+          step = with_update(step);
+        end else begin
+          step = with_snoop(step, SNP_MAKE_INVALID_STASH, 1'b0);
+        end
+      end else if (result.stash_pulled) begin
+        if (!result.acked) begin
+          step = with_dat(step, RESP_UD_PD, RESPERR_OK);
+          step.owed.ack = 1'b1;
+        end else begin
+          step = with_rsp(step, RSP_COMP, RESP_I, err);
+        end
+      end else if (!result.snp_err && !result.mem_write_done) begin
+        step = with_mem(step, MEM_WRITE_FULL, RESP_I);
+      end else begin
+        step = with_rsp(step, RSP_COMP, RESP_I, err);
+      end
+    end else if (result.stash_done && !result.snp_done) begin
+      if (result.stash_pulled) begin
+        step = flow_start(stash_reader(req), view, 1'b0);
+      end
+      step = with_rsp(step, RSP_COMP, RESP_I, err);
+    end else if (result.stash_done) begin
+      step = flow_next(stash_reader(req), view, result, action);
+    end
+    flow_next_stash = step;
+  endfunction
+
+  // Stash snoop job. T gets the stash snoop ahead of the others, and a pulled
+  // StashOnceUnique snoops every holder but T, R included.
+  function automatic snp_job_t stash_job(input snp_job_t job, input trk_req_t req,
+                                         input trk_view_t view, input trk_action_t action);
+    stash_job = job;
+    if ((req_kind(req.opcode) == KIND_STASH) && stash_delivered(req, view)) begin
+      if (stash_snoop(action.snp_opcode)) begin
+        stash_job.stash_valid = 1'b1;
+        stash_job.stash_rn = req.stash_rn;
+        stash_job.stash_opcode = action.snp_opcode;
+        stash_job.targets = rn_bit(req.stash_rn);
+        if (action.snp_opcode == SNP_MAKE_INVALID_STASH) begin
+          stash_job.opcode = SNP_MAKE_INVALID;
+          stash_job.targets = stash_job.targets | (view.presence & ~rn_bit(req.rn));
+        end
+      end else if (!action.snp_fwd) begin
+        stash_job.targets = view.presence & ~rn_bit(req.stash_rn);
+      end
+    end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -505,6 +505,9 @@ module tb_ingress;
       a.snoop_me = r.flit.snoop_me;
       a.stash_nid_valid = r.flit.stash_nid_valid;
       a.stash_nid = r.flit.stash_nid;
+      a.stash_rn = rn_t'(r.flit.stash_nid - RN_BASE);
+      a.stash_valid = (req_kind(r.flit.opcode) == KIND_STASH) && r.flit.stash_nid_valid &&
+          (r.flit.stash_nid - RN_BASE < NUM_RN) && (r.flit.stash_nid != r.flit.src_id);
       if (r.alloc != a)
         fail($sformatf(
              "txn %0d from node %0h: alloc id %0d below_min %0d part %0d, expected id %0d below_min %0d part %0d (outcome %s)",

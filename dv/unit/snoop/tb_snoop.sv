@@ -119,9 +119,11 @@ module tb_snoop;
   endtask
 
   task automatic snoop_rsp(input int id, input int rn, input rsp_op_e opcode, input resp_e resp,
-                           input resp_e fwd_state, input resperr_e resp_err);
+                           input resp_e fwd_state, input resperr_e resp_err,
+                           input bit data_pull = 1'b0);
     rxrsp_valid <= 1'b1;
     rxrsp <= '0;
+    rxrsp.data_pull <= data_pull;
     rxrsp.opcode <= opcode;
     rxrsp.txn_id <= txn_t'(id);
     rxrsp.src_id <= RN_BASE + node_t'(rn);
@@ -156,7 +158,8 @@ module tb_snoop;
   endtask
 
   // Expected snoop flit to one requester
-  function automatic snp_flit_t want_snoop(input snp_job_t job, input int rn, input bit forward);
+  function automatic snp_flit_t want_snoop(input snp_job_t job, input int rn, input bit forward,
+                                           input bit stash = 1'b0);
     snp_flit_t flit;
     flit = '0;
     flit.qos = job.qos;
@@ -170,6 +173,8 @@ module tb_snoop;
       flit.opcode = job.fwd_opcode;
       flit.fwd_nid = job.fwd_nid;
       flit.fwd_txn_id = job.fwd_txn_id;
+    end else if (stash) begin
+      flit.opcode = job.stash_opcode;
     end else begin
       flit.opcode = job.opcode;
     end
@@ -177,7 +182,7 @@ module tb_snoop;
   endfunction
 
   task automatic check_snoop(input snp_job_t job, input int rn, input bit forward,
-                             output longint seen_cycle);
+                             output longint seen_cycle, input bit stash = 1'b0);
     snoop_event_t seen;
     snp_flit_t want;
     int waited;
@@ -187,7 +192,7 @@ module tb_snoop;
       if (++waited > 20) $fatal(1, "%s: no snoop to requester %0d", phase, rn);
     end
     seen = snoop_log.pop_front();
-    want = want_snoop(job, rn, forward);
+    want = want_snoop(job, rn, forward, stash);
     if (seen.flit != want) begin
       $fatal(1, "%s: snoop to requester %0d expected %h, seen %h", phase, rn, want, seen.flit);
     end
@@ -491,6 +496,118 @@ module tb_snoop;
     phase = "no_targets";
     send_job(1'b0, make_job(16, SNP_UNIQUE, '0));
     check_done(empty_done(16), 5);
+    check_quiet();
+
+    // A StashOnce job snoops its target alone, which accepts with DataPull
+    phase = "stash_accept";
+    job = make_job(33, SNP_STASH_SHARED, 32'h0002_0000);
+    job.stash_valid = 1'b1;
+    job.stash_rn = 5'd17;
+    job.stash_opcode = SNP_STASH_SHARED;
+    job.fwd_nid = 8'h2b;
+    job.fwd_txn_id = 12'h0aa;
+    send_job(1'b0, job);
+    check_snoop(job, 17, 1'b0, first, 1'b1);
+    step(3);
+    expect_true(snoop_log.size() == 0, "one stash snoop for one target");
+    expect_true(!expect_snp[33], "no snoop data expected for a stash snoop");
+    snoop_rsp(33, 17, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b1);
+    want = empty_done(33);
+    want.data_pull = 1'b1;
+    check_done(want, 5);
+    check_quiet();
+
+    // The same target declines a SnpStashUnique
+    phase = "stash_decline";
+    job = make_job(34, SNP_STASH_UNIQUE, 32'h0000_0001);
+    job.stash_valid = 1'b1;
+    job.stash_rn = 5'd0;
+    job.stash_opcode = SNP_STASH_UNIQUE;
+    send_job(1'b1, job);
+    check_snoop(job, 0, 1'b0, first, 1'b1);
+    snoop_rsp(34, 0, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b0);
+    check_done(empty_done(34), 5);
+    check_quiet();
+
+    // A WriteUniqueFullStash job sends the stash snoop to T first and
+    // SnpMakeInvalid to the others. DataPull from anyone but T is ignored,
+    // and T's answer counts whenever it arrives.
+    phase = "stash_with_others";
+    job = make_job(35, SNP_MAKE_INVALID, 32'h8040_0009);
+    job.stash_valid = 1'b1;
+    job.stash_rn = 5'd22;
+    job.stash_opcode = SNP_MAKE_INVALID_STASH;
+    send_job(1'b0, job);
+    check_snoop(job, 22, 1'b0, first, 1'b1);
+    check_snoop(job, 0, 1'b0, seen_cycle);
+    expect_true(seen_cycle == first + 1, "first plain snoop in the next cycle");
+    check_snoop(job, 3, 1'b0, seen_cycle);
+    check_snoop(job, 31, 1'b0, seen_cycle);
+    expect_true(seen_cycle == first + 3, "one snoop per cycle");
+    step(3);
+    expect_true(snoop_log.size() == 0, "T snooped once although it is in the targets");
+    snoop_rsp(35, 0, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b1);
+    snoop_rsp(35, 31, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b1);
+    snoop_rsp(35, 22, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b1);
+    check_no_done(4);
+    snoop_rsp(35, 3, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b0);
+    want = empty_done(35);
+    want.data_pull = 1'b1;
+    check_done(want, 5);
+    check_quiet();
+
+    // T declines while the others set DataPull, which counts for nothing
+    phase = "stash_others_pull";
+    job = make_job(36, SNP_MAKE_INVALID, 32'h0000_0300);
+    job.stash_valid = 1'b1;
+    job.stash_rn = 5'd9;
+    job.stash_opcode = SNP_MAKE_INVALID_STASH;
+    send_job(1'b0, job);
+    check_snoop(job, 9, 1'b0, first, 1'b1);
+    check_snoop(job, 8, 1'b0, seen_cycle);
+    snoop_rsp(36, 8, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b1);
+    snoop_rsp(36, 9, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b0);
+    check_done(empty_done(36), 5);
+    check_quiet();
+
+    // DataPull on a plain snoop and on a forwarding snoop is ignored, and a
+    // reused ID forgets its earlier stash target
+    phase = "pull_outside_stash";
+    job = make_job(33, SNP_CLEAN_INVALID, 32'h0002_0000);
+    send_job(1'b0, job);
+    check_snoop(job, 17, 1'b0, first);
+    snoop_rsp(33, 17, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK, 1'b1);
+    check_done(empty_done(33), 5);
+    job = make_job(37, SNP_SHARED, 32'h0000_0010);
+    job.fwd_valid = 1'b1;
+    job.fwd_rn = 5'd4;
+    job.fwd_opcode = SNP_SHARED_FWD;
+    job.fwd_nid = 8'h31;
+    job.fwd_txn_id = 12'h025;
+    send_job(1'b0, job);
+    check_snoop(job, 4, 1'b1, first);
+    snoop_rsp(37, 4, RSP_SNP_RESP_FWDED, RESP_SC, RESP_SC, RESPERR_OK, 1'b1);
+    want = empty_done(37);
+    want.holders = 32'h0000_0010;
+    want.fwded = 1'b1;
+    want.fwd_state = RESP_SC;
+    check_done(want, 5);
+    check_quiet();
+
+    // A stash response with an error is logged and its DataPull still counts
+    phase = "stash_error";
+    job = make_job(38, SNP_STASH_SHARED, 32'h0000_0040);
+    job.stash_valid = 1'b1;
+    job.stash_rn = 5'd6;
+    job.stash_opcode = SNP_STASH_SHARED;
+    send_job(1'b1, job);
+    check_snoop(job, 6, 1'b0, first, 1'b1);
+    snoop_rsp(38, 6, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_NDERR, 1'b1);
+    check_err(ERR_SNOOP, 38, RN_BASE + 8'd6, 4, {job.line, 6'b0});
+    want = empty_done(38);
+    want.data_pull = 1'b1;
+    want.err = 1'b1;
+    check_done(want, 5);
     check_quiet();
 
     // Back-to-back jobs keep TXSNP busy, and backpressure holds the flit
