@@ -31,6 +31,7 @@ enum {
 enum {
   SNP_SHARED = 0x01, SNP_CLEAN = 0x02, SNP_ONCE = 0x03, SNP_NOT_SHARED_DIRTY = 0x04,
   SNP_UNIQUE = 0x07, SNP_CLEAN_SHARED = 0x08, SNP_CLEAN_INVALID = 0x09, SNP_MAKE_INVALID = 0x0a,
+  SNP_MAKE_INVALID_STASH = 0x06, SNP_STASH_UNIQUE = 0x0b, SNP_STASH_SHARED = 0x0c,
   SNP_SHARED_FWD = 0x11, SNP_CLEAN_FWD = 0x12, SNP_ONCE_FWD = 0x13,
   SNP_NOT_SHARED_DIRTY_FWD = 0x14, SNP_UNIQUE_FWD = 0x17
 };
@@ -83,6 +84,7 @@ typedef struct pend_req {
   long seq;
   int error;      /* malformed: expect an error response */
   int err_stage, err_beats;
+  int stash_valid, stash_nid;
 } pend_req;
 
 /* One message the home still owes for a transaction */
@@ -98,6 +100,10 @@ typedef struct exp_msg {
 enum { FLOW_OTHER, FLOW_CLEAN_UNIQUE, FLOW_CLEAN_UNIQUE_FAIL, FLOW_MAKE_UNIQUE, FLOW_CLEAN_SHARED,
        FLOW_CLEAN_INVALID, FLOW_MAKE_INVALID, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE_FULL,
        FLOW_WRITE_UNIQUE_PTL };
+
+/* Stash flows: Comp_I alone, a StashOnce waiting for its target's answer, WriteUniqueFullStash.
+   A pulled StashOnce continues as a read by the target with no flow of its own. */
+enum { FLOW_STASH_ONCE = 32, FLOW_STASH_SNOOP, FLOW_STASH_WRITE };
 
 /* Recorded event of a transaction seen before its requester was known */
 enum { EV_SNP, EV_RSP, EV_DAT, EV_HREAD, EV_SUBDAT };
@@ -160,6 +166,13 @@ typedef struct txn_rec {
   rec_ev rec[MAX_REC];
   int nrec;
   long start_seq;
+  int stash_t;            /* stash target requester, -1 when the target is not valid */
+  int stash_pull;         /* the target's DataPull, -1 until it answers */
+  int stash_read;         /* a pulled StashOnce now runs as a read by the target */
+  int stash_r_src, stash_r_txn;
+  int old_state, old_owner;
+  uint32_t old_pres;
+  uint32_t pull_mask;     /* DataPull of each snoop response */
 } txn_rec;
 
 /* Model state */
@@ -180,6 +193,7 @@ static long g_grants[NUM_CLASS];
 static long g_wait_worst[NUM_CLASS];
 static long g_wait_count[NUM_CLASS];
 static long g_retry_overflow;
+static int g_next_pull;
 
 /* Flows of this release, set by the testbench; reads, copybacks, Evict and PCrdReturn by default */
 static int g_built[128];
@@ -314,6 +328,9 @@ static int supported_opcode(int op) {
   if (g_built_set) return op == REQ_PCRD_RETURN || g_built[op & 127];
   return is_read(op) || op == REQ_EVICT || is_copyback(op) || op == REQ_PCRD_RETURN;
 }
+static int is_stash(int op) {
+  return op == REQ_WRITE_UNIQUE_FULL_STASH || op == REQ_STASH_ONCE_UNIQUE || op == REQ_STASH_ONCE_SHARED;
+}
 static int is_new_class(int op) {
   return op == REQ_CLEAN_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_CLEAN_SHARED || op == REQ_CLEAN_INVALID ||
          op == REQ_MAKE_INVALID || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
@@ -355,6 +372,9 @@ static const char *op_name(int op) {
     case REQ_WRITE_NO_SNP_PTL: return "WriteNoSnpPtl";
     case REQ_WRITE_UNIQUE_FULL: return "WriteUniqueFull";
     case REQ_WRITE_UNIQUE_PTL: return "WriteUniquePtl";
+    case REQ_WRITE_UNIQUE_FULL_STASH: return "WriteUniqueFullStash";
+    case REQ_STASH_ONCE_UNIQUE: return "StashOnceUnique";
+    case REQ_STASH_ONCE_SHARED: return "StashOnceShared";
     default: snprintf(buf, sizeof(buf), "op%02x", op); return buf;
   }
 }
@@ -485,6 +505,18 @@ int cm_rxreq(int src, int txn, int opcode, int size, long long addr, int qos, in
   return 0;
 }
 
+/* Stash fields of the request flit just taken by cm_rxreq */
+void cm_rxreq_stash(int src, int txn, int valid, int nid) {
+  pend_req *p = find_pend(src, txn);
+  if (p) {
+    p->stash_valid = valid != 0;
+    p->stash_nid = nid;
+  }
+}
+
+/* DataPull of the response flit that cm_rxrsp takes next */
+void cm_rxrsp_pull(int pull) { g_next_pull = pull != 0; }
+
 /* ------------------------------------------------------------------ */
 /* Transactions */
 
@@ -593,7 +625,7 @@ static int monitor_event(txn_rec *t) {
     return 1;
   }
   if (op == REQ_READ_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_MAKE_INVALID || op == REQ_CLEAN_UNIQUE ||
-      op == REQ_WRITE_UNIQUE_FULL ||
+      op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_FULL_STASH ||
       op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
       (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE))
     monitor_clear(line, r);
@@ -608,6 +640,8 @@ static void snoop_set(txn_rec *t, uint32_t targets, int opcode) {
 }
 
 static void decide_flow(txn_rec *t);
+static void stash_serialize(txn_rec *t);
+static void decide_stash(txn_rec *t);
 
 static void serialize(txn_rec *t) {
   line_rec *L = t->L;
@@ -621,6 +655,12 @@ static void serialize(txn_rec *t) {
   t->q = -1;
   if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r) t->q = L->sf_owner;
   t->r_beat_err[0] = t->r_beat_err[1] = RESPERR_OK;
+  if (is_stash(op)) {
+    monitor_event(t);
+    stash_serialize(t);
+    g_checks++;
+    return;
+  }
 
   if (op == REQ_READ_NO_SNP) {
     t->r_resp = RESP_I;
@@ -681,7 +721,7 @@ static void serialize(txn_rec *t) {
   }
 
   /* Dataless requests and non-copyback writes */
-  int excl_ok = monitor_event(t);
+  int excl_ok = t->stash_read ? 1 : monitor_event(t);
   int excl_form = t->req.excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL);
   t->excl_result = excl_form ? (excl_ok ? RESPERR_EXOK : RESPERR_OK) : RESPERR_OK;
   t->comp_err = t->excl_result;
@@ -732,7 +772,13 @@ static void final_update(txn_rec *t) {
   int op = t->req.opcode;
   int r = t->req.rn;
   if (t->binv || !t->bound) return;
-  if (op == REQ_READ_UNIQUE && t->snp_targets) {
+  if (t->flow == FLOW_STASH_SNOOP) {
+    /* a decline narrows the lookup write back to the old entry */
+    L->sf_state = t->old_state; L->sf_owner = t->old_owner; L->sf_pres = t->old_pres;
+  } else if (t->flow == FLOW_STASH_WRITE) {
+    if (t->stash_pull) { L->sf_state = SF_U; L->sf_owner = t->stash_t; L->sf_pres = 1u << t->stash_t; }
+    else L->sf_state = SF_I;
+  } else if (op == REQ_READ_UNIQUE && t->snp_targets) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
   } else if (is_shared_read(op) && t->q >= 0) {
     int q = t->q;
@@ -987,6 +1033,10 @@ static void decide_binv(txn_rec *t) {
 static void decide_flow(txn_rec *t) {
   int r = t->req.rn;
   line_rec *L = t->L;
+  if (t->flow >= FLOW_STASH_ONCE) {
+    decide_stash(t);
+    return;
+  }
   if (t->decided || t->snp_resp != t->snp_targets || t->owe_wdata) return;
   for (int i = 0; i < NUM_RN; i++)
     if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
@@ -1039,6 +1089,160 @@ static void decide_flow(txn_rec *t) {
     default:
       break;
   }
+}
+
+/* ------------------------------------------------------------------ */
+/* Stash */
+
+/* Target of a stash request: one of the requesters other than R, or -1 */
+static int stash_target(const pend_req *p) {
+  int tr = p->stash_valid ? rn_of(p->stash_nid) : -1;
+  return tr == p->rn ? -1 : tr;
+}
+
+/* Lookup write of a read by the target, which is what a stash writes */
+static void lookup_write_as(txn_rec *t, int who, int op) {
+  pend_req saved = t->req;
+  int flow = t->flow;
+  t->req.rn = who;
+  t->req.opcode = op;
+  t->req.excl = 0;
+  t->flow = 0;
+  lookup_write(t);
+  t->req = saved;
+  t->flow = flow;
+}
+
+static void stash_serialize(txn_rec *t) {
+  line_rec *L = t->L;
+  int op = t->req.opcode;
+  int r = t->req.rn;
+  int tr = stash_target(&t->req);
+  uint32_t P = L->sf_pres & ~(1u << r);
+
+  t->stash_t = tr;
+  t->stash_pull = -1;
+  t->stash_r_src = t->req.src;
+  t->stash_r_txn = t->req.txn;
+  t->old_state = L->sf_state;
+  t->old_owner = L->sf_owner;
+  t->old_pres = L->sf_pres;
+
+  if (op == REQ_WRITE_UNIQUE_FULL_STASH) {
+    t->owe_wdata = 1;
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+    if (tr < 0) {
+      t->flow = FLOW_WRITE_UNIQUE_FULL;
+      t->wr_snoops = P;
+      lookup_write(t);
+      return;
+    }
+    t->flow = FLOW_STASH_WRITE;
+    t->snp_op = SNP_MAKE_INVALID;
+    t->snp_targets = P | (1u << tr);
+    for (int i = 0; i < NUM_RN; i++)
+      if (t->snp_targets & (1u << i))
+        add_exp(t, X_SNP, i, i == tr ? SNP_MAKE_INVALID_STASH : SNP_MAKE_INVALID, 0, 0, 0, 0);
+    lookup_write_as(t, tr, REQ_READ_UNIQUE);
+    return;
+  }
+
+  /* StashOnce: nothing moves without a valid target or when the target is already recorded */
+  if (tr < 0 || (L->sf_state != SF_I && ((L->sf_pres >> tr) & 1))) {
+    t->flow = FLOW_STASH_ONCE;
+    add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+    t->decided = 1;
+    lookup_write(t);
+    return;
+  }
+  t->flow = FLOW_STASH_SNOOP;
+  t->snp_op = op == REQ_STASH_ONCE_SHARED ? SNP_STASH_SHARED : SNP_STASH_UNIQUE;
+  t->snp_targets = 1u << tr;
+  add_exp(t, X_SNP, tr, t->snp_op, 0, 0, 0, 0);
+  lookup_write_as(t, tr, op == REQ_STASH_ONCE_SHARED ? REQ_READ_SHARED : REQ_READ_UNIQUE);
+}
+
+/* The target pulled a StashOnce. The transaction becomes the read the target would have made,
+   judged against the entry as it was before the stash's lookup, on TxnID = the home ID. */
+static void stash_become_read(txn_rec *t) {
+  line_rec *L = t->L;
+  int tr = t->stash_t;
+  int kept_state = L->sf_state, kept_owner = L->sf_owner;
+  uint32_t kept_pres = L->sf_pres;
+
+  t->req.opcode = t->req.opcode == REQ_STASH_ONCE_SHARED ? REQ_READ_SHARED : REQ_READ_UNIQUE;
+  t->req.rn = tr;
+  t->req.src = g_base + tr;
+  t->req.txn = t->id;
+  t->req.excl = 0;
+  t->flow = 0;
+  t->stash_read = 1;
+  t->snp_op = t->snp_fwd = 0;
+  t->snp_targets = t->snp_sent = t->snp_resp = 0;
+  memset(t->resp_state, 0, sizeof(t->resp_state));
+  memset(t->resp_fwd_state, 0, sizeof(t->resp_fwd_state));
+  memset(t->resp_beats, 0, sizeof(t->resp_beats));
+  memset(t->resp_kind, 0, sizeof(t->resp_kind));
+  t->snp_mask = 0;
+  t->snp_dirty = 0;
+  t->decided = 0;
+
+  L->sf_state = t->old_state; L->sf_owner = t->old_owner; L->sf_pres = t->old_pres;
+  serialize(t);
+  if (L->sf_state != kept_state || L->sf_pres != kept_pres || (L->sf_state >= SF_O && L->sf_owner != kept_owner)) {
+    fprintf(stderr, "model: stash on ID %d wrote a lookup entry that differs from the read by its target\n", t->id);
+    abort();
+  }
+}
+
+static void decide_stash(txn_rec *t) {
+  int r = t->req.rn;
+  int tr = t->stash_t;
+  line_rec *L = t->L;
+  if (t->decided || t->flow == FLOW_STASH_ONCE || t->snp_resp != t->snp_targets || t->owe_wdata) return;
+  t->stash_pull = (t->pull_mask >> tr) & 1;
+
+  if (t->flow == FLOW_STASH_WRITE) {
+    /* Every other copy is gone, so R's full line is the coherent value */
+    t->decided = 1;
+    for (int b = 0; b < 64; b++)
+      if ((t->req_mask >> b) & 1) L->gold[b] = t->req_data[b];
+    if (t->stash_pull) {
+      t->r_resp = RESP_UD_PD;
+      t->r_from_mem = 0;
+      t->owe_compack = 1;
+      add_exp(t, X_CDATA, tr, DAT_COMP_DATA, RESP_UD_PD, RESPERR_OK, 0, 0);
+      add_exp(t, X_CDATA, tr, DAT_COMP_DATA, RESP_UD_PD, RESPERR_OK, 1, 0);
+    } else {
+      memcpy(t->wr_data, L->gold, 64);
+      t->wr_mask = t->req_mask;
+      t->comp_resp = RESP_I;
+      t->comp_err = RESPERR_OK;
+      t->comp_after_write = 1;
+      add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+    }
+    return;
+  }
+
+  add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+  if (t->stash_pull) stash_become_read(t);
+  else t->decided = 1;
+}
+
+/* Expected CompData of a stash at its target, asked when the last beat arrives */
+int cm_rn_stash_read(int r, int id, int *e_resp, int *e_err0, int *e_err1, svBitVecVal *e_d0, svBitVecVal *e_d1) {
+  txn_rec *t = (id >= 0 && id < NUM_REQ_ID) ? &g_txn[id] : 0;
+  if (!t || !t->active || !t->bound || t->stash_t != r || t->stash_pull != 1 ||
+      !(t->stash_read || t->flow == FLOW_STASH_WRITE))
+    return fail("requester %d took stash data on home ID %d, which delivers no stash to it", r, id);
+  *e_resp = t->r_resp;
+  *e_err0 = t->r_beat_err[0];
+  *e_err1 = t->r_beat_err[1];
+  const uint8_t *src_data = t->r_from_mem ? t->r_mem : t->L->gold;
+  bytes_to_bits(src_data, e_d0);
+  bytes_to_bits(src_data + 32, e_d1);
+  g_checks++;
+  return 0;
 }
 
 /* A snoop response or snoop data beat carried an error. The specification leaves R's
@@ -1198,7 +1402,7 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
          belongs to the oldest legal request waiting for the line. Reads keep binding on
          their data as before; the other classes bind here, which also checks the order. */
       pend_req *p = oldest_pend((uint64_t)line);
-      if (p && is_new_class(p->opcode) && bind_txn(t, p->src, p->txn)) return 1;
+      if (p && (is_new_class(p->opcode) || is_stash(p->opcode)) && bind_txn(t, p->src, p->txn)) return 1;
     }
   } else if (t->line != (uint64_t)line) {
     return fail("home ID %d snooped line 0x%llx while working on line 0x%llx", txn,
@@ -1357,7 +1561,8 @@ int cm_txrsp(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int
   if (r < 0) return fail("TXRSP opcode 0x%02x to node 0x%02x, which is not a requester", opcode, tgt);
   if (dbid >= NUM_REQ_ID) return fail("TXRSP opcode 0x%02x to requester %d carries DBID %d outside the request IDs", opcode, r, dbid);
   txn_rec *t = &g_txn[dbid];
-  if (!t->active || (t->bound && (t->req.src != tgt || t->req.txn != txn))) {
+  int stash_r = t->active && t->stash_read && t->stash_r_src == tgt && t->stash_r_txn == txn;
+  if (!t->active || (t->bound && !stash_r && (t->req.src != tgt || t->req.txn != txn))) {
     pend_req *p = find_pend(tgt, txn);
     if (!p) return fail("TXRSP opcode 0x%02x to node 0x%02x TxnID 0x%03x with no request waiting", opcode, tgt, txn);
     t = start_txn(dbid, p->line, &st);
@@ -1450,6 +1655,9 @@ int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int
   if (i < 0)
     return fail("CompData beat %d to requester %d on ID %d not expected (request %s, line 0x%llx)", data_id, r,
                 dbid, op_name(t->req.opcode), (unsigned long long)t->line);
+  if ((t->stash_read || t->flow == FLOW_STASH_WRITE) && txn != dbid)
+    return fail("stash CompData beat %d to requester %d on ID %d carries TxnID 0x%03x, expected the home ID", data_id,
+                r, dbid, txn);
   *e_opcode = DAT_COMP_DATA;
   *e_resp = t->exp[i].resp;
   *e_resp_err = t->exp[i].resp_err;
@@ -1511,6 +1719,8 @@ int cm_sub_dmt_error(int id, int data_id) {
 
 int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state, int dbid) {
   int r = rn_of(src);
+  int pull = g_next_pull;
+  g_next_pull = 0;
   if (txn == SINK_DBID) return 0;
   if (src == g_sn) {
     if (txn >= NUM_ID || !g_txn[txn].active) return 0;
@@ -1530,6 +1740,12 @@ int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
   if (r < 0 || txn >= NUM_ID) return 0;
   txn_rec *t = &g_txn[txn];
   if (!t->active) return 0;
+  if (opcode == RSP_SNP_RESP && pull) t->pull_mask |= 1u << r;
+  if (opcode == RSP_COMP_ACK && t->bound && t->flow == FLOW_STASH_WRITE && t->stash_t == r && t->owe_compack) {
+    t->owe_compack = 0;
+    add_exp(t, X_RSP, t->req.rn, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+    return try_complete(t);
+  }
   if (opcode == RSP_COMP_ACK) {
     if (t->bound && t->req.rn == r && t->owe_compack) {
       t->owe_compack = 0;
@@ -1595,6 +1811,8 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
     if (!t->bound || t->req.rn != r || !t->owe_wdata) return 0;
     uint32_t b32 = be[0];
     if (t->wdata_beats & (1 << data_id)) return fail("write data beat %d repeated on ID %d", data_id, txn);
+    if (resp_err != RESPERR_OK && t->flow == FLOW_STASH_WRITE)
+      return fail("bad write data on ID %d (WriteUniqueFullStash): the model predicts no outcome for it", txn);
     t->wdata_beats |= 1 << data_id;
     if (resp_err != RESPERR_OK) t->wdata_err = 1;
     for (int b = 0; b < 32; b++)

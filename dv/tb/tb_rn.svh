@@ -1,3 +1,5 @@
+localparam req_op_e STASH_OP[3] = '{REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE, REQ_WRITE_UNIQUE_FULL_STASH};
+
 // Requester with a seven-state cache
 class tb_rn;
   int idx;
@@ -60,6 +62,8 @@ class tb_rn;
     req_flit_t raw;
     int cycles;
     bit excl;
+    bit stash_valid;
+    node_t stash_nid;
   } cmd_t;
   cmd_t cmds[$];
   longint delay_until;
@@ -103,6 +107,30 @@ class tb_rn;
   longint cu_from_i;
   longint copyback_crossed;
 
+  // Stash target: pulls in flight by home ID, and the line each one fills
+  typedef struct packed {
+    line_t line;
+    logic [1:0] beats;
+    line_data_t data;
+    resp_e resp;
+    logic [1:0][1:0] beat_err;
+    node_t home;
+    qos_t qos;
+  } pull_t;
+  pull_t pulls[int];
+  int pull_line[line_t];
+
+  // Stash knobs: share of random actions on unheld lines that stash, share of stashes sent to
+  // a target that is not valid, and share of stash snoops declined when nothing forces it
+  int stash_percent = 0;
+  int stash_bad_target_percent = 10;
+  int stash_decline_percent = 0;
+  longint stash_pulled;
+  longint stash_declined;
+  longint stash_from_home;
+  longint stash_from_sub;
+  longint stash_from_peer;
+
   // Statistics
   longint done_count;
   longint done_part[NUM_PART];
@@ -128,6 +156,13 @@ class tb_rn;
     snoop_err_beats.delete();
     held.delete();
     issued.delete();
+    pulls.delete();
+    pull_line.delete();
+    stash_pulled = 0;
+    stash_declined = 0;
+    stash_from_home = 0;
+    stash_from_sub = 0;
+    stash_from_peer = 0;
     excl_pending = 0;
     excl_out = 0;
     excl_pass = 0;
@@ -147,7 +182,8 @@ class tb_rn;
   endfunction
 
   function bit idle();
-    return ot.size() == 0 && cmds.size() == 0 && held.size() == 0 && (!tr.enable || tr.budget == 0);
+    return ot.size() == 0 && cmds.size() == 0 && held.size() == 0 && pulls.size() == 0 &&
+           (!tr.enable || tr.budget == 0);
   endfunction
 
   function int state(line_t line);
@@ -199,18 +235,22 @@ class tb_rn;
   endfunction
 
   function void issue(req_op_e op, pa_t addr, int size, int cls, int part, bit excl = 0,
-                     logic [63:0] mask = '1);
+                     logic [63:0] mask = '1, bit stash_valid = 0, node_t stash_nid = '0);
     ot_t o;
     line_t line = pa_line(addr);
     o = '0;
     o.req = make_req(op, addr, size, cls, part);
     o.req.excl = excl;
+    o.req.stash_nid_valid = stash_valid;
+    o.req.stash_nid = stash_nid;
     o.phase = PH_SENT;
-    if (req_kind(op) == KIND_WRITE) begin
-      o.wmask = (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_NO_SNP_FULL) ? '1 : mask & size_window(addr, size);
+    if (req_kind(op) == KIND_WRITE || op == REQ_WRITE_UNIQUE_FULL_STASH) begin
+      o.wmask = (op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_FULL_STASH}) ? '1 :
+                mask & size_window(addr, size);
       o.wdata = {tb_rng::data256(), tb_rng::data256()};
     end
-    if (op inside {REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
+    if (op inside {REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                   REQ_WRITE_UNIQUE_FULL_STASH})
       `TB_ASSERT($sformatf("requester %0d sends %s for line %h holding no copy", idx, op.name(), line),
                  state(line) == ST_I)
     if (op == REQ_CLEAN_UNIQUE)
@@ -364,8 +404,12 @@ class tb_rn;
           pick_own--;
         end
       end
-      if (busy.exists(line)) return;
+      if (busy.exists(line) || pull_line.exists(line)) return;
       st = state(line);
+      if (stash_percent != 0 && st == ST_I && tb_rng::chance(stash_percent)) begin
+        random_stash(line, cls, part);
+        return;
+      end
       case (st)
         ST_I: begin
           w[0] = tr.w_read_no_snp;
@@ -494,10 +538,10 @@ class tb_rn;
     int st;
     case (c.kind)
       CMD_REQ: begin
-        if (busy.exists(c.line)) return;
+        if (busy.exists(c.line) || pull_line.exists(c.line)) return;
         if (out_per_class[c.cls] >= tr.max_per_class) return;
         if (!retry_room(c.cls)) return;
-        issue(c.op, c.addr, c.size, c.cls, c.part, c.excl, c.mask);
+        issue(c.op, c.addr, c.size, c.cls, c.part, c.excl, c.mask, c.stash_valid, c.stash_nid);
       end
       CMD_STORE: begin
         if (busy.exists(c.line)) return;
@@ -594,6 +638,32 @@ class tb_rn;
     cmds.push_back(c);
   endfunction
 
+  function void cmd_stash(req_op_e op, longint unsigned k, bit valid, node_t target, int cls = 0, int part = 0);
+    cmd_req(op, k, cls, part);
+    cmds[cmds.size()-1].stash_valid = valid;
+    cmds[cmds.size()-1].stash_nid = target;
+  endfunction
+
+  // One stash of a built class to a random other requester, now and then to a target that is
+  // not valid (StashNIDValid clear, a node that is not a requester, or ourselves)
+  function void random_stash(line_t line, int cls, int part);
+    req_op_e ops[$];
+    int target;
+    bit valid = 1;
+    node_t target_nid;
+    foreach (STASH_OP[i]) if (req_supported(STASH_OP[i])) ops.push_back(STASH_OP[i]);
+    if (ops.size() == 0) return;
+    do target = tb_rng::below(NUM_RN); while (target == idx);
+    target_nid = RN_BASE + node_t'(target);
+    if (tb_rng::chance(stash_bad_target_percent))
+      case (tb_rng::below(3))
+        0: valid = 0;
+        1: target_nid = HOME_NID;
+        default: target_nid = nid;
+      endcase
+    issue(ops[tb_rng::below(ops.size())], {line, 6'b0}, 6, cls, part, 0, '1, valid, target_nid);
+  endfunction
+
   // Home messages
   function void recv_rsp(rsp_flit_t f);
     int txn = int'(f.txn_id);
@@ -610,7 +680,9 @@ class tb_rn;
         retry_queue.push_back(txn);
       end
       RSP_DBID_RESP: begin
-        if (!ot.exists(txn) || (!ot[txn].raw && req_kind(ot[txn].req.opcode) != KIND_WRITE) || ot[txn].data_sent)
+        if (!ot.exists(txn) || ot[txn].data_sent ||
+            (!ot[txn].raw && req_kind(ot[txn].req.opcode) != KIND_WRITE &&
+             ot[txn].req.opcode != REQ_WRITE_UNIQUE_FULL_STASH))
           tb_ctx::fail($sformatf("requester %0d got DBIDResp for TxnID 0x%03h", idx, txn));
         if (ot[txn].raw) raw_write_data(txn, f);
         else write_data(txn, f);
@@ -742,7 +814,12 @@ class tb_rn;
         end
         send_ack(o.req.qos, f.dbid);
       end
-      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
+      REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
+        `TB_CHECK($sformatf("requester %0d %s Comp Resp", idx, o.req.opcode.name()), RESP_I, f.resp)
+        `TB_CHECK($sformatf("requester %0d %s Comp RespErr", idx, o.req.opcode.name()), RESPERR_OK, f.resp_err)
+      end
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+      REQ_WRITE_UNIQUE_FULL_STASH: begin
         `TB_ASSERT($sformatf("requester %0d Comp for %s TxnID 0x%03h after its data", idx, o.req.opcode.name(), txn),
                    o.data_sent)
         if (o.req.excl) begin
@@ -849,6 +926,13 @@ class tb_rn;
     int txn = int'(f.txn_id);
     if (f.opcode != DAT_COMP_DATA)
       tb_ctx::fail($sformatf("requester %0d got DAT opcode 0x%0h", idx, f.opcode));
+
+    // A pulled stash arrives on TxnID = DBID = the home ID. Our own read's CompData carries the
+    // ID of another transaction as its DBID, so the two never mix up.
+    if (pulls.exists(txn) && f.dbid == f.txn_id) begin
+      stash_data(f);
+      return;
+    end
     if (!ot.exists(txn))
       tb_ctx::fail($sformatf("requester %0d got CompData for TxnID 0x%03h with no request outstanding", idx, txn));
     if (f.data_id > 1 || ot[txn].beats[f.data_id])
@@ -867,6 +951,74 @@ class tb_rn;
       if (ot[txn].raw && req_kind(ot[txn].req.opcode) == KIND_ATOMIC) finish(txn);
       else read_done(txn);
     end
+  endfunction
+
+  // Stash snoop: pull unless a request of ours to the line is in flight or a copy would stay,
+  // and otherwise decline at the test's rate
+  function bit stash_answer(snp_flit_t f, int next);
+    line_t line = f.addr;
+    int id = int'(f.txn_id);
+    bit pull = !busy.exists(line) && next == ST_I && !tb_rng::chance(stash_decline_percent);
+    `TB_ASSERT($sformatf("requester %0d stash snoop on home ID %0d while a pull on that ID is in flight", idx, id),
+               !pulls.exists(id))
+    if (pull) begin
+      pull_t p = '0;
+      p.line = line;
+      p.qos = f.qos;
+      pulls[id] = p;
+      pull_line[line] = id;
+      stash_pulled++;
+    end else begin
+      stash_declined++;
+    end
+    return pull;
+  endfunction
+
+  // CompData of a pulled stash; the target takes the line and acknowledges on the home ID
+  function void stash_data(dat_flit_t f);
+    int id = int'(f.txn_id);
+    pull_t p = pulls[id];
+    int e_resp, e_err0, e_err1, next;
+    bit [255:0] d0, d1;
+    `TB_CHECK($sformatf("requester %0d stash CompData byte enables", idx), 32'hffffffff, f.be)
+    if (p.beats[f.data_id])
+      tb_ctx::fail($sformatf("requester %0d got stash CompData beat %0d twice on home ID %0d", idx, f.data_id, id));
+    if (p.beats == 2'b00) begin
+      p.resp = f.resp;
+      p.home = f.home_nid;
+      if (f.src_id == HOME_NID) stash_from_home++;
+      else if (f.src_id == SN_NID) stash_from_sub++;
+      else stash_from_peer++;
+    end else begin
+      `TB_CHECK($sformatf("requester %0d stash CompData Resp alike on both beats", idx), p.resp, f.resp)
+    end
+    p.beats[f.data_id] = 1'b1;
+    p.data[f.data_id*256+:256] = f.data;
+    p.beat_err[f.data_id] = f.resp_err;
+    pulls[id] = p;
+    if (p.beats != 2'b11) return;
+
+    `TB_CHECK($sformatf("requester %0d stash CompData HomeNID", idx), HOME_NID, p.home)
+    tb_ctx::model(cm_rn_stash_read(idx, id, e_resp, e_err0, e_err1, d0, d1));
+    `TB_CHECK($sformatf("requester %0d stash of line %h resp", idx, p.line), e_resp, p.resp)
+    `TB_CHECK($sformatf("requester %0d stash of line %h beat 0 resp_err", idx, p.line), e_err0, p.beat_err[0])
+    `TB_CHECK($sformatf("requester %0d stash of line %h beat 1 resp_err", idx, p.line), e_err1, p.beat_err[1])
+    if (e_err0 != RESPERR_DERR)
+      `TB_CHECK_DATA($sformatf("requester %0d stash of line %h data beat 0", idx, p.line), d0, p.data[255:0])
+    if (e_err1 != RESPERR_DERR)
+      `TB_CHECK_DATA($sformatf("requester %0d stash of line %h data beat 1", idx, p.line), d1, p.data[511:256])
+    `TB_ASSERT($sformatf("requester %0d holds no copy of line %h when its stash arrives", idx, p.line),
+               state(p.line) == ST_I)
+    case (p.resp)
+      RESP_SC: next = ST_SC;
+      RESP_UC: next = ST_UC;
+      RESP_UD_PD: next = ST_UD;
+      default: next = ST_I;
+    endcase
+    if (next != ST_I) set_state(p.line, next, p.data, '1);
+    send_ack(p.qos, txn_t'(id));
+    pulls.delete(id);
+    pull_line.delete(p.line);
   endfunction
 
   function void read_done(int txn);
@@ -930,6 +1082,7 @@ class tb_rn;
     resp_e fwd_state = RESP_I;
     bit forward = 0;
     int kind = 0;   // 0 SnpResp, 1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded
+    bit pull = 0;
     logic [1:0] bad = '0;
 
     // A copyback outstanding changes nothing in the answer; it is only counted
@@ -946,6 +1099,11 @@ class tb_rn;
 
     case (f.opcode)
       SNP_MAKE_INVALID: next = ST_I;
+      SNP_STASH_SHARED, SNP_STASH_UNIQUE, SNP_MAKE_INVALID_STASH: begin
+        if (f.opcode == SNP_MAKE_INVALID_STASH) next = ST_I;
+        else resp = st == ST_I ? RESP_I : (st inside {ST_SC, ST_SD}) ? RESP_SC : RESP_UC;
+        pull = stash_answer(f, next);
+      end
       SNP_UNIQUE, SNP_CLEAN_INVALID: begin
         next = ST_I;
         if (st == ST_UDP) begin kind = 3; resp = RESP_I_PD; end
@@ -1022,6 +1180,7 @@ class tb_rn;
       r.opcode = kind == 1 ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
       r.resp = resp;
       r.fwd_state = kind == 1 ? fwd_state : RESP_I;
+      r.data_pull = pull;
       r.resp_err = bad != 0 ? RESPERR_NDERR : RESPERR_OK;
       send_later(0, '0, r, snp_resp_delay);
     end else begin

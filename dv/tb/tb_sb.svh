@@ -167,10 +167,12 @@ class tb_sb;
     tb_ctx::model(cm_rxreq(int'(f.src_id), int'(f.txn_id), int'(f.opcode), int'(f.size), longint'(f.addr),
                            int'(f.qos), int'(f.part_id), int'(f.allow_retry), int'(f.pcrd_type),
                            int'(f.excl)));
+    cm_rxreq_stash(int'(f.src_id), int'(f.txn_id), int'(f.stash_nid_valid), int'(f.stash_nid));
   endfunction
 
   function void rx_rsp(rsp_flit_t f);
     if (tb_ctx::trace) $display("%0d RXRSP %s", tb_ctx::cycle, rsp_str(f));
+    cm_rxrsp_pull(int'(f.data_pull));
     tb_ctx::model(cm_rxrsp(int'(f.src_id), int'(f.txn_id), int'(f.opcode), int'(f.resp_err), int'(f.resp),
                            int'(f.fwd_state), int'(f.dbid)));
   endfunction

@@ -892,12 +892,14 @@ class tb_tests;
     mem_latency(20, 250, 5, 200);
     traffic_random(384, 60);
     mix_all_classes();
+    mix_stash();
     for (int r = 0; r < NUM_RN; r++) env.rn[r].tr.pcrd_return_percent = 5;
     wait_idle();
     env.traffic(0);
     // Lines of one filter set, more than its ways
     traffic_random(48, 25);
     mix_all_classes();
+    mix_stash();
     for (int r = 0; r < NUM_RN; r++) begin
       env.rn[r].tr.pool_base = 3 << 16;
       env.rn[r].tr.pool_stride = SF_SETS;
@@ -905,6 +907,7 @@ class tb_tests;
     wait_idle();
     env.traffic(0);
     print_mix();
+    print_stash();
   endtask
 
   // A read must not overtake a writeback's memory write held back by TXDAT credits
@@ -1311,6 +1314,7 @@ class tb_tests;
 
   `include "tb_tests_flows.svh"
   `include "tb_tests_mem.svh"
+  `include "tb_tests_stash.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1364,6 +1368,11 @@ class tb_tests;
       "binv_throttle": t_binv_throttle();
       "mem_error_resp": t_mem_error_resp();
       "monitors": t_monitors();
+      "stash_decline_all_classes_retrying": t_stash_decline_all_classes_retrying();
+      "stash_pull_filter_miss": t_stash_pull_filter_miss();
+      "stash_to_holder": t_stash_to_holder();
+      "stash_race_target_request": t_stash_race_target_request();
+      "stash_fields": t_stash_fields();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
