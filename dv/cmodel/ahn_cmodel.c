@@ -775,6 +775,8 @@ static void final_update(txn_rec *t) {
   if (t->flow == FLOW_STASH_SNOOP) {
     /* a decline narrows the lookup write back to the old entry */
     L->sf_state = t->old_state; L->sf_owner = t->old_owner; L->sf_pres = t->old_pres;
+  } else if (t->flow == FLOW_STASH_WRITE && t->wdata_err) {
+    L->sf_state = t->old_state; L->sf_owner = t->old_owner; L->sf_pres = t->old_pres;
   } else if (t->flow == FLOW_STASH_WRITE) {
     if (t->stash_pull) { L->sf_state = SF_U; L->sf_owner = t->stash_t; L->sf_pres = 1u << t->stash_t; }
     else L->sf_state = SF_I;
@@ -1138,11 +1140,7 @@ static void stash_serialize(txn_rec *t) {
       return;
     }
     t->flow = FLOW_STASH_WRITE;
-    t->snp_op = SNP_MAKE_INVALID;
-    t->snp_targets = P | (1u << tr);
-    for (int i = 0; i < NUM_RN; i++)
-      if (t->snp_targets & (1u << i))
-        add_exp(t, X_SNP, i, i == tr ? SNP_MAKE_INVALID_STASH : SNP_MAKE_INVALID, 0, 0, 0, 0);
+    t->wr_snoops = P | (1u << tr);
     lookup_write_as(t, tr, REQ_READ_UNIQUE);
     return;
   }
@@ -1160,6 +1158,16 @@ static void stash_serialize(txn_rec *t) {
   t->snp_targets = 1u << tr;
   add_exp(t, X_SNP, tr, t->snp_op, 0, 0, 0, 0);
   lookup_write_as(t, tr, op == REQ_STASH_ONCE_SHARED ? REQ_READ_SHARED : REQ_READ_UNIQUE);
+}
+
+/* R's data is in without an error: SnpMakeInvalidStash to T, whether or not it is recorded,
+   and SnpMakeInvalid to the rest of P */
+static void stash_write_snoops(txn_rec *t) {
+  t->snp_op = SNP_MAKE_INVALID;
+  t->snp_targets = t->wr_snoops;
+  for (int i = 0; i < NUM_RN; i++)
+    if (t->snp_targets & (1u << i))
+      add_exp(t, X_SNP, i, i == t->stash_t ? SNP_MAKE_INVALID_STASH : SNP_MAKE_INVALID, 0, 0, 0, 0);
 }
 
 /* The target pulled a StashOnce. The transaction becomes the read the target would have made,
@@ -1200,6 +1208,13 @@ static void decide_stash(txn_rec *t) {
   int tr = t->stash_t;
   line_rec *L = t->L;
   if (t->decided || t->flow == FLOW_STASH_ONCE || t->snp_resp != t->snp_targets || t->owe_wdata) return;
+
+  /* Bad write data: no snoop, nothing written, and the entry goes back as it was */
+  if (t->flow == FLOW_STASH_WRITE && t->wdata_err) {
+    t->decided = 1;
+    add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_NDERR, 0, 0);
+    return;
+  }
   t->stash_pull = (t->pull_mask >> tr) & 1;
 
   if (t->flow == FLOW_STASH_WRITE) {
@@ -1811,8 +1826,6 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
     if (!t->bound || t->req.rn != r || !t->owe_wdata) return 0;
     uint32_t b32 = be[0];
     if (t->wdata_beats & (1 << data_id)) return fail("write data beat %d repeated on ID %d", data_id, txn);
-    if (resp_err != RESPERR_OK && t->flow == FLOW_STASH_WRITE)
-      return fail("bad write data on ID %d (WriteUniqueFullStash): the model predicts no outcome for it", txn);
     t->wdata_beats |= 1 << data_id;
     if (resp_err != RESPERR_OK) t->wdata_err = 1;
     for (int b = 0; b < 32; b++)
@@ -1824,6 +1837,7 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       t->owe_wdata = 0;
       if (!t->wdata_err && (t->flow == FLOW_WRITE_UNIQUE_FULL || t->flow == FLOW_WRITE_UNIQUE_PTL))
         snoop_set(t, t->wr_snoops, t->flow == FLOW_WRITE_UNIQUE_FULL ? SNP_MAKE_INVALID : SNP_UNIQUE);
+      if (!t->wdata_err && t->flow == FLOW_STASH_WRITE) stash_write_snoops(t);
       decide_flow(t);
     }
     return try_complete(t);
