@@ -468,6 +468,9 @@ package ahn_pkg;
       REQ_WRITE_BACK_FULL,
       REQ_WRITE_NO_SNP_PTL,
       REQ_WRITE_NO_SNP_FULL,
+      REQ_WRITE_UNIQUE_FULL_STASH,
+      REQ_STASH_ONCE_UNIQUE,
+      REQ_STASH_ONCE_SHARED,
       REQ_PCRD_RETURN:
         req_supported = 1'b1;
       default:
