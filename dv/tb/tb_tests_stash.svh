@@ -127,9 +127,14 @@
       probe_unique(k, 2, '{T});
       k++;
     end
-    for (int c = 0; c < NUM_CLASS; c++)
-      $display("FIGURE stash_decline_all_classes_retrying %s class %0d: %0d retries, worst wait %0d grants",
-               tb_ctx::variant, c, env.sb.retries[c], cm_starvation_worst(c));
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      $display("FIGURE stash_decline_all_classes_retrying %s class %0d: %0d retries, worst wait %0d grants (target 64)",
+               tb_ctx::variant, c, env.sb.retries[c], tb_retry_check::worst_admissible[c]);
+      `TB_CHECK($sformatf("class %0d worst wait agrees with the reference model", c), cm_starvation_worst(c),
+                tb_retry_check::worst_admissible[c])
+      `TB_ASSERT($sformatf("class %0d worst wait of %0d grants is within 64", c, tb_retry_check::worst_admissible[c]),
+                 tb_retry_check::worst_admissible[c] <= 64)
+    end
     env.rn[T].snp_resp_delay = 0;
   endtask
 
