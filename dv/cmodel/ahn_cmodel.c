@@ -173,6 +173,7 @@ typedef struct txn_rec {
   int old_state, old_owner;
   uint32_t old_pres;
   uint32_t pull_mask;     /* DataPull of each snoop response */
+  int stash_err;          /* the target's answer carried an error */
 } txn_rec;
 
 /* Model state */
@@ -1222,24 +1223,28 @@ static void decide_stash(txn_rec *t) {
     t->decided = 1;
     for (int b = 0; b < 64; b++)
       if ((t->req_mask >> b) & 1) L->gold[b] = t->req_data[b];
+    t->comp_resp = RESP_I;
+    t->comp_err = t->stash_err ? RESPERR_NDERR : RESPERR_OK;
     if (t->stash_pull) {
       t->r_resp = RESP_UD_PD;
       t->r_from_mem = 0;
       t->owe_compack = 1;
       add_exp(t, X_CDATA, tr, DAT_COMP_DATA, RESP_UD_PD, RESPERR_OK, 0, 0);
       add_exp(t, X_CDATA, tr, DAT_COMP_DATA, RESP_UD_PD, RESPERR_OK, 1, 0);
+    } else if (t->stash_err) {
+      /* as WriteUniqueFull after a snoop error: nothing is written and every copy is gone */
+      memcpy(L->gold, L->mem, 64);
+      add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_NDERR, 0, 0);
     } else {
       memcpy(t->wr_data, L->gold, 64);
       t->wr_mask = t->req_mask;
-      t->comp_resp = RESP_I;
-      t->comp_err = RESPERR_OK;
       t->comp_after_write = 1;
       add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
     }
     return;
   }
 
-  add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+  add_exp(t, X_RSP, r, RSP_COMP, RESP_I, t->stash_err ? RESPERR_NDERR : RESPERR_OK, 0, 0);
   if (t->stash_pull) stash_become_read(t);
   else t->decided = 1;
 }
@@ -1264,6 +1269,12 @@ int cm_rn_stash_read(int r, int id, int *e_resp, int *e_err0, int *e_err1, svBit
    response open where R would be served by DMT or from a full snooped line, so those
    cases stop the run rather than pass unpredicted. */
 static int snoop_error(txn_rec *t, int r, int kind) {
+  /* The target's answer to a stash snoop: logged, its DataPull honoured, and R's response NDERR */
+  if (!t->binv && t->flow >= FLOW_STASH_SNOOP && r == t->stash_t && !t->stash_err) {
+    log_error(ERR_SNOOP, 2, g_base + r, t->line << 6, t->id);
+    t->stash_err = 1;
+    return 0;
+  }
   if (!t->binv && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
     return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
                 r, t->id, op_name(t->req.opcode), kind);
@@ -1758,7 +1769,7 @@ int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
   if (opcode == RSP_SNP_RESP && pull) t->pull_mask |= 1u << r;
   if (opcode == RSP_COMP_ACK && t->bound && t->flow == FLOW_STASH_WRITE && t->stash_t == r && t->owe_compack) {
     t->owe_compack = 0;
-    add_exp(t, X_RSP, t->req.rn, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
+    add_exp(t, X_RSP, t->req.rn, RSP_COMP, RESP_I, t->comp_err, 0, 0);
     return try_complete(t);
   }
   if (opcode == RSP_COMP_ACK) {

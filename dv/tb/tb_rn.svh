@@ -816,7 +816,6 @@ class tb_rn;
       end
       REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
         `TB_CHECK($sformatf("requester %0d %s Comp Resp", idx, o.req.opcode.name()), RESP_I, f.resp)
-        `TB_CHECK($sformatf("requester %0d %s Comp RespErr", idx, o.req.opcode.name()), RESPERR_OK, f.resp_err)
       end
       REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
       REQ_WRITE_UNIQUE_FULL_STASH: begin
