@@ -129,11 +129,6 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid | found by reasoning about the debt hold of the lookups; the wait is bounded by the debt (at most 256 lines) at the debtor's maximum rate, which at 1/1024 lines per cycle is up to about 262,000 cycles, and no test measures it |
 | Memory CompData in MESH is not checked for its source node | the data buffer checks only write data for its source |
-<<<<<<< HEAD
-| A memory port error that meets a held error of the same kind is not logged | each port holds one event per kind while another is logged; the held event sets the same status bit, but OVERFLOW may stay clear |
-=======
-| The filter logs the set and way of an ECC error but not the tag bits of the line address | found by the error-source audit against the Errors section, not yet changed |
->>>>>>> mem-fix
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | Mutants M23, M37 and M45 survive | M23 and M45 make a loop run one step past its array, an out-of-range access that SystemVerilog ignores; their eqy runs (`bash dv/mutants/prove.sh <id>`) were stopped undecided after 30 and 20 minutes. M37 changes a reset value that is rewritten before it is read; not proved. M13, M21, M41 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Mutant M41 is counted as killed by `atomic` | the kill comes only from Verilator letting an out-of-range write corrupt a neighbouring variable; eqy proves the mutant equivalent |
