@@ -1511,12 +1511,43 @@ failed compare writes nothing, and the line goes to memory as it was. The
 operand never enters the buffer line and never sets the requester byte mask,
 so it cannot overwrite the value it operates on.
 
-The ALU also writes nothing when the line is bad after a home read error
-(see Errors) or when either beat of the operand carried RespErr DERR or
-NDERR. AtomicLoad, AtomicSwap and AtomicCompare then get CompData_I of zeros
-with BE on the target bytes, carrying DERR for a bad line and NDERR for a
-bad operand (DERR when both are bad). The Comp of an AtomicStore carries
-NDERR in either case.
+The messages follow each other in this order:
+
+1. The lookup sends DBIDResp (RespErr OK) and, where there is anyone to
+   snoop, the SnpUnique snoops at once, without waiting for the operand.
+   SnoopMe adds R to the targets whatever the filter records, and a
+   broadcast lookup then snoops all 32 requesters. With nobody to snoop,
+   the home read is issued at the lookup as well.
+2. Once every snoop response is in, a snooped line that is full and
+   carries no error is used as it is. Otherwise the home reads the line,
+   and the memory bytes fill what the snoop did not return.
+3. The ALU runs once the operand, the snoop responses and any home read
+   are all in.
+4. After the ALU, AtomicLoad, AtomicSwap and AtomicCompare get their
+   CompData at once, beside the memory write. AtomicStore gets its Comp
+   after the memory write's Comp, or at once when nothing is written.
+5. The update to I is sent after the snoop responses, or at the lookup
+   when there is nobody to snoop and the filter records the line (R
+   alone, with SnoopMe clear).
+
+A good line is always written to memory in full (WriteNoSnpFull), also
+after a failed compare or a bad operand, because a snoop may have moved
+dirty data into it.
+
+The ALU also writes nothing when the line is bad or when either beat of the
+operand carried RespErr DERR or NDERR. The line is bad after a home read
+error or after a snoop response or snoop data with an error. AtomicLoad,
+AtomicSwap and AtomicCompare then get CompData_I of zeros with BE on the
+target bytes, carrying DERR for a bad line and NDERR for a bad operand
+(DERR when both are bad). The Comp of an AtomicStore carries NDERR in
+either case, and also when its memory write returns an error. The memory
+write of a bad line follows the Errors section. After a home read error
+only the snooped dirty bytes are written (WriteNoSnpPtl, nothing if the
+snoop returned no dirty data), and after a snoop error nothing is written.
+A memory write error after the CompData has been sent is only logged.
+
+Operand beats are checked like write data (source, DataID and repeats),
+and a beat that fails is dropped and logged as ERR_UNEXPECTED_DAT.
 
 Atomics expect no CompAck. The ID retires after the response, the memory
 write Comp, every snoop response and the update. A requester that holds the
