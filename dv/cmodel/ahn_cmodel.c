@@ -78,7 +78,7 @@ typedef struct line_rec {
 /* A request that reached the home and is not serialized yet */
 typedef struct pend_req {
   int used;
-  int rn, src, txn, opcode, size, qos, part, allow_retry, excl;
+  int rn, src, txn, opcode, size, qos, part, allow_retry, excl, snoop_me;
   uint64_t addr, line;
   long seq;
   int error;      /* malformed: expect an error response */
@@ -97,7 +97,7 @@ typedef struct exp_msg {
 /* Flows of the request classes other than reads and copybacks */
 enum { FLOW_OTHER, FLOW_CLEAN_UNIQUE, FLOW_CLEAN_UNIQUE_FAIL, FLOW_MAKE_UNIQUE, FLOW_CLEAN_SHARED,
        FLOW_CLEAN_INVALID, FLOW_MAKE_INVALID, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE_FULL,
-       FLOW_WRITE_UNIQUE_PTL };
+       FLOW_WRITE_UNIQUE_PTL, FLOW_ATOMIC };
 
 /* Recorded event of a transaction seen before its requester was known */
 enum { EV_SNP, EV_RSP, EV_DAT, EV_HREAD, EV_SUBDAT };
@@ -155,6 +155,10 @@ typedef struct txn_rec {
   int wr_ptl;             /* a union of two partial masks that covers the line goes as a partial write */
   uint32_t wr_snoops;     /* a WriteUnique snoops only once R's data is in */
   int wdata_err;
+  int atom_line_asked;    /* snoop responses in: the line is complete, or a home read was asked for */
+  int atom_line_ready;
+  uint64_t atom_target;   /* target bytes of an atomic and the old value it returns */
+  uint8_t atom_old[64];
   uint8_t sent_gold[NUM_RN][64];   /* coherent value when a requester sent its snoop or copyback data */
   uint32_t sent_valid;
   rec_ev rec[MAX_REC];
@@ -184,6 +188,9 @@ static long g_retry_overflow;
 /* Flows of this release, set by the testbench; reads, copybacks, Evict and PCrdReturn by default */
 static int g_built[128];
 static int g_built_set;
+
+/* SnoopMe of each requester's atomics, noted by the requester when it sends one */
+static uint8_t g_snoop_me[NUM_RN][4096];
 
 /* Exclusive monitor of each requester */
 static int g_mon_valid[NUM_RN];
@@ -296,6 +303,7 @@ static int is_write_shape(int op) {
          op == REQ_WRITE_UNIQUE_FULL_STASH || (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE);
 }
 static int atomic_with_data(int op) { return op > REQ_ATOMIC_STORE_LAST && op <= REQ_ATOMIC_COMPARE; }
+static int is_atomic(int op) { return op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE; }
 static int known_opcode(int op) {
   switch (op) {
     case REQ_PCRD_RETURN: case REQ_READ_SHARED: case REQ_READ_CLEAN: case REQ_READ_ONCE:
@@ -317,7 +325,7 @@ static int supported_opcode(int op) {
 static int is_new_class(int op) {
   return op == REQ_CLEAN_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_CLEAN_SHARED || op == REQ_CLEAN_INVALID ||
          op == REQ_MAKE_INVALID || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
-         op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL;
+         op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL || is_atomic(op);
 }
 
 /* Size and alignment rules of the request shapes */
@@ -355,7 +363,14 @@ static const char *op_name(int op) {
     case REQ_WRITE_NO_SNP_PTL: return "WriteNoSnpPtl";
     case REQ_WRITE_UNIQUE_FULL: return "WriteUniqueFull";
     case REQ_WRITE_UNIQUE_PTL: return "WriteUniquePtl";
-    default: snprintf(buf, sizeof(buf), "op%02x", op); return buf;
+    case REQ_ATOMIC_SWAP: return "AtomicSwap";
+    case REQ_ATOMIC_COMPARE: return "AtomicCompare";
+    default:
+      if (is_atomic(op)) {
+        static const char *alu[] = {"ADD", "CLR", "EOR", "SET", "SMAX", "SMIN", "UMAX", "UMIN"};
+        snprintf(buf, sizeof(buf), "Atomic%s%s", op <= REQ_ATOMIC_STORE_LAST ? "Store" : "Load", alu[op & 7]);
+        return buf;
+      } snprintf(buf, sizeof(buf), "op%02x", op); return buf;
   }
 }
 
@@ -382,6 +397,7 @@ long long cm_monitor(int r) { return g_mon_valid[r & 31] ? (long long)g_mon_line
 
 void cm_reset(void) {
   free_lines();
+  memset(g_snoop_me, 0, sizeof(g_snoop_me));
   memset(g_mon_valid, 0, sizeof(g_mon_valid));
   memset(g_pend, 0, sizeof(g_pend));
   memset(g_txn, 0, sizeof(g_txn));
@@ -478,6 +494,7 @@ int cm_rxreq(int src, int txn, int opcode, int size, long long addr, int qos, in
   p->part = part;
   p->allow_retry = allow_retry;
   p->excl = excl;
+  p->snoop_me = (r >= 0 && is_atomic(opcode)) ? g_snoop_me[r][txn & 0xfff] : 0;
   p->addr = (uint64_t)addr;
   p->line = (uint64_t)addr >> 6;
   p->seq = g_seq++;
@@ -720,6 +737,13 @@ static void serialize(txn_rec *t) {
     t->owe_wdata = 1;
     t->wr_snoops = P;
     add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+  } else if (is_atomic(op)) {
+    /* SnoopMe adds R whatever the filter records */
+    uint32_t me = t->req.snoop_me ? 1u << r : 0;
+    t->flow = FLOW_ATOMIC;
+    t->owe_wdata = 1;
+    add_exp(t, X_RSP, r, RSP_DBID_RESP, -1, RESPERR_OK, 0, 0);
+    snoop_set(t, P | me, SNP_UNIQUE);
   }
   lookup_write(t);
   if (t->flow) decide_flow(t);
@@ -750,6 +774,8 @@ static void final_update(txn_rec *t) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
   } else if (t->flow == FLOW_CLEAN_SHARED) {
     if (t->q >= 0 && L->sf_state == SF_O) L->sf_state = SF_S;
+  } else if (t->flow == FLOW_ATOMIC) {
+    L->sf_state = SF_I;
   } else if (t->flow == FLOW_CLEAN_INVALID || t->flow == FLOW_MAKE_INVALID || t->flow == FLOW_WRITE_UNIQUE_FULL ||
              t->flow == FLOW_WRITE_UNIQUE_PTL) {
     /* bad write data leaves every other copy, so the entry stays unless nothing needed a snoop */
@@ -880,6 +906,12 @@ static int bind_txn(txn_rec *t, int src, int txn) {
   if (p->line != t->line)
     return fail("home ID %d works on line 0x%llx for node 0x%02x TxnID 0x%03x, whose request is for line 0x%llx",
                 t->id, (unsigned long long)t->line, src, txn, (unsigned long long)p->line);
+  /* Requests of one line run in arrival order. Checked where an atomic is involved, where a
+     retried head always has its RetryAck out before a later request is accepted. */
+  pend_req *o = oldest_pend(p->line);
+  if (o && o != p && (is_atomic(p->opcode) || is_atomic(o->opcode)))
+    return fail("home ID %d serves %s from node 0x%02x TxnID 0x%03x on line 0x%llx ahead of the older %s from node 0x%02x TxnID 0x%03x",
+                t->id, op_name(p->opcode), src, txn, (unsigned long long)p->line, op_name(o->opcode), o->src, o->txn);
   t->req = *p;
   p->used = 0;
   t->bound = 1;
@@ -984,9 +1016,15 @@ static void decide_binv(txn_rec *t) {
 /* The rest of a dataless request or write, once its snoop responses and write data are in.
    Dirty snooped data is written to memory before R's Comp. A write lays R's bytes over the
    coherent line, which then goes to memory with the union of R's and the snooped bytes. */
+static void atomic_step(txn_rec *t);
+
 static void decide_flow(txn_rec *t) {
   int r = t->req.rn;
   line_rec *L = t->L;
+  if (t->flow == FLOW_ATOMIC) {
+    atomic_step(t);
+    return;
+  }
   if (t->decided || t->snp_resp != t->snp_targets || t->owe_wdata) return;
   for (int i = 0; i < NUM_RN; i++)
     if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
@@ -1041,11 +1079,102 @@ static void decide_flow(txn_rec *t) {
   }
 }
 
+/* Far atomics. The ALU works on the coherent value once every snoop has been answered, which
+   is when no copy is left that could still change it. */
+static uint64_t le_get(const uint8_t *p, int n) {
+  uint64_t v = 0;
+  for (int i = n - 1; i >= 0; i--) v = (v << 8) | p[i];
+  return v;
+}
+
+static int64_t sign_extend(uint64_t v, int n) {
+  int shift = 64 - 8 * n;
+  return (int64_t)(v << shift) >> shift;
+}
+
+static uint64_t atomic_alu(int alu, uint64_t mem, uint64_t opnd, int n) {
+  uint64_t width = n == 8 ? ~0ULL : (1ULL << (8 * n)) - 1;
+  switch (alu) {
+    case 0: return (mem + opnd) & width;
+    case 1: return mem & ~opnd;
+    case 2: return mem ^ opnd;
+    case 3: return mem | opnd;
+    case 4: return sign_extend(mem, n) > sign_extend(opnd, n) ? mem : opnd;
+    case 5: return sign_extend(mem, n) < sign_extend(opnd, n) ? mem : opnd;
+    case 6: return mem > opnd ? mem : opnd;
+    default: return mem < opnd ? mem : opnd;
+  }
+}
+
+static void atomic_apply(txn_rec *t) {
+  line_rec *L = t->L;
+  int op = t->req.opcode;
+  int bytes = 1 << t->req.size;
+  int off = (int)(t->req.addr & 63);
+  int target = op == REQ_ATOMIC_COMPARE ? bytes / 2 : bytes;
+  int line_err = t->hread_err;
+  int opnd_err = t->wdata_err;
+  int apply = !line_err && !opnd_err;
+  int err = line_err ? RESPERR_DERR : opnd_err ? RESPERR_NDERR : RESPERR_OK;
+  uint8_t opnd[64], value[32];
+
+  /* operand bytes whose BE was clear count as zero */
+  for (int b = 0; b < 64; b++) opnd[b] = ((t->req_mask >> b) & 1) ? t->req_data[b] : 0;
+  if (op == REQ_ATOMIC_COMPARE) {
+    memcpy(value, opnd + off + target, target);
+    if (memcmp(L->gold + off, opnd + off, target) != 0) apply = 0;
+  } else if (op == REQ_ATOMIC_SWAP) {
+    memcpy(value, opnd + off, target);
+  } else {
+    uint64_t v = atomic_alu(op & 7, le_get(L->gold + off, target), le_get(opnd + off, target), target);
+    for (int i = 0; i < target; i++) value[i] = (uint8_t)(v >> (8 * i));
+  }
+
+  memset(t->atom_old, 0, 64);
+  t->atom_target = (target == 64 ? FULL_MASK : ((1ULL << target) - 1)) << off;
+  if (!line_err && !opnd_err) memcpy(t->atom_old + off, L->gold + off, target);
+  if (apply) memcpy(L->gold + off, value, target);
+
+  /* after a home read error only the snooped dirty bytes are known good */
+  memcpy(t->wr_data, L->gold, 64);
+  t->wr_mask = !line_err ? FULL_MASK : t->snp_dirty ? t->snp_mask : 0;
+  t->comp_resp = RESP_I;
+  t->comp_err = err == RESPERR_OK ? RESPERR_OK : RESPERR_NDERR;
+  if (op <= REQ_ATOMIC_STORE_LAST) {
+    if (t->wr_mask) t->comp_after_write = 1;
+    else add_exp(t, X_RSP, t->req.rn, RSP_COMP, RESP_I, t->comp_err, 0, 0);
+  } else {
+    add_exp(t, X_CDATA, t->req.rn, DAT_COMP_DATA, RESP_I, err, 0, 0);
+    add_exp(t, X_CDATA, t->req.rn, DAT_COMP_DATA, RESP_I, err, 1, 0);
+  }
+  if (t->wr_mask) add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+}
+
+static void atomic_step(txn_rec *t) {
+  if (t->decided) return;
+  if (!t->atom_line_asked) {
+    if (t->snp_resp != t->snp_targets) return;
+    for (int i = 0; i < NUM_RN; i++)
+      if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
+    t->atom_line_asked = 1;
+    if (t->snp_mask == FULL_MASK) {
+      t->atom_line_ready = 1;
+    } else {
+      t->after_hread = 3;
+      add_exp(t, X_HREAD, -1, 0, 0, 0, 0, 0);
+    }
+  }
+  if (!t->atom_line_ready || t->owe_wdata) return;
+  t->decided = 1;
+  atomic_apply(t);
+  g_checks++;
+}
+
 /* A snoop response or snoop data beat carried an error. The specification leaves R's
    response open where R would be served by DMT or from a full snooped line, so those
    cases stop the run rather than pass unpredicted. */
 static int snoop_error(txn_rec *t, int r, int kind) {
-  if (!t->binv && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
+  if (!t->binv && (t->req.opcode == REQ_READ_UNIQUE || t->flow == FLOW_ATOMIC || kind == 1 || kind == 3 || kind == 5))
     return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
                 r, t->id, op_name(t->req.opcode), kind);
   if (!t->snp_err) log_error(ERR_SNOOP, -1, -1, t->line << 6, -1);
@@ -1219,11 +1348,16 @@ int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int r
   txn_rec *t = &g_txn[txn];
   if (opcode == REQ_READ_NO_SNP) {
     if (!t->active) {
-      if (return_nid == g_home)
+      pend_req *p = oldest_pend(line);
+      if (return_nid == g_home && !(p && is_atomic(p->opcode)))
         return fail("home read to the buffer on ID %d with no transaction in progress", txn);
       t = start_txn(txn, line, &st);
       if (!t) return st;
-      if (bind_txn(t, return_nid, return_txn)) return 1;
+      if (return_nid == g_home) {
+        if (bind_txn(t, p->src, p->txn)) return 1;
+      } else if (bind_txn(t, return_nid, return_txn)) {
+        return 1;
+      }
     } else if (!t->bound) {
       if (return_nid == g_home) {
         if (t->line != line)
@@ -1453,6 +1587,15 @@ int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int
   *e_opcode = DAT_COMP_DATA;
   *e_resp = t->exp[i].resp;
   *e_resp_err = t->exp[i].resp_err;
+  if (t->flow == FLOW_ATOMIC) {
+    /* old target bytes at their lanes, zero elsewhere, and zero after an error */
+    e_be[0] = (uint32_t)(t->atom_target >> (32 * data_id));
+    memcpy(ed, t->atom_old + 32 * data_id, 32);
+    bytes_to_bits(ed, e_data);
+    del_exp(t, i);
+    g_checks++;
+    return try_complete(t);
+  }
   e_be[0] = 0xffffffffu;
   /* a DERR beat carries data that must not be used, so its bytes are not compared */
   if (t->exp[i].resp_err != RESPERR_DERR) memcpy(ed, (t->r_from_mem ? t->r_mem : t->L->gold) + 32 * data_id, 32);
@@ -1474,6 +1617,12 @@ static int sub_data(txn_rec *t, int data_id, int resp_err) {
     if (!t->hread_err) log_error(ERR_MEM_READ, -1, -1, t->line << 6, -1);
     else if (g_log_valid && g_log_overflow == 0) g_log_overflow = -1;
     t->hread_err = 1;
+  }
+  if (t->hread_beats == 3 && t->flow == FLOW_ATOMIC) {
+    t->owe_hread = 0;
+    t->atom_line_ready = 1;
+    atomic_step(t);
+    return 0;
   }
   if (t->hread_beats == 3) {
     int rr = t->req.rn;
@@ -1764,6 +1913,12 @@ int cm_rn_store(int r, long long line, const svBitVecVal *d0, const svBitVecVal 
   bits_to_bytes(d1, b + 32);
   for (int i = 0; i < 64; i++)
     if (((uint64_t)mask >> i) & 1) L->gold[i] = b[i];
+  return 0;
+}
+
+/* A requester sends an atomic; the flit's SnoopMe goes with its TxnID */
+int cm_rn_snoop_me(int r, int txn, int snoop_me) {
+  g_snoop_me[r & 31][txn & 0xfff] = snoop_me != 0;
   return 0;
 }
 

@@ -1,3 +1,6 @@
+// The requester tells the reference model the SnoopMe bit of each atomic it sends
+import "DPI-C" function int cm_rn_snoop_me(int rn, int txn, int snoop_me);
+
 // Requester with a seven-state cache
 class tb_rn;
   int idx;
@@ -31,6 +34,8 @@ class tb_rn;
     logic [63:0] wmask;
     line_data_t wdata;
     bit data_sent;
+    logic [1:0] operand_err;
+    resperr_e operand_code;
   } ot_t;
   ot_t ot[int];
   int busy[line_t];
@@ -60,6 +65,8 @@ class tb_rn;
     req_flit_t raw;
     int cycles;
     bit excl;
+    line_data_t data;
+    bit use_data;
   } cmd_t;
   cmd_t cmds[$];
   longint delay_until;
@@ -79,6 +86,19 @@ class tb_rn;
 
   // DERR on beat 0 of the next write's data
   bit wr_data_err = 0;
+
+  // Errors on the operand beats of the next atomic, and the RespErr they carry
+  logic [1:0] operand_err_beats = '0;
+  resperr_e operand_err_code = RESPERR_DERR;
+
+  // Atomic results: the old value of every load, swap and compare (target bytes from bit 0)
+  // and the RespErr of the last completion
+  logic [127:0] atomic_old[$];
+  resperr_e last_atomic_err;
+  longint atomics_done;
+
+  // Cycle in which the latest request was sent
+  longint last_issue_cycle;
   typedef struct {
     longint t;
     bit is_dat;
@@ -130,6 +150,9 @@ class tb_rn;
     issued.delete();
     excl_pending = 0;
     excl_out = 0;
+    operand_err_beats = '0;
+    atomic_old.delete();
+    atomics_done = 0;
     excl_pass = 0;
     excl_fail = 0;
     break_retry_rule = 0;
@@ -199,7 +222,7 @@ class tb_rn;
   endfunction
 
   function void issue(req_op_e op, pa_t addr, int size, int cls, int part, bit excl = 0,
-                     logic [63:0] mask = '1);
+                     logic [63:0] mask = '1, line_data_t data = '0, bit use_data = 0);
     ot_t o;
     line_t line = pa_line(addr);
     o = '0;
@@ -209,6 +232,20 @@ class tb_rn;
     if (req_kind(op) == KIND_WRITE) begin
       o.wmask = (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_NO_SNP_FULL) ? '1 : mask & size_window(addr, size);
       o.wdata = {tb_rng::data256(), tb_rng::data256()};
+    end
+
+    // Operand at its own lanes, BE on the window; bytes outside it are noise the home ignores
+    if (req_kind(op) == KIND_ATOMIC) begin
+      logic [63:0] window = size_window(addr, size);
+      o.wmask = mask & window;
+      o.wdata = {tb_rng::data256(), tb_rng::data256()};
+      if (use_data)
+        for (int b = 0; b < 64; b++) if (window[b]) o.wdata[b*8+:8] = data[b*8+:8];
+      o.req.snoop_me = state(line) != ST_I;
+      o.operand_err = operand_err_beats;
+      o.operand_code = operand_err_code;
+      operand_err_beats = '0;
+      tb_ctx::model(cm_rn_snoop_me(idx, int'(o.req.txn_id), int'(o.req.snoop_me)));
     end
     if (op inside {REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
       `TB_ASSERT($sformatf("requester %0d sends %s for line %h holding no copy", idx, op.name(), line),
@@ -226,6 +263,7 @@ class tb_rn;
     if (!issued.exists(op)) issued[op] = 0;
     issued[op]++;
     if (op == REQ_EVICT) set_state(line, ST_I, '0, '0);
+    last_issue_cycle = tb_ctx::cycle;
     send(o);
   endfunction
 
@@ -423,6 +461,8 @@ class tb_rn;
       endcase
     end
 
+    if (!tr.fresh && !no_snp && random_atomic(line, cls, part)) return;
+
     total = 0;
     foreach (w[i]) total += w[i];
     if (total == 0) return;
@@ -434,6 +474,20 @@ class tb_rn;
       end
       pick -= w[i];
     end
+  endfunction
+
+  // A far atomic of any opcode, size and offset, with SnoopMe where this cache holds the line
+  function bit random_atomic(line_t line, int cls, int part);
+    req_op_e op;
+    int size;
+    pa_t pa;
+    if (tr.atomic_percent == 0 || !req_supported(REQ_ATOMIC_LOAD_ADD) || !tb_rng::chance(tr.atomic_percent))
+      return 0;
+    op = req_op_e'(REQ_ATOMIC_STORE_ADD + tb_rng::below(18));
+    size = op == REQ_ATOMIC_COMPARE ? tb_rng::range(1, 5) : tb_rng::below(4);
+    pa = {line, 6'b0} | pa_t'(tb_rng::below(64) & ~((1 << size) - 1));
+    issue(op, pa, size, cls, part);
+    return 1;
   endfunction
 
   function void act(int action, line_t line, int cls, int part, bit excl_free = 0, bit no_snp = 0);
@@ -497,7 +551,7 @@ class tb_rn;
         if (busy.exists(c.line)) return;
         if (out_per_class[c.cls] >= tr.max_per_class) return;
         if (!retry_room(c.cls)) return;
-        issue(c.op, c.addr, c.size, c.cls, c.part, c.excl, c.mask);
+        issue(c.op, c.addr, c.size, c.cls, c.part, c.excl, c.mask, c.data, c.use_data);
       end
       CMD_STORE: begin
         if (busy.exists(c.line)) return;
@@ -561,7 +615,7 @@ class tb_rn;
 
   // Directed helpers
   function void cmd_req(req_op_e op, longint unsigned k, int cls = 0, int part = 0, int size = 6, int offset = 0,
-                       bit excl = 0, logic [63:0] mask = '1);
+                       bit excl = 0, logic [63:0] mask = '1, line_data_t data = '0, bit use_data = 0);
     cmd_t c;
     c = '0;
     c.kind = CMD_REQ;
@@ -573,6 +627,8 @@ class tb_rn;
     c.part = part;
     c.excl = excl;
     c.mask = mask;
+    c.data = data;
+    c.use_data = use_data;
     cmds.push_back(c);
   endfunction
 
@@ -610,7 +666,8 @@ class tb_rn;
         retry_queue.push_back(txn);
       end
       RSP_DBID_RESP: begin
-        if (!ot.exists(txn) || (!ot[txn].raw && req_kind(ot[txn].req.opcode) != KIND_WRITE) || ot[txn].data_sent)
+        if (!ot.exists(txn) || ot[txn].data_sent ||
+            (!ot[txn].raw && !(req_kind(ot[txn].req.opcode) inside {KIND_WRITE, KIND_ATOMIC})))
           tb_ctx::fail($sformatf("requester %0d got DBIDResp for TxnID 0x%03h", idx, txn));
         if (ot[txn].raw) raw_write_data(txn, f);
         else write_data(txn, f);
@@ -717,6 +774,16 @@ class tb_rn;
     line_t line = pa_line(o.req.addr);
     int st = state(line);
     int next;
+    if (req_kind(o.req.opcode) == KIND_ATOMIC) begin
+      `TB_ASSERT($sformatf("requester %0d Comp for %s TxnID 0x%03h, an AtomicStore", idx, o.req.opcode.name(), txn),
+                 atomic_store(o.req.opcode))
+      `TB_ASSERT($sformatf("requester %0d Comp for %s TxnID 0x%03h after its operand", idx, o.req.opcode.name(), txn),
+                 o.data_sent)
+      last_atomic_err = f.resp_err;
+      atomics_done++;
+      finish(txn);
+      return;
+    end
     case (o.req.opcode)
       REQ_EVICT, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: ;
       REQ_CLEAN_UNIQUE: begin
@@ -770,6 +837,7 @@ class tb_rn;
       d.be = ot[txn].wmask[b*32+:32];
       d.data = ot[txn].wdata[b*256+:256];
       d.resp_err = (wr_data_err && b == 0) ? RESPERR_DERR : RESPERR_OK;
+      if (ot[txn].operand_err[b]) d.resp_err = ot[txn].operand_code;
       send_later(1, d, none, wr_data_delay);
     end
     wr_data_err = 0;
@@ -853,6 +921,10 @@ class tb_rn;
       tb_ctx::fail($sformatf("requester %0d got CompData for TxnID 0x%03h with no request outstanding", idx, txn));
     if (f.data_id > 1 || ot[txn].beats[f.data_id])
       tb_ctx::fail($sformatf("requester %0d got CompData beat %0d twice on TxnID 0x%03h", idx, f.data_id, txn));
+    if (!ot[txn].raw && req_kind(ot[txn].req.opcode) == KIND_ATOMIC) begin
+      atomic_data(txn, f);
+      return;
+    end
     if (!ot[txn].raw || req_kind(ot[txn].req.opcode) != KIND_ATOMIC)
       `TB_CHECK($sformatf("requester %0d CompData byte enables", idx), 32'hffffffff, f.be)
     ot[txn].beats[f.data_id] = 1'b1;
@@ -866,6 +938,41 @@ class tb_rn;
     if (ot[txn].beats == 2'b11) begin
       if (ot[txn].raw && req_kind(ot[txn].req.opcode) == KIND_ATOMIC) finish(txn);
       else read_done(txn);
+    end
+  endfunction
+
+  // Bytes an atomic operates on: the lower half of an AtomicCompare, else the whole window
+  function logic [63:0] atomic_target(req_flit_t r);
+    int bytes = 1 << r.size;
+    if (r.opcode == REQ_ATOMIC_COMPARE) bytes = bytes / 2;
+    return ((64'h1 << bytes) - 1) << r.addr[5:0];
+  endfunction
+
+  // CompData of an atomic carries the old target bytes at their own lanes and nothing else.
+  // The values are checked against the reference model on TXDAT, and the shape here. No CompAck.
+  function void atomic_data(int txn, dat_flit_t f);
+    ot_t o = ot[txn];
+    logic [63:0] target = atomic_target(o.req);
+    logic [31:0] be = target[f.data_id*32+:32];
+    logic [255:0] outside;
+    string name = $sformatf("requester %0d %s TxnID 0x%03h CompData beat %0d", idx, o.req.opcode.name(), txn,
+                            f.data_id);
+    `TB_ASSERT({name, " answers an atomic that returns data"}, !atomic_store(o.req.opcode))
+    `TB_ASSERT({name, " follows the operand"}, o.data_sent)
+    `TB_CHECK({name, ": byte enables"}, be, f.be)
+    for (int b = 0; b < 32; b++) outside[b*8+:8] = be[b] ? 8'h00 : f.data[b*8+:8];
+    `TB_CHECK_DATA({name, ": bytes outside the target"}, 256'h0, outside)
+    `TB_CHECK({name, ": Resp"}, RESP_I, f.resp)
+    `TB_CHECK({name, ": HomeNID"}, HOME_NID, f.home_nid)
+    ot[txn].beats[f.data_id] = 1'b1;
+    ot[txn].data[f.data_id*256+:256] = f.data;
+    ot[txn].beat_err[f.data_id] = f.resp_err;
+    if (ot[txn].beats == 2'b11) begin
+      line_data_t d = ot[txn].data;
+      atomic_old.push_back(128'(d >> (8 * int'(o.req.addr[5:0]))));
+      last_atomic_err = resperr_e'(ot[txn].beat_err[o.req.addr[5]]);
+      atomics_done++;
+      finish(txn);
     end
   endfunction
 

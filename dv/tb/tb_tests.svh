@@ -1311,6 +1311,7 @@ class tb_tests;
 
   `include "tb_tests_flows.svh"
   `include "tb_tests_mem.svh"
+  `include "tb_tests_atomic.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1364,6 +1365,11 @@ class tb_tests;
       "binv_throttle": t_binv_throttle();
       "mem_error_resp": t_mem_error_resp();
       "monitors": t_monitors();
+      "atomic_operand": t_atomic_operand();
+      "atomic_counter": t_atomic_counter();
+      "atomic_vs_owner_same_cycle": t_atomic_vs_owner_same_cycle();
+      "atomic_fields": t_atomic_fields();
+      "atomic_errors": t_atomic_errors();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

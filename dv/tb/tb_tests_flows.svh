@@ -659,6 +659,7 @@
       t.excl_store_percent = 60;
       t.own_line_percent = 30;
       t.w_no_snp_pool = 6;
+      t.atomic_percent = 4;
     end
   endfunction
 

@@ -56,6 +56,9 @@ class tb_traffic;
   // Percentage of PCrdGrants handed back with PCrdReturn
   int pcrd_return_percent = 0;
 
+  // Percentage of actions on pool lines that are far atomics
+  int atomic_percent = 0;
+
   function int pick_class();
     int c;
     do c = tb_rng::below(NUM_CLASS); while (((class_mask >> c) & 1) == 0);
