@@ -50,8 +50,10 @@
   int operand_first;
   int operand_last;
 
-  // Run the queued work to the end and note when the line and the operand reached the home
-  task atomic_timed(longint unsigned k, int source, int read_latency, string what);
+  // Run the queued work to the end and note when the line and the operand reached the home. The
+  // home fetches the line at the lookup without waiting for the operand, so holding back one of
+  // them by 300 cycles decides the order.
+  task atomic_timed(longint unsigned k, int source, int read_latency, bit late, string what);
     line_t line = k_line(k);
     int reads_before = mem_reads_of(line);
     longint read_cycle = -1;
@@ -73,6 +75,7 @@
     if (env.sb.wdata_cycle < line_cycle) operand_first++;
     else operand_last++;
     $display("atomic_operand: %s: operand at %0d, line complete at about %0d", what, env.sb.wdata_cycle, line_cycle);
+    `TB_CHECK({what, ": operand after the line"}, late, env.sb.wdata_cycle > line_cycle)
   endtask
 
   function int mem_reads_of(line_t line);
@@ -109,7 +112,7 @@
             env.rn[holder].snp_resp_delay = late ? 0 : 300;
             if (snoop_me) env.rn[r].snp_resp_delay = late ? 0 : 300;
             atomic_random(r, ops[i], k, sizes[i], offsets[i] & ~((1 << sizes[i]) - 1), n % NUM_CLASS, n % NUM_PART);
-            atomic_timed(k, source, latency, what);
+            atomic_timed(k, source, latency, late, what);
             env.rn[r].wr_data_delay = 0;
             env.rn[r].snp_resp_delay = 0;
             env.rn[holder].snp_resp_delay = 0;
@@ -121,7 +124,7 @@
           end
     $display("atomic_operand: operand before the line in %0d cases, after it in %0d cases", operand_first,
              operand_last);
-    `TB_ASSERT("an operand reached the home before its line", operand_first > 0)
+    `TB_ASSERT("operands reached the home both before and after their line", operand_first > 0 && operand_last > 0)
   endtask
 
   // ------------------------------------------------------------------
@@ -264,12 +267,18 @@
     atomics_on();
     mem_latency(20, 60);
 
-    // Every opcode, legal size and three offsets (first, beat 1, last), 32 lines at a time
+    // Every opcode and legal size at three offsets (first, in beat 1, last), and one opcode of
+    // each kind at every aligned offset, 32 lines at a time
     for (int i = 0; i < 18; i++) begin
       req_op_e op = atomic_op(i);
+      bit every = op inside {REQ_ATOMIC_LOAD_ADD, REQ_ATOMIC_STORE_SMIN, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
       for (int size = atomic_size_lo(op); size <= atomic_size_hi(op); size++) begin
         int bytes = 1 << size;
-        int offsets[3] = '{0, (40 + 8 * i) & 63 & ~(bytes - 1), 64 - bytes};
+        int offsets[$] = '{0, (40 + 8 * i) & 63 & ~(bytes - 1), 64 - bytes};
+        if (every) begin
+          offsets.delete();
+          for (int o = 0; o < 64; o += bytes) offsets.push_back(o);
+        end
         foreach (offsets[o]) begin
           atomic_random(n % NUM_RN, op, k, size, offsets[o], n % NUM_CLASS, (5 * n) % NUM_PART);
           k++;
@@ -279,7 +288,7 @@
       end
     end
     wait_idle();
-    for (longint unsigned j = 63000; j < k; j += 7) check_line(j, int'(j));
+    for (longint unsigned j = 63000; j < k; j += 29) check_line(j, int'(j));
 
     // Edge operands against edge memory values, each op followed by a swap that returns its result
     for (int size = 0; size <= 3; size++) begin
