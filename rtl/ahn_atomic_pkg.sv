@@ -8,6 +8,11 @@ package ahn_atomic_pkg;
   // Cycles from an operation on the inputs to its result on the outputs
   localparam int unsigned ATOMIC_LATENCY = 3;
 
+  // Operations between their line read and their buffer write, results
+  // waiting for a bank write port included
+  localparam int unsigned ATOMIC_HOLD_DEPTH = 4;
+  localparam int unsigned ATOMIC_ISSUE_DEPTH = 2;
+
   // Widths. Every target lies in one beat because operands are at most 32
   // bytes and naturally aligned.
   localparam int unsigned ATOMIC_BEAT_OFFSET_W = 5;
@@ -48,6 +53,28 @@ package ahn_atomic_pkg;
     be_t   target_be;
   } atomic_result_t;
 
+  // Decoded operation of an atomic ID, kept from its allocation
+  typedef struct packed {
+    atomic_kind_e kind;
+    atomic_op_e   op;
+    size_t        size;
+    line_offset_t offset;
+  } atomic_fields_t;
+
+  // tracker -> atomic path (ready): run the ALU of an ID whose operand, snoop
+  // responses and home read are all in
+  typedef struct packed {
+    id_t  id;
+    logic line_err;
+  } atomic_issue_t;
+
+  // atomic path -> tracker (no ready): the result is in the buffer line and
+  // the old value in its row. Error is set for a bad line or operand.
+  typedef struct packed {
+    id_t  id;
+    logic error;
+  } atomic_done_t;
+
   function automatic atomic_kind_e atomic_kind(input req_op_e opcode);
     if (opcode == REQ_ATOMIC_COMPARE) begin
       atomic_kind = ATOMIC_KIND_COMPARE;
@@ -63,6 +90,26 @@ package ahn_atomic_pkg;
   /* verilator lint_off UNUSEDSIGNAL */  // the operation is the low three opcode bits
   function automatic atomic_op_e atomic_alu_op(input req_op_e opcode);
     atomic_alu_op = atomic_op_e'(opcode[2:0]);
+  endfunction
+
+  function automatic atomic_fields_t atomic_decode(input req_op_e opcode, input size_t size,
+                                                   input pa_t addr);
+    atomic_decode.kind = atomic_kind(opcode);
+    atomic_decode.op = atomic_alu_op(opcode);
+    atomic_decode.size = size;
+    atomic_decode.offset = addr[LINE_OFFSET_W-1:0];
+  endfunction
+
+  // Byte enables of the target in its beat. A compare target is the lower
+  // half of the operand.
+  function automatic be_t atomic_target_be(input atomic_fields_t fields);
+    size_t target_size;
+    target_size = (fields.kind == ATOMIC_KIND_COMPARE) ? fields.size - 3'd1 : fields.size;
+    atomic_target_be = ((be_t'(1) << (5'd1 << target_size[1:0])) - 1'b1) <<
+        fields.offset[ATOMIC_BEAT_OFFSET_W-1:0];
+    if (target_size[2]) begin
+      atomic_target_be = be_t'(32'h0000_ffff) << fields.offset[ATOMIC_BEAT_OFFSET_W-1:0];
+    end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

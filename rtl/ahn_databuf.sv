@@ -60,6 +60,25 @@ module ahn_databuf
     output logic  o_w_last,
     input  logic  i_w_ready,
 
+    // Atomic path. A line beat read for the ALU and its result write share
+    // the bank ports, and an atomic CompData reads the old value row. The
+    // inputs default to idle where no atomic path is attached.
+    input  logic  i_alu_read_valid = 1'b0,
+    input  id_t   i_alu_read_id = '0,
+    input  logic  i_alu_read_beat = 1'b0,
+    output logic  o_alu_read_grant,
+    output data_t o_alu_read_data,
+    input  logic  i_alu_write_valid = 1'b0,
+    input  id_t   i_alu_write_id = '0,
+    input  logic  i_alu_write_beat = 1'b0,
+    input  data_t i_alu_write_data = '0,
+    output logic  o_alu_write_grant,
+    output id_t   o_old_id,
+    output logic  o_old_read,
+    input  logic  i_old_beat = 1'b0,
+    input  be_t   i_old_be = '0,
+    input  data_t i_old_data = '0,
+
     output err_event_t o_err
 );
 
@@ -510,6 +529,10 @@ module ahn_databuf
   logic       [OUT_COUNT_W-1:0] out_count;
 
   logic                         issue_to_w;
+  logic                         issue_atomic;
+  logic                         issue_no_bank;
+  logic                         issue_old;
+  logic                         s2_old_r;
   logic       [OUT_COUNT_W-1:0] w_count;
   logic                         s2_valid_r;
   logic                         s2_to_w_r;
@@ -518,15 +541,20 @@ module ahn_databuf
   be_t                          s2_be_r;
   logic                         s2_forward_r;
 
-  // A beat in write stage 1 that reads the old word holds its bank's read port.
-  assign issue_bank_free = !(w1_need_old_r && (w1_beat_r == issue_beat_r));
+  // A beat in write stage 1 that reads the old word holds its bank's read
+  // port, and an ALU line read comes next.
+  assign issue_bank_free = !(w1_need_old_r && (w1_beat_r == issue_beat_r)) &&
+                           !(o_alu_read_grant && (i_alu_read_beat == issue_beat_r));
   // Memory writes of the AXI build leave on W, through a queue of their own
   assign issue_to_w = (MEM_PORT == MEM_PORT_AXI) && (job_head.client == client_t'(DB_CLIENT_MEMPORT)) &&
                       (job_head.send.opcode == DAT_NON_COPY_BACK_WR_DATA);
   assign issue_room = issue_to_w ?
       ((32'(w_count) + 32'(s2_valid_r && s2_to_w_r)) < OUT_DEPTH) :
       ((32'(out_count) + 32'(s2_valid_r && !s2_to_w_r)) < OUT_DEPTH);
-  assign issue = !job_empty && issue_room && (job_head.send.zero_data || issue_bank_free);
+  // An atomic CompData reads no bank, only the old value row for the target beat
+  assign issue_atomic = (job_head.send.be_sel == DAT_BE_ATOMIC);
+  assign issue_no_bank = job_head.send.zero_data || issue_atomic;
+  assign issue = !job_empty && issue_room && (issue_no_bank || issue_bank_free);
   assign job_pop = issue && issue_beat_r;
 
   // Byte enables
@@ -540,7 +568,11 @@ module ahn_databuf
     endcase
   end
 
-  assign issue_be = issue_line_be[issue_beat_r*BE_W+:BE_W];
+  assign issue_old = issue_atomic && (issue_beat_r == i_old_beat);
+  assign issue_be = issue_atomic ? (issue_old ? i_old_be : '0) :
+                                   issue_line_be[issue_beat_r*BE_W+:BE_W];
+  assign o_old_id = job_head.send.id;
+  assign o_old_read = issue && issue_old;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -557,6 +589,7 @@ module ahn_databuf
   always_ff @(posedge i_clk) begin
     if (issue) begin
       s2_to_w_r <= issue_to_w;
+      s2_old_r <= issue_old;
       s2_job_r <= job_head;
       s2_beat_r <= issue_beat_r;
       s2_be_r <= issue_be;
@@ -573,15 +606,38 @@ module ahn_databuf
       if (w1_need_old_r && (w1_beat_r == 1'(bank))) begin
         bank_re[bank] = 1'b1;
         bank_raddr[bank] = w1_id_r;
+      end else if (o_alu_read_grant && (i_alu_read_beat == 1'(bank))) begin
+        bank_re[bank] = 1'b1;
+        bank_raddr[bank] = i_alu_read_id;
       end else begin
-        bank_re[bank] = issue && !job_head.send.zero_data && (issue_beat_r == 1'(bank));
+        bank_re[bank] = issue && !issue_no_bank && (issue_beat_r == 1'(bank));
         bank_raddr[bank] = job_head.send.id;
       end
-      bank_we[bank] = w2_valid_r && (w2_beat_r == 1'(bank));
-      bank_waddr[bank] = w2_id_r;
-      bank_wdata[bank] = w2_merged;
+      if (w2_valid_r && (w2_beat_r == 1'(bank))) begin
+        bank_we[bank] = 1'b1;
+        bank_waddr[bank] = w2_id_r;
+        bank_wdata[bank] = w2_merged;
+      end else begin
+        bank_we[bank] = o_alu_write_grant && (i_alu_write_beat == 1'(bank));
+        bank_waddr[bank] = i_alu_write_id;
+        bank_wdata[bank] = i_alu_write_data;
+      end
     end
   end
+
+  // ALU ports. Merges of RXDAT beats cannot wait, so they keep both ports.
+  logic alu_read_beat_r;
+
+  assign o_alu_read_grant = i_alu_read_valid && !(w1_need_old_r && (w1_beat_r == i_alu_read_beat));
+  assign o_alu_write_grant = i_alu_write_valid && !(w2_valid_r && (w2_beat_r == i_alu_write_beat));
+
+  always_ff @(posedge i_clk) begin
+    if (o_alu_read_grant) begin
+      alu_read_beat_r <= i_alu_read_beat;
+    end
+  end
+
+  assign o_alu_read_data = bank_rdata[alu_read_beat_r];
 
   for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
     ahn_ram_1r1w #(
@@ -611,7 +667,9 @@ module ahn_databuf
   data_t      s2_data;
 
   always_comb begin
-    if (s2_job_r.send.zero_data) begin
+    if (s2_old_r) begin
+      s2_data = i_old_data;
+    end else if (s2_job_r.send.zero_data || (s2_job_r.send.be_sel == DAT_BE_ATOMIC)) begin
       s2_data = '0;
     end else if (s2_forward_r) begin
       s2_data = forward_data_r;
@@ -735,7 +793,8 @@ module ahn_databuf
     a_send_be_sel_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       client_valid[client] |-> (client_send[client].be_sel inside {DAT_BE_ALL, DAT_BE_WRITTEN,
-                                                                    DAT_BE_NO_MEMORY}));
+                                                                    DAT_BE_NO_MEMORY,
+                                                                    DAT_BE_ATOMIC}));
   end
 
   a_job_count :
@@ -765,7 +824,24 @@ module ahn_databuf
   ));
   a_read_port_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && !job_head.send.zero_data |-> !(w1_need_old_r && (w1_beat_r == issue_beat_r)));
+    issue && !issue_no_bank |-> !(w1_need_old_r && (w1_beat_r == issue_beat_r)) &&
+      !(o_alu_read_grant && (i_alu_read_beat == issue_beat_r)));
+  // Every buffer byte of an atomic is in before its ALU runs, and its sends
+  // follow the result, so an ALU write never meets another access to its word.
+  a_alu_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alu_write_grant |-> !(bank_re[i_alu_write_beat] &&
+      (bank_raddr[i_alu_write_beat] == i_alu_write_id)) &&
+      !(w1_valid_r && (w1_id_r == i_alu_write_id)));
+  a_alu_read_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alu_read_grant |-> !(w2_valid_r && (w2_id_r == i_alu_read_id) &&
+      (w2_beat_r == i_alu_read_beat)));
+  a_alu_read_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alu_read_valid && !o_alu_read_grant |=> i_alu_read_valid && $stable(
+      {i_alu_read_id, i_alu_read_beat}
+  ));
   a_whole_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w1_valid_r && !w1_need_old_r && (w1_be_r != '0) |-> (w1_write_bytes == '1));

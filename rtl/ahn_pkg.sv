@@ -663,10 +663,13 @@ package ahn_pkg;
   // NO_MEMORY leaves out the bytes that came only from memory. A partial memory
   // write uses NO_MEMORY, since memory bytes either match memory already or are
   // bad after a failed home read.
+  // ATOMIC sends the old target value of an atomic from its own row, with BE
+  // on the target bytes only.
   typedef enum logic [1:0] {
     DAT_BE_ALL       = 2'd0,
     DAT_BE_WRITTEN   = 2'd1,
-    DAT_BE_NO_MEMORY = 2'd2
+    DAT_BE_NO_MEMORY = 2'd2,
+    DAT_BE_ATOMIC    = 2'd3
   } dat_be_e;
 
   // client -> databuf (ready): send both beats of a line on TXDAT

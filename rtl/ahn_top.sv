@@ -1,6 +1,7 @@
 // Angler-HN home node slice
 module ahn_top
   import ahn_pkg::*;
+  import ahn_atomic_pkg::*;
 #(
     parameter mem_port_e MEM_PORT = MEM_PORT_MESH
 ) (
@@ -213,6 +214,29 @@ module ahn_top
   be_t                           db_w_strb;
   logic                          db_w_last;
   logic                          db_w_ready;
+
+  // Atomic path
+  req_id_mask_t                  expect_operand;
+  logic                          atomic_valid;
+  atomic_issue_t                 atomic_issue;
+  logic                          atomic_ready;
+  logic                          atomic_done_valid;
+  atomic_done_t                  atomic_done;
+  logic                          alu_read_valid;
+  id_t                           alu_read_id;
+  logic                          alu_read_beat;
+  logic                          alu_read_grant;
+  data_t                         alu_read_data;
+  logic                          alu_write_valid;
+  id_t                           alu_write_id;
+  logic                          alu_write_beat;
+  data_t                         alu_write_data;
+  logic                          alu_write_grant;
+  id_t                           old_id;
+  logic                          old_read;
+  logic                          old_beat;
+  be_t                           old_be;
+  data_t                         old_data;
 
   // Registers, errors and monitors
   cfg_t                          cfg;
@@ -483,6 +507,12 @@ module ahn_top
       .i_rxdat          (rxdat),
       .o_expect_req_data(expect_req_data),
       .o_lookup_excl    (lookup_excl),
+      .o_expect_operand (expect_operand),
+      .o_atomic_valid   (atomic_valid),
+      .o_atomic         (atomic_issue),
+      .i_atomic_ready   (atomic_ready),
+      .i_atomic_done_valid(atomic_done_valid),
+      .i_atomic_done    (atomic_done),
       .o_err            (err[ERR_SRC_TRACKER]),
       .o_flow_stat      (flow_stat)
   );
@@ -546,7 +576,53 @@ module ahn_top
       .o_w_strb          (db_w_strb),
       .o_w_last          (db_w_last),
       .i_w_ready         (db_w_ready),
+      .i_alu_read_valid  (alu_read_valid),
+      .i_alu_read_id     (alu_read_id),
+      .i_alu_read_beat   (alu_read_beat),
+      .o_alu_read_grant  (alu_read_grant),
+      .o_alu_read_data   (alu_read_data),
+      .i_alu_write_valid (alu_write_valid),
+      .i_alu_write_id    (alu_write_id),
+      .i_alu_write_beat  (alu_write_beat),
+      .i_alu_write_data  (alu_write_data),
+      .o_alu_write_grant (alu_write_grant),
+      .o_old_id          (old_id),
+      .o_old_read        (old_read),
+      .i_old_beat        (old_beat),
+      .i_old_be          (old_be),
+      .i_old_data        (old_data),
       .o_err             (err[ERR_SRC_DATABUF])
+  );
+
+  // Far atomics, on the buffer's bank ports
+  ahn_atomic_path u_atomic_path (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc         (alloc),
+      .i_rxdat_valid   (rxdat_valid),
+      .i_rxdat         (rxdat),
+      .i_expect_operand(expect_operand),
+      .i_issue_valid   (atomic_valid),
+      .i_issue         (atomic_issue),
+      .o_issue_ready   (atomic_ready),
+      .o_read_valid    (alu_read_valid),
+      .o_read_id       (alu_read_id),
+      .o_read_beat     (alu_read_beat),
+      .i_read_grant    (alu_read_grant),
+      .i_read_data     (alu_read_data),
+      .o_write_valid   (alu_write_valid),
+      .o_write_id      (alu_write_id),
+      .o_write_beat    (alu_write_beat),
+      .o_write_data    (alu_write_data),
+      .i_write_grant   (alu_write_grant),
+      .o_done_valid    (atomic_done_valid),
+      .o_done          (atomic_done),
+      .i_send_id       (old_id),
+      .o_send_beat     (old_beat),
+      .o_send_be       (old_be),
+      .i_old_read      (old_read),
+      .o_old_data      (old_data)
   );
 
   // Memory port

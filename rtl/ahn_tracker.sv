@@ -6,6 +6,7 @@
 module ahn_tracker
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
+  import ahn_atomic_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,7 +18,8 @@ module ahn_tracker
     /* verilator lint_on UNUSEDSIGNAL */
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Size, stash and SnoopMe serve flows that are not built yet.
+    // Size and the line offset are kept by the atomic path, and the stash
+    // fields serve flows that are not built yet.
     input logic   i_alloc_valid,
     input alloc_t i_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -71,6 +73,15 @@ module ahn_tracker
 
     output id_mask_t   o_expect_req_data,
     output id_mask_t   o_lookup_excl,
+
+    // Atomic path
+    output req_id_mask_t  o_expect_operand,
+    output logic          o_atomic_valid,
+    output atomic_issue_t o_atomic,
+    input  logic          i_atomic_ready,
+    input  logic          i_atomic_done_valid,
+    input  atomic_done_t  i_atomic_done,
+
     output err_event_t o_err,
     output flow_stat_t o_flow_stat
 );
@@ -99,6 +110,14 @@ module ahn_tracker
   logic [ENTRIES-1:0] beat_hit;
   logic [ENTRIES-1:0] sent_hit;
   trk_todo_t taken[ENTRIES];
+
+  // Atomics
+  logic [ENTRIES-1:0] entry_atomic;
+  logic [ENTRIES-1:0] alu_request;
+  logic [ENTRIES-1:0] alu_line_bad;
+  logic [ENTRIES-1:0] alu_taken;
+  logic [ENTRIES-1:0] alu_done_hit;
+  logic atomic_stat_done;
 
   // Central rules
   trk_req_t alloc_req;
@@ -197,6 +216,7 @@ module ahn_tracker
     alloc_req.part_id = i_alloc.part_id;
     alloc_req.below_min = i_alloc.below_min;
     alloc_req.excl = i_alloc.excl;
+    alloc_req.snoop_me = i_alloc.snoop_me && (req_kind(i_alloc.opcode) == KIND_ATOMIC);
   end
 
   // Lookup results
@@ -225,6 +245,7 @@ module ahn_tracker
     o_flow_stat = '0;
     o_flow_stat.excl_pass = (start_hit != '0) && (start_step.action.grant_err == RESPERR_EXOK);
     o_flow_stat.excl_fail = (start_hit != '0) && start_step.action.excl_fail;
+    o_flow_stat.atomic_done = atomic_stat_done;
   end
 
   assign lookup_held = lookup_result_view.broadcast ||
@@ -314,7 +335,8 @@ module ahn_tracker
             mem: mem_grant[n] && mem_accept,
             rsp: rsp_grant[n] && rsp_accept,
             dat: dat_grant[n] && dat_accept,
-            upd: upd_grant[n] && upd_accept
+            upd: upd_grant[n] && upd_accept,
+            alu: alu_taken[n]
         };
 
     ahn_trk_entry u_entry (
@@ -337,6 +359,7 @@ module ahn_tracker
         .i_beat_err    (beat_err),
         .i_ack         (ack_hit[n]),
         .i_sent        (sent_hit[n]),
+        .i_alu_done    (alu_done_hit[n]),
         .i_update_done (update_done_hit[n]),
         .i_taken       (taken[n]),
         .i_retire      (retire_grant[n]),
@@ -356,7 +379,27 @@ module ahn_tracker
     assign snp_request[n] = entry_todo[n].snp;
     assign mem_request[n] = entry_todo[n].mem;
     assign upd_request[n] = entry_todo[n].upd;
+    assign entry_atomic[n] = (req_kind(entry_req[n].opcode) == KIND_ATOMIC);
+    assign alu_request[n] = entry_todo[n].alu;
+    assign alu_line_bad[n] = entry_action[n].alu_bad;
   end
+
+  ahn_trk_atomic #(
+      .ENTRIES(ENTRIES)
+  ) u_atomic (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (alu_request),
+      .i_line_bad   (alu_line_bad),
+      .o_taken      (alu_taken),
+      .o_issue_valid(o_atomic_valid),
+      .o_issue      (o_atomic),
+      .i_issue_ready(i_atomic_ready),
+      .i_done_valid (i_atomic_done_valid),
+      .i_done       (i_atomic_done),
+      .o_done       (alu_done_hit),
+      .o_stat_done  (atomic_stat_done)
+  );
 
   // Schedulers
   assign rsp_accept = o_rsp_valid && i_rsp_ready;
@@ -519,11 +562,14 @@ module ahn_tracker
     o_dat_send.resp_err = dat_action.dat_err;
     o_dat_send.dbid = txn_t'(dat_index);
     o_dat_send.qos = dat_req.qos;
+    if (req_kind(dat_req.opcode) == KIND_ATOMIC) begin
+      o_dat_send.be_sel = DAT_BE_ATOMIC;
+    end
   end
 
   // Snoop job. A forwarding snoop and a CleanShared snoop go to the recorded
   // owner alone, and the other snoops go to every possible holder except the
-  // requester.
+  // requester, who is snooped only by its own atomic with SnoopMe.
   always_comb begin
     o_snp_job = '0;
     o_snp_job.id = snp_index;
@@ -538,12 +584,13 @@ module ahn_tracker
       o_snp_job.fwd_rn = snp_view.owner;
       o_snp_job.fwd_opcode = snp_action.snp_opcode;
     end else if (snp_view.broadcast) begin
-      o_snp_job.targets = ~rn_bit(snp_req.rn);
+      o_snp_job.targets = ~rn_bit(snp_req.rn) | (snp_req.snoop_me ? rn_bit(snp_req.rn) : '0);
       o_snp_job.ret_to_src = snoop_ret_to_src(snp_action.snp_opcode);
     end else if (snp_action.snp_opcode == SNP_CLEAN_SHARED) begin
       o_snp_job.targets = rn_bit(snp_view.owner);
     end else begin
-      o_snp_job.targets = snp_view.presence & ~rn_bit(snp_req.rn);
+      o_snp_job.targets = (snp_view.presence & ~rn_bit(snp_req.rn)) |
+          (snp_req.snoop_me ? rn_bit(snp_req.rn) : '0);
     end
   end
 
@@ -585,11 +632,15 @@ module ahn_tracker
   assign o_retire.part_id = retire_req.part_id;
   assign o_retire.req_class = qos_class(retire_req.qos);
 
-  // Write data expected per ID
+  // Write data expected per ID. The operand of an atomic goes to the operand
+  // store instead of the buffer line, and only a beat that passes our source
+  // and repeat checks is stored.
   always_comb begin
     o_expect_req_data = '0;
+    o_expect_operand = '0;
     for (int n = 0; n < ENTRIES; n++) begin
-      o_expect_req_data[n] = entry_owed[n].wdata;
+      o_expect_req_data[n] = entry_owed[n].wdata && !entry_atomic[n];
+      o_expect_operand[n] = beat_ready[n] && entry_atomic[n];
     end
   end
 

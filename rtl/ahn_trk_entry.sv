@@ -32,6 +32,7 @@ module ahn_trk_entry
 
     input logic      i_ack,
     input logic      i_sent,
+    input logic      i_alu_done,
     input logic      i_update_done,
     input trk_todo_t i_taken,
     input logic      i_retire,
@@ -78,7 +79,8 @@ module ahn_trk_entry
   trk_owed_t owed_clear;
 
   // Next step from the results
-  assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem && !owed_r.wdata;
+  assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem && !owed_r.wdata &&
+      !owed_r.alu;
   assign next_step = flow_next(req_r, view_r, result_r, action_r);
   assign step_valid = i_start || decide_now;
   assign step = i_start ? i_start_step : next_step;
@@ -104,10 +106,12 @@ module ahn_trk_entry
     owed_clear.ack = i_ack;
     owed_clear.sent = i_sent;
     owed_clear.upd = i_update_done;
+    owed_clear.alu = i_alu_done;
 
     todo_nxt = (todo_r & ~i_taken) | todo_set;
     owed_nxt = (owed_r & ~owed_clear) | owed_set;
-    decide_nxt = (decide_r && !decide_now) || i_snooped || i_mem_done || wdata_complete;
+    decide_nxt = (decide_r && !decide_now) || i_snooped || i_mem_done || wdata_complete ||
+        i_alu_done;
     active_nxt = active_r && !i_retire;
   end
 
@@ -133,6 +137,9 @@ module ahn_trk_entry
       result_nxt.wdata_dirty = result_r.wdata_dirty || i_beat_dirty;
       result_nxt.wdata_partial = result_r.wdata_partial || !i_beat_full;
       result_nxt.wdata_err   = result_r.wdata_err || i_beat_err;
+    end
+    if (i_alu_done) begin
+      result_nxt.alu_done = 1'b1;
     end
   end
 
@@ -167,6 +174,9 @@ module ahn_trk_entry
     if (todo_set.dat) begin
       action_nxt.dat_resp = step.action.dat_resp;
       action_nxt.dat_err  = step.action.dat_err;
+    end
+    if (todo_set.alu) begin
+      action_nxt.alu_bad = step.action.alu_bad;
     end
   end
 
@@ -223,8 +233,8 @@ module ahn_trk_entry
       i_retire |-> (o_idle || (o_ack_last && i_ack)));
   a_events_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_start || i_snooped || i_mem_done || i_beat || i_ack || i_sent || i_update_done) |->
-      active_r);
+      (i_start || i_snooped || i_mem_done || i_beat || i_ack || i_sent || i_update_done ||
+       i_alu_done) |-> active_r);
   a_start_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> owed_r.lookup);
   a_snooped_owed :
@@ -235,6 +245,8 @@ module ahn_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sent |-> owed_r.sent);
   a_update_done_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update_done |-> owed_r.upd);
+  a_alu_done_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alu_done |-> owed_r.alu);
   a_taken_todo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_taken & ~todo_r) == '0);
   a_set_not_pending :

@@ -12,6 +12,7 @@ package ahn_trk_pkg;
     logic rsp;
     logic dat;
     logic upd;
+    logic alu;
   } trk_todo_t;
 
   // Messages an entry still waits for
@@ -23,6 +24,7 @@ package ahn_trk_pkg;
     logic ack;
     logic sent;
     logic upd;
+    logic alu;
   } trk_owed_t;
 
   // Request fields kept from allocation
@@ -36,6 +38,7 @@ package ahn_trk_pkg;
     part_t   part_id;
     logic    below_min;
     logic    excl;
+    logic    snoop_me;
   } trk_req_t;
 
   // Filter view of the line, first the lookup result and later the update
@@ -61,6 +64,7 @@ package ahn_trk_pkg;
     logic wdata_dirty;
     logic wdata_partial;
     logic wdata_err;
+    logic alu_done;
   } trk_result_t;
 
   // Message contents, loaded with the to-do bit they belong to
@@ -77,6 +81,7 @@ package ahn_trk_pkg;
     resperr_e rsp_err;
     resp_e    dat_resp;
     resperr_e dat_err;
+    logic     alu_bad;
   } trk_action_t;
 
   typedef struct packed {
@@ -165,7 +170,7 @@ package ahn_trk_pkg;
     unique case (opcode)
       REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL:
       invalidates_all = 1'b1;
-      default: invalidates_all = 1'b0;
+      default: invalidates_all = (req_kind(opcode) == KIND_ATOMIC);
     endcase
   endfunction
 
@@ -229,6 +234,13 @@ package ahn_trk_pkg;
     with_dat.action.dat_err = err;
   endfunction
 
+  function automatic trk_step_t with_alu(input trk_step_t step, input logic line_bad);
+    with_alu = step;
+    with_alu.todo.alu = 1'b1;
+    with_alu.owed.alu = 1'b1;
+    with_alu.action.alu_bad = line_bad;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   // The rules take whole records and read only the fields their class needs.
   // Other holders a request must snoop
@@ -241,6 +253,63 @@ package ahn_trk_pkg;
     lookup_view.state = look.hit ? look.state : SF_I;
     lookup_view.owner = look.owner;
     lookup_view.presence = look.hit ? look.presence : '0;
+  endfunction
+
+  // Atomics. The lookup answers DBIDResp and snoops every other holder, and R
+  // as well with SnoopMe. With nobody to snoop, the home read and the update
+  // go out at once.
+  function automatic trk_step_t flow_start_atomic(input trk_req_t req, input trk_view_t view,
+                                                  input trk_step_t start);
+    trk_step_t step;
+    step = with_rsp(start, RSP_DBID_RESP, RESP_I, RESPERR_OK);
+    step.owed.wdata = 1'b1;
+    if (snoops_others(req, view) || req.snoop_me) begin
+      step = with_snoop(step, SNP_UNIQUE, 1'b0);
+    end else begin
+      step = with_mem(step, MEM_READ_HOME, RESP_I);
+      if (view.state != SF_I) begin
+        step = with_update(step);
+      end
+    end
+    flow_start_atomic = step;
+  endfunction
+
+  // The ALU runs once the operand, the snoop responses and the line are in. A
+  // full snooped line without error needs no home read, and a snoop error
+  // makes the line bad without one. After the ALU a good line is written in
+  // full. After a home read error only the snooped dirty bytes are written,
+  // and after a snoop error nothing is.
+  function automatic trk_step_t flow_next_atomic(input trk_req_t req, input trk_result_t result);
+    logic line_bad;
+    logic store;
+    logic write_full;
+    logic write_partial;
+    resperr_e dat_err;
+    trk_step_t step;
+    step = '0;
+    line_bad = result.snp_err || result.mem_err;
+    store = atomic_store(req.opcode);
+    write_full = !line_bad;
+    write_partial = result.mem_err && !result.snp_err && result.snp_dirty;
+    dat_err = line_bad ? RESPERR_DERR : (result.wdata_err ? RESPERR_NDERR : RESPERR_OK);
+    if (!result.alu_done) begin
+      if (!result.snp_err && !result.mem_read_done && !(result.snp_data && result.snp_full)) begin
+        step = with_mem(step, MEM_READ_HOME, RESP_I);
+      end else begin
+        step = with_alu(step, line_bad);
+      end
+    end else if ((write_full || write_partial) && !result.mem_write_done) begin
+      step = with_mem(step, write_full ? MEM_WRITE_FULL : MEM_WRITE_PTL, RESP_I);
+      if (!store) begin
+        step = with_dat(step, RESP_I, dat_err);
+      end
+    end else if (store) begin
+      step = with_rsp(step, RSP_COMP, RESP_I,
+                      (line_bad || result.wdata_err) ? RESPERR_NDERR : RESPERR_OK);
+    end else if (!result.mem_write_done) begin
+      step = with_dat(step, RESP_I, dat_err);
+    end
+    flow_next_atomic = step;
   endfunction
 
   // First step, taken when the lookup result arrives. The monitor result is
@@ -318,6 +387,7 @@ package ahn_trk_pkg;
           step = with_update(step);
         end
       end
+      KIND_ATOMIC: step = flow_start_atomic(req, view, step);
       default: begin
       end
     endcase
@@ -496,6 +566,7 @@ package ahn_trk_pkg;
                                                                                     action.grant_err);
         end
       end
+      KIND_ATOMIC: step = flow_next_atomic(req, result);
       default: begin
       end
     endcase
