@@ -7,13 +7,35 @@
 // never written or cleared, and a send is raised at least one cycle after the
 // last beat to its line. Stray write data and snoop data are logged by the
 // tracker and the snoop engine, so the buffer must log only the other ranks.
+// The atomic path sits on the bank ports as in the top level. Its results are
+// checked against the C reference of the atomic unit testbench.
 module tb_databuf;
   import ahn_pkg::*;
+  import ahn_atomic_pkg::*;
+
+  import "DPI-C" function void atomic_ref(
+    input int opcode,
+    input int size,
+    input int offset,
+    input bit [2*DATA_W-1:0] line,
+    input bit [2*DATA_W-1:0] operand,
+    input bit line_err,
+    input bit operand_err,
+    output bit [2*DATA_W-1:0] data,
+    output bit [2*BE_W-1:0] write_be,
+    output bit [2*DATA_W-1:0] old_data,
+    output bit [2*BE_W-1:0] target_be
+  );
 
   localparam longint WATCHDOG_CYCLES = 2000000;
   localparam int unsigned DRAIN_LIMIT = 2000;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned STREAM_SENDS = 60;
+  localparam int unsigned ATOMIC_LINES = 24;
+  localparam int unsigned ATOMIC_ROUNDS = 40;
+  localparam int unsigned ATOMIC_DONE_LIMIT = 400;
+
+  typedef logic [2*DATA_W-1:0] line_bits_t;
 
   typedef struct packed {
     dat_flit_t flit;
@@ -61,6 +83,29 @@ module tb_databuf;
   be_t        w_strb;
   logic       w_last;
 
+  // Atomic path
+  req_id_mask_t  expect_operand;
+  logic          atomic_valid;
+  atomic_issue_t atomic_issue;
+  logic          atomic_ready;
+  logic          atomic_done_valid;
+  atomic_done_t  atomic_done;
+  logic          alu_read_valid;
+  id_t           alu_read_id;
+  logic          alu_read_beat;
+  logic          alu_read_grant;
+  data_t         alu_read_data;
+  logic          alu_write_valid;
+  id_t           alu_write_id;
+  logic          alu_write_beat;
+  data_t         alu_write_data;
+  logic          alu_write_grant;
+  id_t           old_id;
+  logic          old_read;
+  logic          old_beat;
+  be_t           old_be;
+  data_t         old_data;
+
   ahn_databuf dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -92,7 +137,52 @@ module tb_databuf;
       .o_w_strb          (w_strb),
       .o_w_last          (w_last),
       .i_w_ready         (1'b0),
+      .i_alu_read_valid  (alu_read_valid),
+      .i_alu_read_id     (alu_read_id),
+      .i_alu_read_beat   (alu_read_beat),
+      .o_alu_read_grant  (alu_read_grant),
+      .o_alu_read_data   (alu_read_data),
+      .i_alu_write_valid (alu_write_valid),
+      .i_alu_write_id    (alu_write_id),
+      .i_alu_write_beat  (alu_write_beat),
+      .i_alu_write_data  (alu_write_data),
+      .o_alu_write_grant (alu_write_grant),
+      .o_old_id          (old_id),
+      .o_old_read        (old_read),
+      .i_old_beat        (old_beat),
+      .i_old_be          (old_be),
+      .i_old_data        (old_data),
       .o_err             (err)
+  );
+
+  ahn_atomic_path path (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc         (alloc),
+      .i_rxdat_valid   (rxdat_valid),
+      .i_rxdat         (rxdat),
+      .i_expect_operand(expect_operand),
+      .i_issue_valid   (atomic_valid),
+      .i_issue         (atomic_issue),
+      .o_issue_ready   (atomic_ready),
+      .o_read_valid    (alu_read_valid),
+      .o_read_id       (alu_read_id),
+      .o_read_beat     (alu_read_beat),
+      .i_read_grant    (alu_read_grant),
+      .i_read_data     (alu_read_data),
+      .o_write_valid   (alu_write_valid),
+      .o_write_id      (alu_write_id),
+      .o_write_beat    (alu_write_beat),
+      .o_write_data    (alu_write_data),
+      .i_write_grant   (alu_write_grant),
+      .o_done_valid    (atomic_done_valid),
+      .o_done          (atomic_done),
+      .i_send_id       (old_id),
+      .o_send_beat     (old_beat),
+      .o_send_be       (old_be),
+      .i_old_read      (old_read),
+      .o_old_data      (old_data)
   );
 
   initial begin
@@ -122,6 +212,22 @@ module tb_databuf;
   dat_sent_t    expect_sent      [         $];
   longint       sent_due         [         $];
   longint       dat_cycles       [         $];
+
+  // Atomic model: each atomic line's decoded request, the value its CompData
+  // must return, and the operations waiting to be issued or to finish
+  alloc_t        alloc_template   [NUM_ID];
+  req_id_mask_t  model_expect_operand;
+  byte unsigned  atomic_old       [NUM_ID] [LINE_BYTES];
+  bit            atomic_target    [NUM_ID] [LINE_BYTES];
+  line_bits_t    atomic_after     [NUM_ID];
+  atomic_issue_t atomic_queue     [$];
+  atomic_done_t  expect_done      [$];
+  int unsigned   atomic_done_seen;
+  int unsigned   alu_write_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && alu_write_valid && !alu_write_grant) alu_write_waits++;
+  end
 
   longint       cycle;
   int unsigned  passed;
@@ -295,6 +401,11 @@ module tb_databuf;
         beat.flit.be[byte_index] = model_be(line, request.be_sel, position);
         beat.flit.data[byte_index*8+:8] = request.zero_data ? 8'h00 : model_value[line][position];
         beat.care_line[position] = request.zero_data ? 1'b1 : valid;
+        if (request.be_sel == DAT_BE_ATOMIC) begin
+          beat.flit.be[byte_index] = atomic_target[line][position];
+          beat.flit.data[byte_index*8+:8] = atomic_old[line][position];
+          beat.care_line[position] = 1'b1;
+        end
       end
       expect_dat.push_back(beat);
     end
@@ -370,6 +481,25 @@ module tb_databuf;
         sent_due.push_back(cycle + 1);
         lock_count[int'(want.id)]--;
       end
+    end
+
+    // Atomic results
+    if (atomic_done_valid) begin
+      atomic_done_t want_done;
+      if (expect_done.size() == 0) begin
+        $fatal(1, "%s: atomic done for id %0d with none outstanding", phase, atomic_done.id);
+      end
+      want_done = expect_done.pop_front();
+      if (atomic_done != want_done) begin
+        $fatal(1, "%s: atomic done expected id %0d error %0b, seen id %0d error %0b", phase,
+               want_done.id, want_done.error, atomic_done.id, atomic_done.error);
+      end
+      for (int position = 0; position < LINE_BYTES; position++) begin
+        model_value[int'(atomic_done.id)][position] =
+            atomic_after[int'(atomic_done.id)][position*8+:8];
+      end
+      atomic_done_seen++;
+      passed++;
     end
 
     // Send handshakes
@@ -506,6 +636,17 @@ module tb_databuf;
     expect_req <= model_expect_req;
     expect_snp <= model_expect_snp;
     expect_mem <= model_expect_mem;
+    expect_operand <= model_expect_operand;
+
+    // Atomic issue, held until taken
+    if (!atomic_valid || atomic_ready) begin
+      if (atomic_queue.size() != 0) begin
+        atomic_valid <= 1'b1;
+        atomic_issue <= atomic_queue.pop_front();
+      end else begin
+        atomic_valid <= 1'b0;
+      end
+    end
 
     // Sends
     for (int client = 0; client < DB_CLIENTS; client++) begin
@@ -551,9 +692,7 @@ module tb_databuf;
         $fatal(1, "%s: testbench cleared busy line %0d", phase, line);
       end
       alloc_valid <= 1'b1;
-      alloc <= '0;
-      alloc.id <= id_t'(line);
-      alloc.src_id <= requester_of(line);
+      alloc <= alloc_template[line];
       model_clear(line);
       cleared[line] = 1'b1;
     end else if (random_on && $urandom_range(0, 99) < clear_percent) begin
@@ -643,6 +782,7 @@ module tb_databuf;
     int waited;
     waited = 0;
     while (beat_queue.size() != 0 || expect_dat.size() != 0 || sent_due.size() != 0 ||
+           atomic_queue.size() != 0 || expect_done.size() != 0 || atomic_valid ||
            client_queue[0].size() != 0 || client_queue[1].size() != 0 ||
            client_queue[2].size() != 0 || send_valid[0] || send_valid[1] || send_valid[2]) begin
       @(posedge clk);
@@ -1018,6 +1158,261 @@ module tb_databuf;
     drain();
   endtask
 
+
+  // ------------------------------------------------------------------
+  // Atomic path
+  // ------------------------------------------------------------------
+
+  function automatic int random_atomic_opcode();
+    int pick;
+    pick = $urandom_range(0, 17);
+    if (pick < 16) return 'h20 + pick;
+    return (pick == 16) ? 'h30 : 'h31;
+  endfunction
+
+  function automatic int random_atomic_size(input int opcode);
+    if (opcode == 'h31) return $urandom_range(1, 5);
+    return $urandom_range(0, 3);
+  endfunction
+
+  function automatic line_bits_t model_line(input int line);
+    line_bits_t bits;
+    for (int position = 0; position < LINE_BYTES; position++) begin
+      bits[position*8+:8] = model_value[line][position];
+    end
+    return bits;
+  endfunction
+
+  // Allocate a line to an atomic, the next allocation of that line included
+  task automatic atomic_alloc(input int line, input int opcode, input int size, input int offset);
+    alloc_template[line].opcode = req_op_e'(opcode);
+    alloc_template[line].size = size_t'(size);
+    alloc_template[line].addr = pa_t'(offset);
+    alloc_queue.push_back(line);
+  endtask
+
+  // Line contents, beat 0 then beat 1, from memory, a snoop, or a partial
+  // snoop that memory completes
+  task automatic atomic_fill(input int line, input int source, input line_bits_t value);
+    be_t snoop_be[BEATS];
+    snoop_be[0] = random32();
+    snoop_be[1] = random32();
+    for (int beat = 0; beat < BEATS; beat++) begin
+      if (source != 0) begin
+        beat_queue.push_back(make_beat(line, (source == 1) ? DAT_SNP_RESP_DATA :
+                                       DAT_SNP_RESP_DATA_PTL, beat, (source == 1) ? '1 :
+                                       snoop_be[beat], value[beat*DATA_W+:DATA_W]));
+      end
+    end
+    if (source != 1) begin
+      line_bits_t memory;
+      memory = {random_data(), random_data()};
+      for (int position = 0; position < LINE_BYTES; position++) begin
+        if (source == 2 && snoop_be[position/BE_W][position%BE_W]) begin
+          memory[position*8+:8] = 8'h00;
+        end else begin
+          memory[position*8+:8] = value[position*8+:8];
+        end
+      end
+      for (int beat = 0; beat < BEATS; beat++) begin
+        beat_queue.push_back(make_beat(line, DAT_COMP_DATA, beat, '1, memory[beat*DATA_W+:DATA_W]));
+      end
+    end
+  endtask
+
+  // Operand beats at Addr[5:0] upward, the other beat with BE = 0. A hole in
+  // BE inside the window counts as zero, and bytes outside BE carry junk.
+  task automatic atomic_operand(input int line, input int size, input int offset, input bit hole,
+                                input resperr_e beat_err, input line_bits_t preset,
+                                output line_bits_t operand);
+    line_bits_t raw;
+    logic [2*BE_W-1:0] be;
+    raw = {random_data(), random_data()};
+    for (int position = offset; position < offset + (1 << size); position++) begin
+      if (preset != '0) raw[position*8+:8] = preset[position*8+:8];
+    end
+    be = '0;
+    for (int index = 0; index < (1 << size); index++) be[offset+index] = 1'b1;
+    if (hole && size > 0) be[offset] = 1'b0;
+    for (int position = 0; position < LINE_BYTES; position++) begin
+      operand[position*8+:8] = be[position] ? raw[position*8+:8] : 8'h00;
+    end
+    for (int beat = 0; beat < BEATS; beat++) begin
+      dat_flit_t flit;
+      flit = make_beat(line, DAT_NON_COPY_BACK_WR_DATA, beat, be[beat*BE_W+:BE_W],
+                       raw[beat*DATA_W+:DATA_W]);
+      flit.resp_err = (beat == offset / 32) ? beat_err : RESPERR_OK;
+      beat_queue.push_back(flit);
+    end
+  endtask
+
+  // Expected result from the reference, and the issue with its done report
+  task automatic atomic_issue_line(input int line, input bit line_err, input bit operand_err,
+                                   input line_bits_t operand);
+    line_bits_t data_line;
+    line_bits_t old_line;
+    logic [2*BE_W-1:0] write_mask;
+    logic [2*BE_W-1:0] target_mask;
+    atomic_issue_t issue;
+    atomic_done_t done;
+    alloc_t request;
+    request = alloc_template[line];
+    atomic_ref(int'(request.opcode), int'(request.size), int'(request.addr[5:0]),
+               model_line(line), operand, line_err, operand_err, data_line, write_mask, old_line,
+               target_mask);
+    atomic_after[line] = data_line;
+    for (int position = 0; position < LINE_BYTES; position++) begin
+      atomic_old[line][position] = old_line[position*8+:8];
+      atomic_target[line][position] = target_mask[position];
+    end
+    issue.id = id_t'(line);
+    issue.line_err = line_err;
+    done.id = id_t'(line);
+    done.error = line_err || operand_err;
+    atomic_queue.push_back(issue);
+    expect_done.push_back(done);
+  endtask
+
+  task automatic wait_atomics();
+    int waited;
+    waited = 0;
+    while (atomic_queue.size() != 0 || expect_done.size() != 0 || atomic_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > ATOMIC_DONE_LIMIT) begin
+        $fatal(1, "%s: %0d atomic results never came", phase, expect_done.size());
+      end
+    end
+  endtask
+
+  // CompData with the old target value, then the whole line as for memory
+  task automatic atomic_sends(input int line, input int client);
+    dat_send_t request;
+    request = line_send(line, DAT_BE_ATOMIC);
+    request.resp = RESP_I;
+    client_queue[client].push_back(request);
+    client_queue[(client+1)%DB_CLIENTS].push_back(line_send(line, DAT_BE_ALL));
+  endtask
+
+  // One atomic from allocation to both sends
+  task automatic atomic_case(input string name, input int line, input int opcode, input int size,
+                             input int offset, input int source, input bit line_err,
+                             input resperr_e operand_err, input line_bits_t value,
+                             input line_bits_t operand_value);
+    line_bits_t operand;
+    phase = name;
+    atomic_alloc(line, opcode, size, offset);
+    wait_cycles(3);
+    atomic_fill(line, source, value);
+    model_expect_req[line] = 1'b0;
+    model_expect_operand[line] = 1'b1;
+    wait_cycles(6);
+    atomic_operand(line, size, offset, 1'b0, operand_err, operand_value, operand);
+    wait_cycles(6);
+    model_expect_operand[line] = 1'b0;
+    atomic_issue_line(line, line_err, operand_err != RESPERR_OK, operand);
+    wait_atomics();
+    atomic_sends(line, 0);
+    drain();
+    model_expect_req[line] = 1'b1;
+  endtask
+
+  task automatic directed_atomics();
+    line_bits_t value;
+    line_bits_t operand;
+    model_expect_req = '1;
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+
+    value = {random_data(), random_data()};
+    atomic_case("atomic_memory_line", 40, 'h28, 3, 8, 0, 1'b0, RESPERR_OK, value, '0);
+    atomic_case("atomic_snooped_line", 41, 'h2c, 2, 36, 1, 1'b0, RESPERR_OK, value, '0);
+    atomic_case("atomic_merged_line", 42, 'h20, 0, 63, 2, 1'b0, RESPERR_OK, value, '0);
+    atomic_case("atomic_swap", 43, 'h30, 3, 56, 2, 1'b0, RESPERR_OK, value, '0);
+    atomic_case("atomic_operand_derr", 44, 'h28, 3, 0, 0, 1'b0, RESPERR_DERR, value, '0);
+    atomic_case("atomic_operand_nderr", 45, 'h31, 5, 32, 1, 1'b0, RESPERR_NDERR, value, '0);
+    atomic_case("atomic_bad_line", 46, 'h2e, 1, 6, 2, 1'b1, RESPERR_OK, value, '0);
+    atomic_case("atomic_bad_line_and_operand", 47, 'h31, 2, 12, 0, 1'b1, RESPERR_DERR, value, '0);
+
+    // A 32-byte compare whose compare half differs in one byte, and a 16-byte
+    // compare that matches
+    operand = {random_data(), random_data()};
+    for (int index = 32; index < 48; index++) operand[index*8+:8] = value[index*8+:8];
+    operand[36*8+:8] = ~value[36*8+:8];
+    atomic_case("atomic_compare_fail", 48, 'h31, 5, 32, 0, 1'b0, RESPERR_OK, value, operand);
+    operand = {random_data(), random_data()};
+    for (int index = 16; index < 24; index++) operand[index*8+:8] = value[index*8+:8];
+    atomic_case("atomic_compare_pass", 49, 'h31, 4, 16, 1, 1'b0, RESPERR_OK, value, operand);
+  endtask
+
+  // Many atomics issued back to back while RXDAT writes other lines in every
+  // cycle, so results wait for the bank write port. Lines carry random
+  // operations, sizes, sources and operand holes.
+  task automatic random_atomics();
+    int lines[ATOMIC_LINES];
+    line_bits_t operands[ATOMIC_LINES];
+    bit operand_bad[ATOMIC_LINES];
+    bit line_bad[ATOMIC_LINES];
+    for (int round = 0; round < ATOMIC_ROUNDS; round++) begin
+      phase = $sformatf("random_atomics_round_%0d", round);
+      for (int index = 0; index < ATOMIC_LINES; index++) begin
+        int opcode;
+        int size;
+        lines[index] = 50 + index;
+        opcode = random_atomic_opcode();
+        size = random_atomic_size(opcode);
+        atomic_alloc(lines[index], opcode, size,
+                     (1 << size) * $urandom_range(0, (LINE_BYTES >> size) - 1));
+      end
+      wait_cycles(ATOMIC_LINES + 2);
+      for (int index = 0; index < ATOMIC_LINES; index++) begin
+        alloc_t request;
+        resperr_e beat_err;
+        request = alloc_template[lines[index]];
+        model_expect_req[lines[index]] = 1'b0;
+        model_expect_operand[lines[index]] = 1'b1;
+        atomic_fill(lines[index], $urandom_range(0, 2), {random_data(), random_data()});
+        beat_err = ($urandom_range(0, 9) == 0) ? RESPERR_DERR : RESPERR_OK;
+        operand_bad[index] = (beat_err != RESPERR_OK);
+        line_bad[index] = ($urandom_range(0, 9) == 0);
+        atomic_operand(lines[index], int'(request.size), int'(request.addr[5:0]),
+                       $urandom_range(0, 3) == 0, beat_err, '0, operands[index]);
+      end
+      while (beat_queue.size() != 0) @(posedge clk);
+      wait_cycles(6);
+
+      // Random traffic keeps off lines with a lock
+      for (int index = 0; index < ATOMIC_LINES; index++) lock_count[lines[index]]++;
+      random_on = 1'b1;
+      rx_percent = 100;
+      send_percent = 10;
+      ready_percent = 80;
+      clear_percent = 0;
+      flip_percent = 0;
+      odd_percent = 0;
+      for (int index = 0; index < ATOMIC_LINES; index++) begin
+        model_expect_operand[lines[index]] = 1'b0;
+        atomic_issue_line(lines[index], line_bad[index], operand_bad[index], operands[index]);
+      end
+      wait_atomics();
+      random_on = 1'b0;
+      for (int index = 0; index < ATOMIC_LINES; index++) begin
+        lock_count[lines[index]]--;
+        model_expect_req[lines[index]] = 1'b1;
+        atomic_sends(lines[index], index % DB_CLIENTS);
+      end
+      drain();
+    end
+    $display("tb_databuf: %0d atomic results, %0d cycles with a result waiting for its bank",
+             atomic_done_seen, alu_write_waits);
+    if (alu_write_waits == 0) $fatal(1, "%s: no result ever waited for its bank", phase);
+    if (atomic_done_seen != 10 + ATOMIC_ROUNDS * ATOMIC_LINES) begin
+      $fatal(1, "%s: %0d atomic results, expected %0d", phase, atomic_done_seen,
+             10 + ATOMIC_ROUNDS * ATOMIC_LINES);
+    end
+    passed++;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1042,6 +1437,17 @@ module tb_databuf;
     model_expect_snp = '1;
     model_expect_mem = '1;
     dat_ready = 1'b1;
+    expect_operand = '0;
+    model_expect_operand = '0;
+    atomic_valid = 1'b0;
+    atomic_issue = '0;
+    atomic_done_seen = 0;
+    alu_write_waits = 0;
+    for (int line = 0; line < NUM_ID; line++) begin
+      alloc_template[line] = '0;
+      alloc_template[line].id = id_t'(line);
+      alloc_template[line].src_id = requester_of(line);
+    end
     for (int client = 0; client < DB_CLIENTS; client++) begin
       send_valid[client] = 1'b0;
       send[client] = '0;
@@ -1074,6 +1480,8 @@ module tb_databuf;
     random_phase("random_backpressure", 100, 60, 20, 1);
     random_phase("random_sends_only", 10, 90, 90, 1);
     random_phase("random_sparse_sends", 100, 3, 100, 1);
+    directed_atomics();
+    random_atomics();
 
     $display("tb_databuf: %0d passed, 0 failed", passed);
     $finish;
