@@ -121,7 +121,8 @@ Units
    * - Far atomics
      - ``ahn_atomic``
      - Three-stage ALU on one beat of a line held unique at the home, with
-       the operand store. Unit-tested, not yet connected.
+       the operand store, on the data buffer's bank ports
+       (``ahn_atomic_path``).
      - in design
    * - Memory port
      - ``ahn_memport_mesh``, ``ahn_memport_axi``
@@ -466,28 +467,71 @@ written in the read cycle comes from the write stage, because the RAM would
 return the old row. The first cycle a read may be issued is the cycle after
 the last operand beat is on RXDAT.
 
-Connecting the unit
--------------------
+Atomic path
+-----------
 
-Neither module is instantiated in ``ahn_top`` yet. The tracker and the
-buffer will feed them as follows.
+``ahn_atomic_path`` sits beside the data buffer and holds the operand store,
+the ALU and a third 1R1W RAM for old values (``fakeregfile_128x64``, four
+wide). It keeps the decoded operation of every atomic ID (kind, ALU
+operation, Size and Addr[5:0]) from the allocation, so the tracker only
+has to say which ID runs and whether its line is bad.
 
-1. For an atomic's ID the tracker sets ``i_expect_operand`` instead of the
-   buffer's requester-data bit, so the operand never reaches the buffer
-   line or its masks.
-2. When the line is ready, in cycle t the buffer reads bank Addr[5] of the
-   ID's line and the store reads the ID's row. In cycle t+1 the operation,
-   registered from cycle t, meets both read words and their error flags at
-   the unit's inputs.
-3. In cycle t+4 ``o_valid`` is high and the buffer writes ``o_result.data``
-   into bank ``o_result.beat`` of the line. The unit has no backpressure,
-   so the tracker may start an operation only when the buffer can take
-   that write, for example by reserving the bank's write port for that
-   cycle ahead of RXDAT merges.
-4. The buffer line holds the new value from then on, so the old value
-   (``old_data`` and ``target_be``, the CompData beat ``o_result.beat``)
-   must be kept until the response is sent. The operand row is free by
-   then and can hold it.
+For an atomic's ID the tracker raises ``o_expect_operand`` instead of the
+buffer's requester-data bit, and only for a beat that passes its source and
+repeat checks, so the operand never reaches the buffer line or its masks.
+Once the operand, the snoop responses and any home read are in, the entry
+sets its ALU step. ``ahn_trk_atomic`` picks one entry per cycle with the
+same round-robin scheduler as the other outputs and hands it to the path
+(``atomic_issue_t``) through a two-entry queue, so the ready that returns
+to the tracker is a queue flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - t
+     - The queue head asks for bank Addr[5] of its line. The buffer grants
+       the read unless a merge in write stage 1 reads that bank, and a send
+       waits for the bank instead. The operand row is read beside it.
+   * - t+1
+     - The operation, registered from cycle t, meets the beat and the
+       operand row at the inputs of ``ahn_atomic``.
+   * - t+4
+     - The result leaves the unit. The old target value is written into its
+       row at once. The new beat is written into the bank if merge stage 2
+       does not write that bank, and otherwise waits in a four-entry hold
+       queue until the port is free.
+   * - write + 1
+     - The done report (``atomic_done_t``) reaches the tracker, registered,
+       which clears the ALU step and lets the entry take its next step.
+
+RXDAT merges keep priority on both bank ports because RXDAT never waits.
+An operation starts only while fewer than four operations sit between
+their read and their write, so the hold queue can never overflow, and a
+stream of atomics still starts about four in every five cycles. Nothing
+else touches the line between the read and the write, because every byte
+has arrived before the tracker issues the ALU step and no send is issued
+before the done report. The buffer asserts both rules.
+
+The CompData is an ordinary tracker send with the byte enable selector
+``DAT_BE_ATOMIC``. For that selector the buffer reads no bank. The beat
+that holds the target comes from the old value row with BE on the target
+bytes, which the path derives from the decoded operation, and the other
+beat is zeros with BE = 0. The old value is zero for a bad line or operand,
+which gives the error CompData the interface asks for without a separate
+path. The memory write then sends the whole new line from the buffer as
+usual.
+
+As an example, an AtomicLoad ADD of 8 bytes at Addr[5:0] = 0x28 from
+requester 3, whose line requester 7 holds UD, runs like this. The lookup
+sends DBIDResp to requester 3 and SnpUnique to requester 7. Requester 7
+returns the full dirty line, and requester 3 sends the operand in bytes 8
+to 15 of DataID 1. The ALU reads beat 1, adds, and writes bytes 8 to 15 of
+beat 1. The tracker then sends CompData_I with the old bytes and BE
+0x0000FF00 on DataID 1, writes the whole line to memory with
+WriteNoSnpFull, and updates the filter to I.
 
 Memory port
 ===========
@@ -565,6 +609,10 @@ RAMs
      - 8
      - 2 beat banks, each 4 macros wide, 96 of 128 rows used
    * - Operand store
+     - ``fakeregfile_128x64`` (1R1W)
+     - 4
+     - 256 bits wide, 88 of 128 rows used
+   * - Atomic old values
      - ``fakeregfile_128x64`` (1R1W)
      - 4
      - 256 bits wide, 88 of 128 rows used
