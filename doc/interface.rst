@@ -1518,9 +1518,11 @@ The messages follow each other in this order:
    SnoopMe adds R to the targets whatever the filter records, and a
    broadcast lookup then snoops all 32 requesters. With nobody to snoop,
    the home read is issued at the lookup as well.
-2. Once every snoop response is in, a snooped line that is full and
-   carries no error is used as it is. Otherwise the home reads the line,
-   and the memory bytes fill what the snoop did not return.
+2. Once every snoop response is in, a full snooped line is used as it is.
+   After a snoop error the line is bad and is not read. Otherwise the home
+   reads the line, and the memory bytes fill what the snoop did not
+   return. A home read that follows a snoop is issued only once the
+   operand has arrived as well.
 3. The ALU runs once the operand, the snoop responses and any home read
    are all in.
 4. After the ALU, AtomicLoad, AtomicSwap and AtomicCompare get their
