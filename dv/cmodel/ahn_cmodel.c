@@ -1112,7 +1112,7 @@ static void atomic_apply(txn_rec *t) {
   int bytes = 1 << t->req.size;
   int off = (int)(t->req.addr & 63);
   int target = op == REQ_ATOMIC_COMPARE ? bytes / 2 : bytes;
-  int line_err = t->hread_err;
+  int line_err = t->hread_err || t->snp_err;
   int opnd_err = t->wdata_err;
   int apply = !line_err && !opnd_err;
   int err = line_err ? RESPERR_DERR : opnd_err ? RESPERR_NDERR : RESPERR_OK;
@@ -1135,9 +1135,10 @@ static void atomic_apply(txn_rec *t) {
   if (!line_err && !opnd_err) memcpy(t->atom_old + off, L->gold + off, target);
   if (apply) memcpy(L->gold + off, value, target);
 
-  /* after a home read error only the snooped dirty bytes are known good */
+  /* after a home read error only the snooped dirty bytes are known good, and after a snoop
+     error nothing is */
   memcpy(t->wr_data, L->gold, 64);
-  t->wr_mask = !line_err ? FULL_MASK : t->snp_dirty ? t->snp_mask : 0;
+  t->wr_mask = !line_err ? FULL_MASK : (t->snp_dirty && !t->snp_err) ? t->snp_mask : 0;
   t->comp_resp = RESP_I;
   t->comp_err = err == RESPERR_OK ? RESPERR_OK : RESPERR_NDERR;
   if (op <= REQ_ATOMIC_STORE_LAST) {
@@ -1157,7 +1158,11 @@ static void atomic_step(txn_rec *t) {
     for (int i = 0; i < NUM_RN; i++)
       if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
     t->atom_line_asked = 1;
-    if (t->snp_mask == FULL_MASK) {
+    /* a snoop error makes the line bad without a home read, and the dirty data it carried is lost */
+    if (t->snp_err) {
+      if (t->snp_dirty) memcpy(t->L->gold, t->L->mem, 64);
+      t->atom_line_ready = 1;
+    } else if (t->snp_mask == FULL_MASK) {
       t->atom_line_ready = 1;
     } else {
       t->after_hread = 3;
@@ -1174,7 +1179,7 @@ static void atomic_step(txn_rec *t) {
    response open where R would be served by DMT or from a full snooped line, so those
    cases stop the run rather than pass unpredicted. */
 static int snoop_error(txn_rec *t, int r, int kind) {
-  if (!t->binv && (t->req.opcode == REQ_READ_UNIQUE || t->flow == FLOW_ATOMIC || kind == 1 || kind == 3 || kind == 5))
+  if (!t->binv && t->flow != FLOW_ATOMIC && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
     return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
                 r, t->id, op_name(t->req.opcode), kind);
   if (!t->snp_err) log_error(ERR_SNOOP, -1, -1, t->line << 6, -1);

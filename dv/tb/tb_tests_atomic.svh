@@ -51,8 +51,9 @@
   int operand_last;
 
   // Run the queued work to the end and note when the line and the operand reached the home. The
-  // home fetches the line at the lookup without waiting for the operand, so holding back one of
-  // them by 300 cycles decides the order.
+  // home snoops, or reads a line nobody holds, at the lookup without waiting for the operand, so
+  // holding back one of them by 300 cycles decides the order. A home read after a snoop waits
+  // for the operand, so a partial snooped line is always completed after it.
   task atomic_timed(longint unsigned k, int source, int read_latency, bit late, string what);
     line_t line = k_line(k);
     int reads_before = mem_reads_of(line);
@@ -75,7 +76,7 @@
     if (env.sb.wdata_cycle < line_cycle) operand_first++;
     else operand_last++;
     $display("atomic_operand: %s: operand at %0d, line complete at about %0d", what, env.sb.wdata_cycle, line_cycle);
-    `TB_CHECK({what, ": operand after the line"}, late, env.sb.wdata_cycle > line_cycle)
+    `TB_CHECK({what, ": operand after the line"}, late && source != LINE_SNOOP_PARTIAL, env.sb.wdata_cycle > line_cycle)
   endtask
 
   function int mem_reads_of(line_t line);
@@ -410,6 +411,7 @@
   // Illegal size or alignment, operand errors, and a home read error on the line
 
   task t_atomic_errors();
+    int snooped[3] = '{ST_UD, ST_UDP, ST_UC};
     req_op_e bad_ops[12] = '{REQ_ATOMIC_STORE_ADD, REQ_ATOMIC_LOAD_SMAX, REQ_ATOMIC_SWAP, REQ_ATOMIC_SWAP,
                              REQ_ATOMIC_COMPARE, REQ_ATOMIC_COMPARE, REQ_ATOMIC_LOAD_ADD, REQ_ATOMIC_STORE_UMIN,
                              REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE, REQ_ATOMIC_COMPARE, REQ_ATOMIC_LOAD_EOR};
@@ -481,4 +483,26 @@
           k++;
           n++;
         end
+
+    // A snoop answer with an error on a dirty line, a partial line or a clean one: the line is
+    // bad without a home read, nothing is applied or written, and the dirty data is lost
+    foreach (ops[i])
+      foreach (snooped[h]) begin
+        int r = n % NUM_RN;
+        int holder = (n + 9) % NUM_RN;
+        int reads;
+        make_holder(holder, holder, k, snooped[h]);
+        reads = mem_reads_of(k_line(k));
+        env.rn[holder].snoop_err_beats[k_line(k)] = h == 1 ? 2'b10 : 2'b01;
+        atomic_random(r, ops[i], k, sizes[i], 8 & ~((1 << sizes[i]) - 1), n % NUM_CLASS, n % NUM_PART);
+        wait_idle();
+        `TB_CHECK($sformatf("%s after a snoop error: RespErr", ops[i].name()),
+                  atomic_store(ops[i]) ? RESPERR_NDERR : RESPERR_DERR, env.rn[r].last_atomic_err)
+        `TB_CHECK($sformatf("%s after a snoop error: home reads", ops[i].name()), reads, mem_reads_of(k_line(k)))
+        expect_state(holder, k, ST_I);
+        check_one_error();
+        check_line(k, n + 5);
+        k++;
+        n++;
+      end
   endtask
