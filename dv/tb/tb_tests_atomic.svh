@@ -101,10 +101,13 @@
             int r = n % NUM_RN;
             int holder = snoop_me ? r : (n + 7) % NUM_RN;
             int latency = late ? 10 : 300;
-            string what;
+            string what, timing, requester;
             if (source == LINE_MEMORY && snoop_me) continue;
-            what = $sformatf("%s from %s, operand %s%s", ops[i].name(), source_names[source],
-                             late ? "held back" : "at once", snoop_me ? ", SnoopMe" : "");
+            timing = "at once";
+            if (late) timing = "held back";
+            requester = "";
+            if (snoop_me) requester = ", SnoopMe";
+            what = $sformatf("%s from %s, operand %s%s", ops[i].name(), source_names[source], timing, requester);
             if (source == LINE_SNOOP_FULL) make_holder(holder, holder, k, ST_UD);
             if (source == LINE_SNOOP_PARTIAL) make_holder(holder, holder, k, ST_UDP);
             mem_latency(latency, latency);
@@ -328,7 +331,7 @@
     wait_idle();
     `TB_CHECK_DATA("add with bytes 20 and 21 of the operand disabled", 128'h3333_1111_3333_3333, last_old(1))
     atomic(2, REQ_ATOMIC_COMPARE, k, 3, 16, {192'h0, 64'haabb_ccdd_0000_0000}, 0, 0, ~64'h0000_0000_0030_0000);
-    atomic(2, REQ_ATOMIC_LOAD_ADD, k, 2, 20, 256'h0);
+    atomic(2, REQ_ATOMIC_LOAD_ADD, k, 2, 16, 256'h0);
     wait_idle();
     `TB_CHECK_DATA("compare with bytes 20 and 21 of the swap value disabled", 128'haabb_0000, last_old(2))
     check_line(k, 3);
