@@ -385,6 +385,22 @@
         n++;
       end
 
+    // An atomic clears the exclusive monitors of other requesters on its line, but not its own
+    for (int own = 0; own < 2; own++) begin
+      int r = 6;
+      env.rn[r].cmd_req(REQ_READ_NO_SNP, k, 0, 0, 6, 0, 1);
+      wait_idle();
+      `TB_CHECK("monitor after an exclusive ReadNoSnp", longint'(k_line(k)), cm_monitor(r))
+      atomic_random(own ? r : 8, REQ_ATOMIC_STORE_SET, k, 2, 36);
+      wait_idle();
+      env.rn[r].cmd_req(REQ_WRITE_NO_SNP_PTL, k, 1, 1, 6, 0, 1, 64'h00ff_0000_0000_ff00);
+      wait_idle();
+      `TB_CHECK($sformatf("exclusive WriteNoSnp after an atomic by %s", own ? "the same requester" : "another requester"),
+                own ? RESPERR_EXOK : RESPERR_OK, env.rn[r].last_excl)
+      check_line(k, 2);
+      k++;
+    end
+
     // Retried, then sent on a credit
     atomic_retry_path(k);
   endtask
@@ -486,6 +502,23 @@
           k++;
           n++;
         end
+
+    // A memory write that returns an error: an AtomicStore gets Comp with NDERR, and the CompData
+    // of the others has gone already, so the error is only logged
+    foreach (ops[i]) begin
+      int r = n % NUM_RN;
+      make_holder((n + 9) % NUM_RN, (n + 9) % NUM_RN, k, ST_UD);
+      arm_write_error(k);
+      atomic_random(r, ops[i], k, sizes[i], 0, n % NUM_CLASS, n % NUM_PART);
+      wait_idle();
+      `TB_CHECK($sformatf("%s with a failing memory write: RespErr", ops[i].name()),
+                atomic_store(ops[i]) ? RESPERR_NDERR : RESPERR_OK, env.rn[r].last_atomic_err)
+      `TB_CHECK("memory write errors left armed", 0, write_errors_armed())
+      check_one_error();
+      check_line(k, n + 5);
+      k++;
+      n++;
+    end
 
     // A snoop answer with an error on a dirty line, a partial line or a clean one: the line is
     // bad without a home read, nothing is applied or written, and the dirty data is lost
