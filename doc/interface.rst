@@ -1521,8 +1521,7 @@ The messages follow each other in this order:
 2. Once every snoop response is in, a full snooped line is used as it is.
    After a snoop error the line is bad and is not read. Otherwise the home
    reads the line, and the memory bytes fill what the snoop did not
-   return. A home read that follows a snoop is issued only once the
-   operand has arrived as well.
+   return. The line is fetched whether or not the operand has arrived.
 3. The ALU runs once the operand, the snoop responses and any home read
    are all in.
 4. After the ALU, AtomicLoad, AtomicSwap and AtomicCompare get their

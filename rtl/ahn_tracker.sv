@@ -640,7 +640,8 @@ module ahn_tracker
     o_expect_operand = '0;
     for (int n = 0; n < ENTRIES; n++) begin
       o_expect_req_data[n] = entry_owed[n].wdata && !entry_atomic[n];
-      o_expect_operand[n] = beat_ready[n] && entry_atomic[n];
+      o_expect_operand[n] = beat_ready[n] && entry_atomic[n] &&
+          (i_rxdat.data_id < dataid_t'(BEATS));
     end
   end
 

@@ -70,6 +70,7 @@ module ahn_trk_entry
   trk_action_t action_nxt;
 
   logic decide_now;
+  logic line_early;
   logic step_valid;
   trk_step_t next_step;
   trk_step_t step;
@@ -78,9 +79,11 @@ module ahn_trk_entry
   trk_owed_t owed_set;
   trk_owed_t owed_clear;
 
-  // Next step from the results
-  assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem && !owed_r.wdata &&
-      !owed_r.alu;
+  // Next step from the results. An atomic fetches its line while its operand
+  // is still on the way.
+  assign line_early = owed_r.wdata && (req_kind(req_r.opcode) == KIND_ATOMIC);
+  assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem &&
+      (!owed_r.wdata || line_early) && !owed_r.alu;
   assign next_step = flow_next(req_r, view_r, result_r, action_r);
   assign step_valid = i_start || decide_now;
   assign step = i_start ? i_start_step : next_step;
@@ -137,6 +140,9 @@ module ahn_trk_entry
       result_nxt.wdata_dirty = result_r.wdata_dirty || i_beat_dirty;
       result_nxt.wdata_partial = result_r.wdata_partial || !i_beat_full;
       result_nxt.wdata_err   = result_r.wdata_err || i_beat_err;
+    end
+    if (wdata_complete) begin
+      result_nxt.wdata_done = 1'b1;
     end
     if (i_alu_done) begin
       result_nxt.alu_done = 1'b1;

@@ -65,6 +65,7 @@ package ahn_trk_pkg;
     logic wdata_partial;
     logic wdata_err;
     logic alu_done;
+    logic wdata_done;
   } trk_result_t;
 
   // Message contents, loaded with the to-do bit they belong to
@@ -274,11 +275,11 @@ package ahn_trk_pkg;
     flow_start_atomic = step;
   endfunction
 
-  // The ALU runs once the operand, the snoop responses and the line are in. A
-  // full snooped line without error needs no home read, and a snoop error
-  // makes the line bad without one. After the ALU a good line is written in
-  // full. After a home read error only the snooped dirty bytes are written,
-  // and after a snoop error nothing is.
+  // The line is fetched while the operand may still be on its way, and the
+  // ALU runs once both are in. A full snooped line without error needs no
+  // home read, and a snoop error makes the line bad without one. After the
+  // ALU a good line is written in full. After a home read error only the
+  // snooped dirty bytes are written, and after a snoop error nothing is.
   function automatic trk_step_t flow_next_atomic(input trk_req_t req, input trk_result_t result);
     logic line_bad;
     logic store;
@@ -295,7 +296,7 @@ package ahn_trk_pkg;
     if (!result.alu_done) begin
       if (!result.snp_err && !result.mem_read_done && !(result.snp_data && result.snp_full)) begin
         step = with_mem(step, MEM_READ_HOME, RESP_I);
-      end else begin
+      end else if (result.wdata_done) begin
         step = with_alu(step, line_bad);
       end
     end else if ((write_full || write_partial) && !result.mem_write_done) begin
