@@ -1678,8 +1678,8 @@ Flows built in this release
 ---------------------------
 
 The RTL builds the six reads, the six dataless requests, the three
-copybacks, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl
-and PCrdReturn. The atomics and the stash requests are answered by the
+copybacks, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl,
+the 18 atomics and PCrdReturn. The stash requests are answered by the
 ingress with ERR_BAD_OPCODE, using the error response of their shape and
 the sink DBID, until their flows are built.
 
