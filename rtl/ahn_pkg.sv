@@ -471,6 +471,24 @@ package ahn_pkg;
       REQ_WRITE_UNIQUE_FULL_STASH,
       REQ_STASH_ONCE_UNIQUE,
       REQ_STASH_ONCE_SHARED,
+      REQ_ATOMIC_STORE_ADD,
+      REQ_ATOMIC_STORE_CLR,
+      REQ_ATOMIC_STORE_EOR,
+      REQ_ATOMIC_STORE_SET,
+      REQ_ATOMIC_STORE_SMAX,
+      REQ_ATOMIC_STORE_SMIN,
+      REQ_ATOMIC_STORE_UMAX,
+      REQ_ATOMIC_STORE_UMIN,
+      REQ_ATOMIC_LOAD_ADD,
+      REQ_ATOMIC_LOAD_CLR,
+      REQ_ATOMIC_LOAD_EOR,
+      REQ_ATOMIC_LOAD_SET,
+      REQ_ATOMIC_LOAD_SMAX,
+      REQ_ATOMIC_LOAD_SMIN,
+      REQ_ATOMIC_LOAD_UMAX,
+      REQ_ATOMIC_LOAD_UMIN,
+      REQ_ATOMIC_SWAP,
+      REQ_ATOMIC_COMPARE,
       REQ_PCRD_RETURN:
         req_supported = 1'b1;
       default:
@@ -675,10 +693,13 @@ package ahn_pkg;
   // NO_MEMORY leaves out the bytes that came only from memory. A partial memory
   // write uses NO_MEMORY, since memory bytes either match memory already or are
   // bad after a failed home read.
+  // ATOMIC sends the old target value of an atomic from its own row, with BE
+  // on the target bytes only.
   typedef enum logic [1:0] {
     DAT_BE_ALL       = 2'd0,
     DAT_BE_WRITTEN   = 2'd1,
-    DAT_BE_NO_MEMORY = 2'd2
+    DAT_BE_NO_MEMORY = 2'd2,
+    DAT_BE_ATOMIC    = 2'd3
   } dat_be_e;
 
   // client -> databuf (ready): send both beats of a line on TXDAT

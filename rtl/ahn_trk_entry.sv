@@ -32,6 +32,7 @@ module ahn_trk_entry
 
     input logic      i_ack,
     input logic      i_sent,
+    input logic      i_alu_done,
     input logic      i_update_done,
     input trk_todo_t i_taken,
     input logic      i_retire,
@@ -69,6 +70,7 @@ module ahn_trk_entry
   trk_action_t action_nxt;
 
   logic decide_now;
+  logic line_early;
   logic step_valid;
   trk_step_t next_step;
   trk_step_t step;
@@ -77,8 +79,11 @@ module ahn_trk_entry
   trk_owed_t owed_set;
   trk_owed_t owed_clear;
 
-  // Next step from the results
-  assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem && !owed_r.wdata;
+  // Next step from the results. An atomic fetches its line while its operand
+  // is still on the way.
+  assign line_early = owed_r.wdata && (req_kind(req_r.opcode) == KIND_ATOMIC);
+  assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem &&
+      (!owed_r.wdata || line_early) && !owed_r.alu;
   assign next_step = (req_kind(req_r.opcode) == KIND_STASH) ?
       flow_next_stash(req_r, view_r, result_r, action_r) : flow_next(req_r, view_r, result_r, action_r);
   assign step_valid = i_start || decide_now;
@@ -105,11 +110,12 @@ module ahn_trk_entry
     owed_clear.ack = i_ack;
     owed_clear.sent = i_sent;
     owed_clear.upd = i_update_done;
+    owed_clear.alu = i_alu_done;
 
     todo_nxt = (todo_r & ~i_taken) | todo_set;
     owed_nxt = (owed_r & ~owed_clear) | owed_set;
     decide_nxt = (decide_r && !decide_now) || i_snooped || i_mem_done || wdata_complete ||
-        (i_ack && comp_after_ack(req_r));
+        (i_ack && comp_after_ack(req_r)) || i_alu_done;
     active_nxt = active_r && !i_retire;
   end
 
@@ -143,6 +149,12 @@ module ahn_trk_entry
       result_nxt.stash_pulled = i_snooped_info.pulled;
     end
     result_nxt.acked = result_r.acked || i_ack;
+    if (wdata_complete) begin
+      result_nxt.wdata_done = 1'b1;
+    end
+    if (i_alu_done) begin
+      result_nxt.alu_done = 1'b1;
+    end
   end
 
   // View and message contents
@@ -176,6 +188,9 @@ module ahn_trk_entry
     if (todo_set.dat) begin
       action_nxt.dat_resp = step.action.dat_resp;
       action_nxt.dat_err  = step.action.dat_err;
+    end
+    if (todo_set.alu) begin
+      action_nxt.alu_bad = step.action.alu_bad;
     end
   end
 
@@ -233,8 +248,8 @@ module ahn_trk_entry
       i_retire |-> (o_idle || (o_ack_last && i_ack)));
   a_events_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_start || i_snooped || i_mem_done || i_beat || i_ack || i_sent || i_update_done) |->
-      active_r);
+      (i_start || i_snooped || i_mem_done || i_beat || i_ack || i_sent || i_update_done ||
+       i_alu_done) |-> active_r);
   a_start_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> owed_r.lookup);
   a_snooped_owed :
@@ -245,6 +260,8 @@ module ahn_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sent |-> owed_r.sent);
   a_update_done_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update_done |-> owed_r.upd);
+  a_alu_done_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alu_done |-> owed_r.alu);
   a_taken_todo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_taken & ~todo_r) == '0);
   a_set_not_pending :

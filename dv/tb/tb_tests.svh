@@ -1315,6 +1315,7 @@ class tb_tests;
   `include "tb_tests_flows.svh"
   `include "tb_tests_mem.svh"
   `include "tb_tests_stash.svh"
+  `include "tb_tests_atomic.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1373,6 +1374,11 @@ class tb_tests;
       "stash_to_holder": t_stash_to_holder();
       "stash_race_target_request": t_stash_race_target_request();
       "stash_fields": t_stash_fields();
+      "atomic_operand": t_atomic_operand();
+      "atomic_counter": t_atomic_counter();
+      "atomic_vs_owner_same_cycle": t_atomic_vs_owner_same_cycle();
+      "atomic_fields": t_atomic_fields();
+      "atomic_errors": t_atomic_errors();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
