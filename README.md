@@ -133,6 +133,6 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | The filter logs the set and way of an ECC error but not the tag bits of the line address | found by the error-source audit against the Errors section, not yet changed |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | Snoop response errors are not injected in the new request classes, and the DBIDResp Resp field and RetToSrc are not checked by the reference model | the tests were written for the normal and write-data error paths first |
-| Mutants M23, M37 and M45 survive | M23 and M45 make a loop run one step past its array, an out-of-range access that SystemVerilog ignores; their eqy runs (`bash dv/mutants/prove.sh <id>`) were stopped undecided after 30 and 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 30 and 10 minutes, so it is not proved. M13, M21, M41 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Mutants M23, M37 and M45 survive | M23 and M45 make a loop run one step past its array, an out-of-range access that SystemVerilog ignores; their eqy runs (`bash dv/mutants/prove.sh <id>`) were stopped undecided after 30 and 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes, so it is not proved. M13, M21, M41 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Mutant M41 is counted as killed by `atomic` | the kill comes only from Verilator letting an out-of-range write corrupt a neighbouring variable; eqy proves the mutant equivalent |
 | Counterexample `stash_pull_filter_miss` has no test | stash is not built |
