@@ -100,6 +100,12 @@
     $display("binv_throttle %s: tenant %0.4f lines/cycle at a maximum rate of 1/1024, %0d back-invalidation writes in the window",
              tb_ctx::variant, flood_tenant, flood_writes);
     `TB_ASSERT("the tenant's dirty lines were back-invalidated to memory", flood_writes > 0)
+
+    // The tenant may read its tokens (rate times window, plus a depth of one) and,
+    // beyond them, only heads that looked up before it fell into debt, at most its
+    // 32 outstanding requests in each of two debt periods that meet the window.
+    `TB_ASSERT($sformatf("tenant at %0.4f lines/cycle is held to its rate and debt", flood_tenant),
+               flood_tenant <= (20000.0 / 1024.0 + 1.0 + 2.0 * 32.0) / 20000.0)
     if (kept < 0.9)
       tb_ctx::fail($sformatf("protected partition keeps %0.1f%% of its throughput beside a throttled tenant, below the 90%% target",
                              100.0 * kept));

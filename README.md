@@ -100,7 +100,7 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 | 45 | `fairness_saturate` |
 | Starvation with partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 31, 11 grants (classes 0 to 2; class 3 had none) | 22, 30, 27, 19 grants | `retry_flood` |
 | Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% (seed 11) | `partition_flood` |
-| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 99.6% (tenant at 0.0009 lines per cycle) | 99.7% | `binv_throttle` |
+| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 99.6% (tenant at 0.0009 lines per cycle) | 99.7% (tenant at 0.0008) | `binv_throttle` |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | | `top_smoke` |
 
