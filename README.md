@@ -100,7 +100,7 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 | 45 | `fairness_saturate` |
 | Starvation with partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 31, 11 grants (classes 0 to 2; class 3 had none) | 22, 30, 27, 19 grants | `retry_flood` |
 | Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% (seed 11) | `partition_flood` |
-| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 99.6% (tenant at 0.0009 lines per cycle) | 99.7% | `binv_throttle` |
+| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 99.6% (tenant at 0.0009 lines per cycle) | 99.7% (tenant at 0.0008) | `binv_throttle` |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | | `top_smoke` |
 
@@ -130,6 +130,6 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid | found by reasoning about the debt hold of the lookups; the wait is bounded by the debt (at most 256 lines) at the debtor's maximum rate, which at 1/1024 lines per cycle is up to about 262,000 cycles, and no test measures it |
 | Memory CompData in MESH is not checked for its source node | the data buffer checks only write data for its source |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
-| Mutants M23, M37 and M45 survive | M23 and M45 make a loop run one step past its array, an out-of-range access that SystemVerilog ignores; their eqy runs (`bash dv/mutants/prove.sh <id>`) were stopped undecided after 30 and 20 minutes. M37 changes a reset value that is rewritten before it is read; not proved. M13, M21, M41 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Mutants M23, M37 and M45 survive | M23 and M45 make a loop run one step past its array, an out-of-range access that SystemVerilog ignores; their eqy runs (`bash dv/mutants/prove.sh <id>`) were stopped undecided after 30 and 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes, so it is not proved. M13, M21, M41 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Mutant M41 is counted as killed by `atomic` | the kill comes only from Verilator letting an out-of-range write corrupt a neighbouring variable; eqy proves the mutant equivalent |
 | Counterexample `stash_pull_filter_miss` has no test | stash is not built |
