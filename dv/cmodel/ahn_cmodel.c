@@ -982,6 +982,10 @@ static void decide_read(txn_rec *t) {
       add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
     }
   } else if (kind == 1) {
+    /* Q kept no dirty data, so memory holds the line as ordered here. A UCE holder that keeps
+       its copy after SnpOnceFwd may store before the data reaches R, so the value is taken now. */
+    t->r_from_mem = 1;
+    memcpy(t->r_mem, t->L->mem, 64);
     add_exp(t, X_DMT, r, 0, fwd_resp, 0, 0, 0);
   } else if (kind == 4 || (kind == 3 && t->snp_mask != FULL_MASK)) {
     t->after_hread = 2;

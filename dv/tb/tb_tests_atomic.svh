@@ -51,9 +51,8 @@
   int operand_last;
 
   // Run the queued work to the end and note when the line and the operand reached the home. The
-  // home snoops, or reads a line nobody holds, at the lookup without waiting for the operand, so
-  // holding back one of them by 300 cycles decides the order. A home read after a snoop waits
-  // for the operand, so a partial snooped line is always completed after it.
+  // home fetches the line without waiting for the operand, so holding back one of them by 300
+  // cycles decides the order.
   task atomic_timed(longint unsigned k, int source, int read_latency, bit late, string what);
     line_t line = k_line(k);
     int reads_before = mem_reads_of(line);
@@ -76,7 +75,7 @@
     if (env.sb.wdata_cycle < line_cycle) operand_first++;
     else operand_last++;
     $display("atomic_operand: %s: operand at %0d, line complete at about %0d", what, env.sb.wdata_cycle, line_cycle);
-    `TB_CHECK({what, ": operand after the line"}, late && source != LINE_SNOOP_PARTIAL, env.sb.wdata_cycle > line_cycle)
+    `TB_CHECK({what, ": operand after the line"}, late, env.sb.wdata_cycle > line_cycle)
   endtask
 
   function int mem_reads_of(line_t line);
