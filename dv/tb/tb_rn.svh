@@ -1090,6 +1090,8 @@ class tb_rn;
     send_ack(p.qos, txn_t'(id));
     pulls.delete(id);
     pull_line.delete(p.line);
+  endfunction
+
   // Bytes an atomic operates on: the lower half of an AtomicCompare, else the whole window
   function logic [63:0] atomic_target(req_flit_t r);
     int bytes = 1 << r.size;
