@@ -1317,6 +1317,8 @@ int cm_rn_stash_read(int r, int id, int *e_resp, int *e_err0, int *e_err1, svBit
   bytes_to_bits(src_data + 32, e_d1);
   g_checks++;
   return 0;
+}
+
 /* Far atomics. The ALU works on the coherent value once every snoop has been answered, which
    is when no copy is left that could still change it. */
 static uint64_t le_get(const uint8_t *p, int n) {
