@@ -91,6 +91,9 @@ class tb_rn;
   logic [1:0] operand_err_beats = '0;
   resperr_e operand_err_code = RESPERR_DERR;
 
+  // SnoopMe on the next atomic even without a copy of the line
+  bit snoop_me_next = 0;
+
   // Atomic results: the old value of every load, swap and compare (target bytes from bit 0)
   // and the RespErr of the last completion
   logic [127:0] atomic_old[$];
@@ -151,6 +154,7 @@ class tb_rn;
     excl_pending = 0;
     excl_out = 0;
     operand_err_beats = '0;
+    snoop_me_next = 0;
     atomic_old.delete();
     atomics_done = 0;
     excl_pass = 0;
@@ -241,7 +245,8 @@ class tb_rn;
       o.wdata = {tb_rng::data256(), tb_rng::data256()};
       if (use_data)
         for (int b = 0; b < 64; b++) if (window[b]) o.wdata[b*8+:8] = data[b*8+:8];
-      o.req.snoop_me = state(line) != ST_I;
+      o.req.snoop_me = state(line) != ST_I || snoop_me_next;
+      snoop_me_next = 0;
       o.operand_err = operand_err_beats;
       o.operand_code = operand_err_code;
       operand_err_beats = '0;

@@ -176,6 +176,46 @@
     `TB_CHECK("counter after every add", total, value[63:0])
     check_line(k, 12);
     $display("atomic_counter: %0d cores, %0d adds each, counter %0d", NUM_RN, COUNTER_ADDS, value[63:0]);
+
+    // Two counters of different widths in one line, next to a byte that compares and swaps, with
+    // AtomicStore and AtomicLoad adds mixed. No operation may disturb its neighbours' bytes.
+    k++;
+    atomic(0, REQ_ATOMIC_SWAP, k, 3, 40, 256'h0);
+    atomic(0, REQ_ATOMIC_SWAP, k, 2, 4, 256'h0);
+    atomic(0, REQ_ATOMIC_SWAP, k, 0, 8, 256'h0);
+    wait_idle();
+    for (int r = 0; r < NUM_RN; r++)
+      for (int i = 0; i < COUNTER_ADDS; i++)
+        case ((r + i) % 3)
+          0: atomic(r, r % 2 ? REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_LOAD_ADD, k, 3, 40, 256'h1, r % NUM_CLASS);
+          1: atomic(r, r % 2 ? REQ_ATOMIC_STORE_ADD : REQ_ATOMIC_LOAD_ADD, k, 2, 4, 256'h3, r % NUM_CLASS);
+          default: atomic(r, REQ_ATOMIC_COMPARE, k, 1, 8, 256'h5500, r % NUM_CLASS);
+        endcase
+    wait_idle();
+    begin
+      int adds8 = 0, adds4 = 0;
+      for (int r = 0; r < NUM_RN; r++)
+        for (int i = 0; i < COUNTER_ADDS; i++) begin
+          if ((r + i) % 3 == 0) adds8++;
+          if ((r + i) % 3 == 1) adds4++;
+        end
+      atomic(9, REQ_ATOMIC_LOAD_ADD, k, 3, 40, 256'h0);
+      wait_idle();
+      value = last_old(9);
+      `TB_CHECK("8-byte counter beside the others", adds8, value[63:0])
+      atomic(9, REQ_ATOMIC_LOAD_ADD, k, 2, 4, 256'h0);
+      wait_idle();
+      value = last_old(9);
+      `TB_CHECK("4-byte counter beside the others", 3 * adds4, value[31:0])
+      // Byte 8 went from 00 to 55 on the first compare and stayed there
+      atomic(9, REQ_ATOMIC_LOAD_ADD, k, 0, 8, 256'h0);
+      wait_idle();
+      value = last_old(9);
+      `TB_CHECK("compared byte beside the counters", 8'h55, value[7:0])
+      check_line(k, 13);
+      $display("atomic_counter: mixed line, %0d 8-byte adds, %0d 4-byte adds, %0d compares", adds8, adds4,
+               NUM_RN * COUNTER_ADDS - adds8 - adds4);
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -383,6 +423,17 @@
         k++;
         n++;
       end
+
+    // SnoopMe without a copy: the home snoops R anyway, and R answers that it holds nothing
+    for (int h = 0; h < 2; h++) begin
+      if (h) make_holder(14, 14, k, ST_UD);
+      env.rn[5].snoop_me_next = 1;
+      atomic_random(5, REQ_ATOMIC_LOAD_SMIN, k, 3, 56);
+      wait_idle();
+      expect_state(14, k, ST_I);
+      check_line(k, 6);
+      k++;
+    end
 
     // An atomic clears the exclusive monitors of other requesters on its line, but not its own
     for (int own = 0; own < 2; own++) begin
