@@ -1,7 +1,7 @@
 // Tests of the far atomics
 
-  // The atomic tests run the atomic flows whatever this release lists as built, so until the
-  // flows are there they fail on the first error response.
+  // The atomic tests demand the atomic flows whatever the package lists as built, so an atomic
+  // answered with an error response fails them.
   function void atomics_on();
     for (int op = REQ_ATOMIC_STORE_ADD; op <= REQ_ATOMIC_COMPARE; op++) cm_set_built(op, 1);
   endfunction
