@@ -46,6 +46,16 @@ module ahn_admission
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // Lowest set bit, with a prefix OR of log depth
+  function automatic logic [NUM_REQ_ID-1:0] lowest(input logic [NUM_REQ_ID-1:0] bits);
+    logic [NUM_REQ_ID-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < NUM_REQ_ID; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    lowest = bits & ~below;
+  endfunction
+
   function automatic id_t id_of(input logic [NUM_REQ_ID-1:0] onehot);
     id_of = '0;
     for (int i = 0; i < NUM_REQ_ID; i++) begin
@@ -152,13 +162,12 @@ module ahn_admission
   assign o_head_below_min = below_min[i_head_part];
 
   // Lowest free ID for the head, highest for a grant
-  // The lowest set bit is isolated with a two's complement add, which maps to
-  // a prefix tree, and the IDs are read out of one-hot vectors by OR, so that
-  // no 88-step priority chain sits on the path.
+  // IDs are read out of one-hot vectors by OR, so that no 88-step priority
+  // chain sits on the path.
   always_comb begin
-    head_first = free_r & (~free_r + 1'b1);
+    head_first = lowest(free_r);
     free_reversed = {<<{free_r}};
-    grant_last_reversed = free_reversed & (~free_reversed + 1'b1);
+    grant_last_reversed = lowest(free_reversed);
     grant_last = {<<{grant_last_reversed}};
   end
 
@@ -171,7 +180,7 @@ module ahn_admission
       credit_match[i] = held_r[i] && (held_node_r[i] == i_credit_node) &&
                         (held_class_r[i] == i_credit_class) && (held_part_r[i] == i_credit_part);
     end
-    credit_first = credit_match & (~credit_match + 1'b1);
+    credit_first = lowest(credit_match);
   end
 
   assign o_credit_hit = |credit_match;
