@@ -662,15 +662,20 @@ compare in the ALU, and the data buffer read path. Each is split across
 stages where synthesis shows it short.
 
 We time the design with ``make synth``. It synthesizes the full-size design
-in the ASAP7 flow with every unit kept as its own module, so that cells and
-paths can be told apart, and reports the worst setup path ending in each
-unit at the slow corner before placement. The ports get 30% of the period
-outside the block, and resets are not timed because they are not buffered
-yet. Synthesis leaves nets such as the row address of the 32 macros of a
-filter bank with a weak driver and a large load, which placement sizes up
-or buffers anyway. We judge a unit by its slack after the resizer's design
-repair and keep the unrepaired figure beside it. ``make synth UNITS=name``
-synthesizes one unit as its own top, with the same port budgets.
+in the ASAP7 flow and keeps every unit, retry queue and tracker entry as its
+own module, so that ABC maps each of them on its own and cells and paths can
+be told apart. It reports, by unit, the cells, flops and macros, the worst
+setup path ending in the unit and the number of failing path ends, and then
+the worst path of the design and the worst path that starts in one unit and
+ends in another, at the slow corner before placement. The ports get 30% of
+the period outside the block, and resets are not timed because they are not
+buffered yet. Synthesis leaves nets such as the row address of the 32
+macros of a filter bank with a weak driver and a large load, which
+placement sizes up or buffers anyway. We judge a unit by its slack after
+the resizer's design repair and keep the unrepaired figure beside it.
+``make synth UNITS=name`` synthesizes one unit as its own top, with the same
+port budgets. The run stops with an error when Yosys, OpenROAD, a library
+or a line of its summary is missing.
 
 The credit arbiter keeps the admission masks off its age compare. The masks
 depend on the accept decision of the ingress head in the same cycle (its
@@ -678,19 +683,39 @@ checks, its credit lookup and its partition), and the compare over 32
 requesters would otherwise start only after it. The retry queues therefore
 offer their first two retries whose partition is within its quota (minimum,
 maximum and shared pool, but not the free-ID check), the arbiter finds the
-oldest one of the picked class from registered inputs, and only the
+oldest one of the picked class from registered offers, and only the
 winner's partition is checked against the masks of the cycle. When a head
 allocation has just made that partition inadmissible, nothing is granted in
 that cycle and the queue offers by the new masks in the next. Because the
 free-ID check stays out of the queues, a retry is still granted two cycles
 after the retire that frees an ID, as in the latency table.
 
-The arbiter still fails as a unit. Its worst path runs from a queue's
-candidate through the patch of last cycle's grant, the class pick and the
-32-way select of the picked class into the all-pairs compare. A pairwise
-tree per class, which takes the class pick off that path, was tried and was
-slower, because each of its five levels is a 16-bit compare followed by a
-wide select. The figures are in the README.
+The register between the queues and the arbiter sits in the arbiter, so
+that the arbiter's whole cycle starts from its own flops and the queues
+compute their offers in the cycle before. The class pick must not wait for
+the patch of last cycle's grant and a 32-way OR of the patched offers, so
+the arbiter registers, per class, whether any queue offers and whether the
+grant of this cycle takes the only retry offered in that class. A class
+then has an offer in the next cycle unless that flag is set. The granted
+queue is kept decoded in a register, and the class weights and age limit
+are registered too, so a new weight takes effect one cycle later. Apart
+from that cycle, none of this changes which retry is granted. The winner's
+requester, index and partition are read from the one-hot winner by OR, and
+the grant checks the admission mask of every offer in the picked class
+beside the compare rather than after it.
+
+Admission finds the lowest free ID, the highest free ID and the lowest
+matching credit with a prefix OR of log depth and reads the ID and the
+below-minimum flag out of the one-hot result by OR. Written as loops over
+the IDs, these were 88-step priority chains.
+
+As a unit, the arbiter's remaining worst path runs from its registers
+through the class pick, the 32-way select of the picked class and the
+all-pairs compare to the winner's partition at the output. Admission's
+worst path is the credit lookup from the head's node, class and partition
+to the credit's ID. It runs from input to output, so it carries both port
+budgets, and synthesis feeds each of these inputs to the 88 compares
+through a chain of five buffers. The figures are in the README.
 
 Unit interfaces
 ===============

@@ -26,9 +26,6 @@ module ahn_credit_arb
   localparam int unsigned TURN_W = 4;
   localparam int unsigned AGE_W = 8;
 
-  logic last_valid_r;
-  class_t last_class_r;
-  rn_t last_rn_r;
   retry_idx_t last_idx_r;
   logic [NUM_CLASS-1:0][NUM_RN-1:0] last_queue_r;
   class_t current_r;
@@ -38,9 +35,7 @@ module ahn_credit_arb
   retry_cand_t first_r[NUM_CLASS][NUM_RN];
   retry_cand_t second_r[NUM_CLASS][NUM_RN];
   logic [NUM_CLASS-1:0] offered_r;
-  logic [NUM_CLASS-1:0] single_r;
-  rn_t [NUM_CLASS-1:0] single_rn_r;
-  retry_idx_t [NUM_CLASS-1:0] single_idx_r;
+  logic [NUM_CLASS-1:0] single_gone_r;
   logic [NUM_CLASS-1:0][3:0] weight_r;
   logic [AGE_W-1:0] age_limit_r;
 
@@ -49,7 +44,6 @@ module ahn_credit_arb
   logic [NUM_CLASS-1:0] single_in;
   rn_t [NUM_CLASS-1:0] single_rn_in;
   retry_idx_t [NUM_CLASS-1:0] single_idx_in;
-  logic [NUM_CLASS-1:0] single_gone;
 
   retry_cand_t cand[NUM_CLASS][NUM_RN];
   logic [NUM_CLASS-1:0][NUM_RN-1:0] present;
@@ -103,7 +97,7 @@ module ahn_credit_arb
 
   // Class summaries of the offers
   // A class still has an offer after the patch below unless its only offer
-  // was the retry granted last cycle. We find that single offer here, a cycle
+  // is the retry granted in this cycle. We find that single offer a cycle
   // ahead, so that the class pick does not wait for the patch and a 32-way OR.
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
@@ -127,13 +121,14 @@ module ahn_credit_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offered_r <= '0;
-      single_r <= '0;
+      single_gone_r <= '0;
     end else begin
       offered_r <= offered_in;
-      single_r <= single_in;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        single_gone_r[c] <= grant && (pick == class_t'(c)) && single_in[c] &&
+                            (single_rn_in[c] == winner_rn) && (single_idx_in[c] == winner_idx);
+      end
     end
-    single_rn_r <= single_rn_in;
-    single_idx_r <= single_idx_in;
   end
 
   // Class settings, registered to keep them off the class pick
@@ -166,9 +161,7 @@ module ahn_credit_arb
         present[c][r] = first.valid || second.valid;
         cand[c][r] = first.valid ? first : second;
       end
-      single_gone[c] = last_valid_r && (last_class_r == class_t'(c)) && single_r[c] &&
-                       (single_rn_r[c] == last_rn_r) && (single_idx_r[c] == last_idx_r);
-      has[c] = offered_r[c] && !single_gone[c];
+      has[c] = offered_r[c] && !single_gone_r[c];
     end
   end
 
@@ -238,23 +231,17 @@ module ahn_credit_arb
   // Arbiter state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_valid_r <= 1'b0;
       last_queue_r <= '0;
-      last_class_r <= '0;
-      last_rn_r    <= '0;
       last_idx_r   <= '0;
       current_r    <= '0;
       turn_r       <= '0;
       age_r        <= '0;
       next_rn_r    <= '0;
     end else begin
-      last_valid_r <= grant;
       for (int c = 0; c < NUM_CLASS; c++) begin
         last_queue_r[c] <= (grant && (pick == class_t'(c))) ? winner : '0;
       end
       if (grant) begin
-        last_class_r    <= pick;
-        last_rn_r       <= winner_rn;
         last_idx_r      <= o_grant_idx;
         next_rn_r[pick] <= winner_rn + 1'b1;
         if (pick == current_r) begin
