@@ -1,6 +1,7 @@
+// Requester with a seven-state cache
+
 localparam req_op_e STASH_OP[3] = '{REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE, REQ_WRITE_UNIQUE_FULL_STASH};
 
-// Requester with a seven-state cache
 class tb_rn;
   int idx;
   node_t nid;
@@ -1099,8 +1100,10 @@ class tb_rn;
     case (f.opcode)
       SNP_MAKE_INVALID: next = ST_I;
       SNP_STASH_SHARED, SNP_STASH_UNIQUE, SNP_MAKE_INVALID_STASH: begin
+        // The filter is inclusive and a recorded target gets no StashOnce snoop
         if (f.opcode == SNP_MAKE_INVALID_STASH) next = ST_I;
-        else resp = st == ST_I ? RESP_I : (st inside {ST_SC, ST_SD}) ? RESP_SC : RESP_UC;
+        else `TB_ASSERT($sformatf("requester %0d holds line %h when snooped with %s", idx, line, f.opcode.name()),
+                        st == ST_I)
         pull = stash_answer(f, next);
       end
       SNP_UNIQUE, SNP_CLEAN_INVALID: begin
