@@ -127,14 +127,16 @@
       probe_unique(k, 2, '{T});
       k++;
     end
-    // This flood keeps up to 240 reads waiting, and a retry waits for every older retry of its
-    // class, so waits past 64 grants are expected here. The wait is printed and compared with the
-    // model, and the 64-grant target is measured by fairness_saturate and retry_flood.
+    // This flood keeps up to 240 reads waiting, and credits go to the oldest retry of a class,
+    // so a retry can wait for every older one. The waits are checked against the model and
+    // against the 64-grant target.
     for (int c = 0; c < NUM_CLASS; c++) begin
-      $display("stash_decline_all_classes_retrying %s class %0d: %0d retries, worst wait %0d grants",
+      $display("FIGURE stash_decline_all_classes_retrying %s class %0d: %0d retries, worst wait %0d grants (target 64)",
                tb_ctx::variant, c, env.sb.retries[c], tb_retry_check::worst_admissible[c]);
       `TB_CHECK($sformatf("class %0d worst wait agrees with the reference model", c), cm_starvation_worst(c),
                 tb_retry_check::worst_admissible[c])
+      `TB_ASSERT($sformatf("class %0d worst wait of %0d grants is within 64", c, tb_retry_check::worst_admissible[c]),
+                 tb_retry_check::worst_admissible[c] <= 64)
     end
     env.rn[T].snp_resp_delay = 0;
   endtask
