@@ -135,7 +135,11 @@ These were settled while writing the model and belong in the specification.
   update after the responses narrows it to U, R, {R}.
 * The StashOnceShared lookup writes S with the target added when the old
   state is I or S, and allocates on a miss. No update follows. A declined
-  stash leaves an extra presence bit, which is safe.
+  stash leaves an extra presence bit, which is safe. The Interface chapter
+  later settled this differently for the RTL: the lookup is written as a
+  ReadShared by the target would write it (U with the target alone on a
+  miss), and a decline narrows the entry back by an update. The model
+  keeps its own rule, which records at least every holder the RTL's does.
 * A requester with a copyback outstanding answers every snoop as it would
   without one. An invalidating snoop takes its dirty data to the home and
   leaves it in I, so its CopyBackWrData carries I and is dropped. A forwarding
