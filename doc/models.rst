@@ -139,7 +139,7 @@ These were settled while writing the model and belong in the specification.
   later settled this differently for the RTL: the lookup is written as a
   ReadShared by the target would write it (U with the target alone on a
   miss), and a decline narrows the entry back by an update. The model
-  keeps its own rule, which records at least every holder the RTL's does.
+  keeps its own rule and was not rerun against the RTL's.
 * A requester with a copyback outstanding answers every snoop as it would
   without one. An invalidating snoop takes its dirty data to the home and
   leaves it in I, so its CopyBackWrData carries I and is dropped. A forwarding
