@@ -72,7 +72,7 @@ fails is marked "fails", and the README lists it as a known issue.
        memory is read into the buffer (never by DMT) and merged.
      - ``udp_snoop_merge`` for reads, and ``clean_shared_fields``,
        ``clean_invalid_fields`` and ``write_unique_ptl_fields`` against a
-       UDP holder (atomics not built)
+       UDP holder, and ``atomic_operand`` with a UDP line merged with memory
    * - 6
      - One class, and partition P1 with a maximum of 2 holds requesters R0
        to R3. Whenever a P1 tracker frees, the round-robin pointer reaches
@@ -236,7 +236,7 @@ fails is marked "fails", and the README lists it as a known issue.
      - data corruption
      - A 32-byte operand store per request ID, apart from the buffer line.
        The operand never sets the requester mask.
-     - ``atomic_operand`` (not built: atomics)
+     - ``atomic_operand``, with the operand before and after the line
    * - L1
      - Requester 5 has eight reads of class 0 retried while partition 9 is
        at its maximum, and sends a ninth. The home answers it with RetryAck

@@ -998,7 +998,7 @@ Error log codes
      - log empty
    * - 0x1
      - ERR_BAD_OPCODE
-     - illegal opcode, or a flow not built in this release
+     - opcode outside the opcode table
    * - 0x2
      - ERR_BAD_SIZE
      - illegal size or alignment

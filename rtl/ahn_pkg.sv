@@ -445,8 +445,8 @@ package ahn_pkg;
     endcase
   endfunction
 
-  // Request flows built in this release of the RTL. Ingress answers the others
-  // with an error response until their flows land.
+  // Request flows built in this release of the RTL. Ingress answers every
+  // other opcode with an error response.
   function automatic logic req_supported(input req_op_e op);
     unique case (op)
       REQ_READ_SHARED,

@@ -33,8 +33,8 @@ Angler-HN is one home node slice of a coherent mesh: the point of coherence and 
                              |  +------------------+
                              +--> TXRSP (Comp, DBIDResp, CompDBIDResp)
 
-   ahn_atomic and ahn_operand_store are built and unit-tested but not yet
-   connected to the tracker.
+   ahn_atomic_path sits beside the data buffer: operand store, three-stage
+   ALU (ahn_atomic) and the old-value row for the CompData of an atomic.
 ```
 
 ## Features
@@ -47,15 +47,16 @@ Built and tested at the top level, in both builds (MESH: memory is a subordinate
 - Hazard CAM with per-line wait chains in arrival order and insert bypass.
 - Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
 - Eight back-invalidation slots on IDs 88 to 95.
-- Tracker flows for ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl and PCrdReturn, with DMT (MESH), DCT, partial data merged by source rank, and the 32 exclusive monitors with exclusive CleanUnique and WriteNoSnp.
+- Tracker flows for every request in the opcode table: ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl, the three stash requests, the 18 atomics and PCrdReturn, with DMT (MESH), DCT, partial data merged by source rank, and the 32 exclusive monitors with exclusive CleanUnique and WriteNoSnp.
+- Far atomics: AtomicStore and AtomicLoad with all eight operations on 1 to 8 bytes, AtomicSwap and AtomicCompare (2 to 32 bytes), executed once the line is unique at the home, with the operand in a 32-byte store per ID and the ALU (three stages, one operation per cycle) beside the data buffer.
+- Stash: WriteUniqueFullStash, StashOnceUnique and StashOnceShared with the target from the request, the stash snoop and DataPull, delivery to the target by DMT, DCT or the buffer, and the decline fallback.
 - Snoop engine with multicast and response collection, and a data buffer with merge by source rank and beat checks (source, repeat, DataID) before a merge.
 - Bandwidth regulator with a minimum and a maximum token bucket per partition and one memory scheduler for both ports, under the memory slot limit. Back-invalidation work bypasses the buckets.
 - AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses.
 - Partition monitors (trackers held and their peak, memory lines read and written), read over APB from a snapshot.
-- APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, error log and interrupt, and the C header `sw/ahn_regs.h`.
-- Error responses with the reserved sink DBID for malformed requests and for request classes not yet built.
-
-Built with its own unit testbench, not yet connected: the far atomic unit (`ahn_atomic`, three stages, one operation per cycle, every operation and size) and the 32-byte operand store. Not built: the atomic and stash flows, which ingress answers with an error response.
+- A partition whose buckets are both in debt holds its new filter lookups until the debt is repaid, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on.
+- APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, event counters (retries, grants, filter ECC, exclusive passes and failures, atomics, stashes pulled and declined), error log and interrupt, and the C header `sw/ahn_regs.h`.
+- Error responses with the reserved sink DBID for malformed requests.
 
 ## Building and testing
 
@@ -76,7 +77,7 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache of the unmutated build.
 
-CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (eleven unit testbenches and the top-level testbench in two variants), while the 110 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits.
+CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants), while the 132 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits.
 
 The CI figures below come from `.ci/run` on fresh clones with an empty HOME, on one 8-core Xeon at 2.0 GHz. The 2-core run was confined with `taskset -c 0,1` and the 6-core run with `taskset -c 2-7`, and both ran at the same time beside an eqy proof, so neither had the whole machine. The CPU time is user plus sys, as printed by `.ci/run`.
 
@@ -112,24 +113,27 @@ Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before place
 | --- | --- | --- | --- | --- | --- | --- |
 | `ahn_hazard` | 43,258 | 6,690 | 0 | +677 ps | +677 ps | alloc input to the lookup output register |
 | `ahn_sf` (run before S3 moved to `ahn_sf_s3`, with the same logic) | 63,551 | 5,032 | 64 | -103 ps | +400 ps | write queue head to a macro row address |
-| `ahn_retry_queue` (one of the 128 in the ingress) | 2,069 | 212 | 0 | +606 ps | +606 ps | quota mask input to the second candidate register |
-| `ahn_admission` | 16,539 | 1,798 | 0 | -478 ps | -478 ps | credit partition input through the 88-entry credit match to the credit's below-minimum flag |
-| `ahn_credit_arb`, all-pairs age compare after the class pick, before the admission masks left the compare | 56,568 | 69 | 0 | -940 ps | -940 ps | queue candidate through the class pick and age compare to the granted partition |
-| `ahn_credit_arb`, pairwise tree per class (tried, not kept) | 32,439 | 69 | 0 | -1,662 ps | -1,662 ps | queue candidate through five tree levels to the grant |
+| `ahn_credit_arb` | 56,694 | 6,365 | 0 | +17 ps | +17 ps | class pick register through the select and age compare to the grant |
+| `ahn_admission` | 16,343 | 1,798 | 0 | -337 ps | -337 ps | credit class input through the 88 compares and the prefix OR to the credit ID output |
+| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | +93 ps | send ID input to the CompData byte enables |
+| `ahn_retry_queue` (one of the 128 in the ingress, run while it still registered its offers, which the arbiter now does) | 2,069 | 212 | 0 | +606 ps | +606 ps | quota mask input to the second candidate register |
+
+The credit arbiter's restructure (offers registered in the arbiter, each class's single offer found a cycle ahead, the winner read out by OR) took it from -1,228 ps to +17 ps for about 6,300 more flops. A class weight or age limit written over APB now takes effect one cycle later, and the grant order and the figures above are unchanged.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Atomic and stash flows are not built | `ahn_atomic` and the operand store pass their unit testbench (`make test TEST=atomic`) but are not connected; ingress answers atomics and stash with an error response of the right shape, and `atomic_operand`, `atomic_counter`, `atomic_vs_owner_same_cycle` and the stash tests do not exist yet |
-| 450 MHz is not shown for the whole design | a flat `make synth` of the whole design sat in ABC for over 90 minutes on a shared machine and was stopped, so only the units in the synthesis table were timed; the ingress as a whole (its 128 retry queues alone come to about 265,000 cells), the back-invalidation unit, tracker, snoop engine, data buffer, memory ports, regulator, registers and atomic unit were not timed with `make synth`; `make pnr`, coverage and formal are not set up yet |
-| The credit arbiter fails as a unit: -940 ps with 1,333 ps of the path in the port budgets | the path runs from a queue's candidate through the class pick into the 32-way age compare; a per-class pairwise tree was slower (-1,662 ps), and the arbiter as committed, with the admission masks checked on the winner only, has not been synthesized |
-| Admission fails as a unit: -478 ps with 1,333 ps of the path in the port budgets | the 88-entry credit match from the head's partition to the credit's below-minimum flag; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
+| 450 MHz is not shown for the whole design | the hierarchical `make synth` of the whole design (every unit, retry queue and tracker entry mapped on its own) had mapped 7 of about 235 modules after 2 hours 13 minutes on a shared machine, with the RTL as it was before the arbiter and admission changes, and was stopped; the back-invalidation unit, tracker with the atomic and stash rules, snoop engine, data buffer, memory ports, regulator, registers and the ingress as a whole were not timed; `make pnr`, coverage and formal are not set up yet |
+| Admission fails as a unit: -337 ps with 1,333 ps of the path in the port budgets | the credit lookup runs from input to output, so it carries both budgets, and about 300 ps of it is a chain of five input buffers that synthesis built and the repair did not rebuild; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
 | The filter's macro row address fails before repair (-103 ps) | one driver feeds 32 macros; the resizer's repair gives +400 ps, as placement will |
-| Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
+| `stash_decline_all_classes_retrying` fails its 64-grant check on both builds: worst waits of 65 grants (MESH, class 0) and 71 (AXI, class 1), and the run stops at the first class over 64 | its flood keeps up to 240 reads waiting, and a credit goes to the oldest retry of its class, so a retry waits behind every older one; the starvation target holds in `fairness_saturate` and `retry_flood`, but the design has no bound of 64 grants once more than 64 retries of one class wait |
 | A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid | found by reasoning about the debt hold of the lookups; the wait is bounded by the debt (at most 256 lines) at the debtor's maximum rate, which at 1/1024 lines per cycle is up to about 262,000 cycles, and no test measures it |
+| A holder that keeps its copy and returns dirty data with an error leaves memory stale | CleanShared to a UD owner (which keeps UC) or CleanUnique beside an SD owner: the errored data is not written, so the holder keeps a clean copy that differs from memory; found while writing the snoop-error phases, which leave these two cases out |
+| Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | Memory CompData in MESH is not checked for its source node | the data buffer checks only write data for its source |
+| Operand beat checks (wrong source, repeated beat, DataID 2 or 3) are tested in the data buffer unit test only | the reference model logs no unexpected data, so the top-level atomic tests do not inject them |
+| Atomics and stashes on a broadcast lookup, and a snoop error from a holder other than the target of a WriteUniqueFullStash, have no test | no top-level test poisons a filter way while atomics or stashes run, and the model stops on the second case rather than predict it; an atomic against a back-invalidation happens only in the set-overflow phase of `random` |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
-| Mutants M23, M37 and M45 survive | M23 and M45 make a loop run one step past its array, an out-of-range access that SystemVerilog ignores; their eqy runs (`bash dv/mutants/prove.sh <id>`) were stopped undecided after 30 and 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes, so it is not proved. M13, M21, M41 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Mutant M41 is counted as killed by `atomic` | the kill comes only from Verilator letting an out-of-range write corrupt a neighbouring variable; eqy proves the mutant equivalent |
-| Counterexample `stash_pull_filter_miss` has no test | stash is not built |
+| Mutants M37 and M45 survive | M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Mutants M13, M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M13 and M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun |
