@@ -709,10 +709,10 @@ matching credit with a prefix OR of log depth and reads the ID and the
 below-minimum flag out of the one-hot result by OR. Written as loops over
 the IDs, these were 88-step priority chains.
 
-As a unit, the arbiter's remaining worst path runs from its registers
-through the class pick, the 32-way select of the picked class and the
-all-pairs compare to the winner's partition at the output. Admission's
-worst path is the credit lookup from the head's node, class and partition
+As a unit, the arbiter now meets the period with a small margin. Its worst
+path runs from the round robin state through the class pick, the 32-way
+select of the picked class and the all-pairs compare to the grant at the
+output. Admission still fails as a unit. Its worst path is the credit lookup from the head's node, class and partition
 to the credit's ID. It runs from input to output, so it carries both port
 budgets, and synthesis feeds each of these inputs to the 88 compares
 through a chain of five buffers. The figures are in the README.
