@@ -77,17 +77,19 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache of the unmutated build.
 
-CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants), while the 132 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits.
+CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants), while the 131 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits.
 
-The CI figures below come from `.ci/run` on fresh clones with an empty HOME, on one 8-core Xeon at 2.0 GHz. The 2-core run was confined with `taskset -c 0,1` and the 6-core run with `taskset -c 2-7`, and both ran at the same time beside an eqy proof, so neither had the whole machine. The CPU time is user plus sys, as printed by `.ci/run`.
+The CI figures below come from `.ci/run` on fresh clones with an empty HOME, on one 8-core Xeon at 2.0 GHz. The 6-core run was confined with `taskset -c 2-7` and the 2-core run with `taskset -c 0,1`, and both ran at the same time, so neither had the whole machine. The CPU time is user plus sys, as printed by `.ci/run`. The 2-core run's mutants stage was still running when this table was written (about half its rows built after 60 minutes of the run), so its total is not given.
 
 | Stage | Wall time, 6 cores | Wall time, 2 cores | CPU time (6-core run) |
 | --- | --- | --- | --- |
-| lint (beside elab) | 33 s | 73 s | 64 s |
-| elab | 60 s | 65 s | 68 s |
-| test | 475 s | 1,205 s | 2,157 s |
-| mutants | 269 s | 751 s | 1,205 s |
-| total | 805 s | 2,030 s | about 3,500 s |
+| lint (beside elab) | 71 s | 159 s | 145 s |
+| elab | 154 s | 168 s | 187 s |
+| test | 625 s | 1,847 s | 3,683 s |
+| mutants | 830 s | not finished when written | 4,880 s |
+| total | 1,612 s | not finished when written | about 8,900 s |
+
+The mutants stage grew with four rows drawn on the tracker package, because an edit there changes every verilated module and each of those copies is a full top-level build.
 
 ## Measured results
 
