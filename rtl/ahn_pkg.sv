@@ -448,52 +448,7 @@ package ahn_pkg;
   // Request flows built in this release of the RTL. Ingress answers every
   // other opcode with an error response.
   function automatic logic req_supported(input req_op_e op);
-    unique case (op)
-      REQ_READ_SHARED,
-      REQ_READ_CLEAN,
-      REQ_READ_ONCE,
-      REQ_READ_NO_SNP,
-      REQ_READ_UNIQUE,
-      REQ_READ_NOT_SHARED_DIRTY,
-      REQ_CLEAN_SHARED,
-      REQ_CLEAN_INVALID,
-      REQ_MAKE_INVALID,
-      REQ_CLEAN_UNIQUE,
-      REQ_MAKE_UNIQUE,
-      REQ_EVICT,
-      REQ_WRITE_CLEAN_FULL,
-      REQ_WRITE_UNIQUE_PTL,
-      REQ_WRITE_UNIQUE_FULL,
-      REQ_WRITE_BACK_PTL,
-      REQ_WRITE_BACK_FULL,
-      REQ_WRITE_NO_SNP_PTL,
-      REQ_WRITE_NO_SNP_FULL,
-      REQ_WRITE_UNIQUE_FULL_STASH,
-      REQ_STASH_ONCE_UNIQUE,
-      REQ_STASH_ONCE_SHARED,
-      REQ_ATOMIC_STORE_ADD,
-      REQ_ATOMIC_STORE_CLR,
-      REQ_ATOMIC_STORE_EOR,
-      REQ_ATOMIC_STORE_SET,
-      REQ_ATOMIC_STORE_SMAX,
-      REQ_ATOMIC_STORE_SMIN,
-      REQ_ATOMIC_STORE_UMAX,
-      REQ_ATOMIC_STORE_UMIN,
-      REQ_ATOMIC_LOAD_ADD,
-      REQ_ATOMIC_LOAD_CLR,
-      REQ_ATOMIC_LOAD_EOR,
-      REQ_ATOMIC_LOAD_SET,
-      REQ_ATOMIC_LOAD_SMAX,
-      REQ_ATOMIC_LOAD_SMIN,
-      REQ_ATOMIC_LOAD_UMAX,
-      REQ_ATOMIC_LOAD_UMIN,
-      REQ_ATOMIC_SWAP,
-      REQ_ATOMIC_COMPARE,
-      REQ_PCRD_RETURN:
-        req_supported = 1'b1;
-      default:
-        req_supported = 1'b0;
-    endcase
+    req_supported = (req_kind(op) != KIND_ILLEGAL);
   endfunction
 
   // Field extractors take a whole field and use one slice of it
