@@ -79,15 +79,15 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants), while the 131 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits.
 
-The CI figures below come from `.ci/run` on fresh clones with an empty HOME, on one 8-core Xeon at 2.0 GHz. The 6-core run was confined with `taskset -c 2-7` and the 2-core run with `taskset -c 0,1`, and both ran at the same time, so neither had the whole machine. The CPU time is user plus sys, as printed by `.ci/run`. The 2-core run's mutants stage was still running when this table was written (it had run for about 25 minutes, with the largest copies, the top-level builds, first), so its total is not given.
+The CI figures below come from `.ci/run` on fresh clones with an empty HOME, on one 8-core Xeon at 2.0 GHz. The 6-core run was confined with `taskset -c 2-7` and the 2-core run with `taskset -c 0,1`, and both ran at the same time, so neither had the whole machine. The CPU time is user plus sys, as printed by `.ci/run`.
 
 | Stage | Wall time, 6 cores | Wall time, 2 cores | CPU time (6-core run) |
 | --- | --- | --- | --- |
 | lint (beside elab) | 71 s | 159 s | 145 s |
 | elab | 154 s | 168 s | 187 s |
 | test | 625 s | 1,847 s | 3,683 s |
-| mutants | 830 s | not finished when written | 4,880 s |
-| total | 1,612 s | not finished when written | about 8,900 s |
+| mutants | 830 s | 2,397 s | 4,880 s |
+| total | 1,612 s | 4,414 s | about 8,900 s |
 
 The mutants stage grew with four rows drawn on the tracker package, because an edit there changes every verilated module and each of those copies is a full top-level build.
 
