@@ -1157,8 +1157,9 @@ Notation
 
 R is the requester, H the home, SN the subordinate. Q is the recorded owner
 when the filter state is O or U and the owner is not R. P is the presence
-vector without R. T is a stash target. R is never snooped by its own request
-(except an atomic with SnoopMe).
+vector without R. T is a stash target. R is never snooped by its own request,
+except by an atomic with SnoopMe and by the follow-up after a lost dirty
+line (see Errors).
 
 Filter states are I (no entry), S (clean sharers, memory up to date), O (the
 owner holds SD, memory is stale, others may hold SC) and U (the owner holds
@@ -1301,6 +1302,11 @@ The update after a fallback uses Q's reported state as in the table.
 ReadUnique uses no DCT. It never writes memory, because R takes the dirty
 line.
 
+After a snoop error that loses dirty data, a read other than ReadUnique
+invalidates the good copies of the lost line once R's CompAck is in, and
+its update then records R alone or nobody (see Lost dirty lines under
+Errors).
+
 Dataless requests
 -----------------
 
@@ -1316,8 +1322,9 @@ Dataless requests
    * - CleanUnique without Excl
      - any
      - H to P SnpCleanInvalid. Dirty data returned gives a memory write
-       (full, or the snoop mask), waiting for its Comp. Then H to R Comp_UC,
-       R to H CompAck
+       (full, or the snoop mask), waiting for its Comp. After a lost dirty
+       line, H to R SnpCleanInvalid first (see Errors). Then H to R
+       Comp_UC, R to H CompAck
      - U, owner R, P + R
      - U, owner R, {R}
    * - CleanUnique, Excl, passes
@@ -1345,9 +1352,11 @@ Dataless requests
    * - CleanShared
      - O or U with Q
      - H to Q SnpCleanShared. Dirty data gives a memory write, waiting for
-       its Comp. Then H to R Comp_I after Q's response
+       its Comp. After a lost dirty line, H to every recorded holder
+       SnpCleanInvalid first (see Errors). Then H to R Comp_I after the
+       responses
      - none
-     - O becomes S, U stays
+     - O becomes S, U stays. I after a lost dirty line
    * - CleanShared
      - I, S, or owner R
      - H to R Comp_I
@@ -2042,6 +2051,16 @@ Where requests meet
        snoop leaves the copy SD, and the CopyBackWrData carries SD_PD and
        is written. If the copyback is first, its lookup removes the
        requester, so the later request does not snoop it.
+   * - A follow-up SnpCleanInvalid after a lost dirty line and R's own
+       CleanShared or CleanUnique
+     - R answers from its current copy before its Comp is sent. A Comp_UC
+       then leaves R in UCE, and a Comp_I changes nothing.
+   * - A follow-up SnpCleanInvalid and a later request of one of its
+       targets to the line
+     - The later request waits in the hazard chain until the flow
+       retires, so the target answers from its current copy. A crossing
+       copyback carries Resp I and is dropped, and dirty data in the
+       answer is written, as for any snoop ordered first.
    * - A back-invalidation and a holder's copyback of the victim line
      - The holder answers the back-invalidation snoop from its copy. The
        copyback's lookup parks on the slot, replays after the slot retires
@@ -2146,7 +2165,9 @@ Errors
      - All snooped data of the transaction is treated as bad and never
        written to memory, and R is not served from it without a home read.
        A WriteUnique then writes nothing to memory. R's response carries
-       DERR if it has data, NDERR if not (a Comp_UC keeps its state)
+       DERR if it has data, NDERR if not (a Comp_UC keeps its state). If
+       the lost data was dirty, the copies made from it are invalidated
+       (see Lost dirty lines)
      - ERR_SNOOP
    * - Requester write data with an error on either beat
      - The write data is not written to memory, and the Comp of a
@@ -2196,6 +2217,84 @@ Errors
        for a Comp
    * - PCrdReturn
      - none
+
+Lost dirty lines
+----------------
+
+A snoop error throws away dirty data along with the rest, so memory keeps
+the value it had before the transaction. Any requester that still holds a
+clean copy of the lost data then holds a line that memory does not, and
+nothing tells it so. For example, R1 holds SC beside the SD owner R2 and
+sends CleanUnique. R2 passes its dirty line with DERR on one beat, the
+line is never written, and R1 would take UC over data that exists nowhere
+else.
+
+A transaction has lost a dirty line when one of its snoop responses passed
+dirty data (a Resp with _PD) and a snoop response or data beat of the same
+snoop round carried an error. The home then takes away every copy made
+from that data that arrived without an error. It sends SnpCleanInvalid to
+the targets in the table, waits for all their responses, and writes to
+memory any dirty data they return without an error (full, or the snoop
+mask), waiting for its Comp. We use SnpCleanInvalid and not
+SnpMakeInvalid because a holder that kept UC may have written its copy
+since its first response, and that write must not be lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 24 20
+
+   * - Request
+     - Follow-up SnpCleanInvalid to
+     - Sent
+     - Update
+   * - CleanShared
+     - every requester in the presence of the lookup, R included, or all
+       32 requesters after a broadcast lookup
+     - after the SnpCleanShared responses, before R's Comp_I
+     - I
+   * - CleanUnique, with or without Excl
+     - R
+     - after the SnpCleanInvalid responses, before R's Comp_UC
+     - U, owner R, {R}
+   * - ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared
+     - every requester that the filter would record after the read other
+       than R, and R too when a forwarder sent it the line in SC
+     - after R's CompAck and every snoop response
+     - S, {R} when R keeps a copy, otherwise I
+
+R keeps its copy after a read only when the home sent it the line (a
+buffer send with DERR) in a state other than I. That copy is known to be
+bad, so it is left to R and not taken away. A read whose target set is
+empty sends no follow-up and updates as in its own table. For example,
+after a UDP holder passes SnpRespDataPtl I_PD with DERR to a ReadShared,
+the holder is I and R holds SC with DERR, so nothing more is sent. A pulled
+StashOnceShared follows the read row with T in place of R. Every other
+flow leaves no copy that needs it. ReadUnique hands R the dirty line.
+MakeUnique, CleanInvalid, MakeInvalid, the WriteUniques, atomics and
+back-invalidation invalidate every other copy, and R then holds none or,
+after MakeUnique, writes its line whole.
+
+The follow-up is a snoop round of its own, on the same home ID. An error
+in it is logged like any snoop error (ERR_SNOOP with the line address and
+home ID, or the overflow flag) and keeps that round's data out of memory,
+but it starts no second follow-up because every target is then I. R's
+response is the one its flow gives after a snoop error: Comp_I or Comp_UC
+with NDERR, or the read's CompData as already sent. Memory afterwards holds
+its value from before the transaction, or the dirty data returned by the
+follow-up without an error.
+
+Taking R's own copy before its Comp is safe because R cannot write an SC
+copy, so its answer is SnpResp I with no data. A CleanUnique's R then
+takes UCE at the Comp_UC, as it does after any crossing snoop, and can
+write the line as soon as it has the Comp, with nothing of the old copy
+left to overwrite it. A read's R is snooped only after its CompAck, and
+its next request to the line waits in the hazard chain until the read
+retires. For example, R1 reads a line with ReadShared after a broadcast
+lookup while R2 holds it UD. R2 answers SnpShared with SnpRespData SC_PD
+and DERR on beat 1 and keeps SC. The home reads memory, merges, and sends
+R1 CompData_SC with DERR. Once R1's CompAck is in, R2 gets SnpCleanInvalid
+and answers SnpResp I, memory still holds its old value, and the update
+writes S, {R1}.
 
 Software clears a poisoned way in two steps. It first flushes every
 requester cache (every requester writes back and invalidates all its lines)
