@@ -586,7 +586,8 @@ module ahn_tracker
 
   // Snoop job. A forwarding snoop and a CleanShared snoop go to the recorded
   // owner alone, and the other snoops go to every possible holder except the
-  // requester, who is snooped only by its own atomic with SnoopMe.
+  // requester, who is snooped only by its own atomic with SnoopMe and by the
+  // follow-up after a lost dirty line.
   always_comb begin
     o_snp_job = '0;
     o_snp_job.id = snp_index;
@@ -610,6 +611,9 @@ module ahn_tracker
           (snp_req.snoop_me ? rn_bit(snp_req.rn) : '0);
     end
     o_snp_job = stash_job(o_snp_job, snp_req, snp_view, snp_action);
+    if (snp_action.snp_purge) begin
+      o_snp_job.targets = purge_targets(snp_req, snp_view, snp_action);
+    end
   end
 
   // Memory request. DMT reads return to the requester, home reads to this ID.
@@ -753,6 +757,11 @@ module ahn_tracker
   a_snp_targets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_snp_job_valid |-> (o_snp_job.targets != '0));
+  a_purge_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_snp_job_valid && snp_action.snp_purge) |-> ((o_snp_job.opcode == SNP_CLEAN_INVALID) &&
+      !o_snp_job.fwd_valid && !o_snp_job.stash_valid && !o_snp_job.ret_to_src &&
+      purge_class(snp_req.opcode == REQ_STASH_ONCE_SHARED ? REQ_READ_SHARED : snp_req.opcode)));
 
   // Handshakes hold until taken
   a_rsp_hold :

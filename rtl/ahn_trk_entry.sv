@@ -78,6 +78,7 @@ module ahn_trk_entry
   trk_todo_t todo_set;
   trk_owed_t owed_set;
   trk_owed_t owed_clear;
+  logic purge_waiting;
 
   // Next step from the results. An atomic fetches its line while its operand
   // is still on the way.
@@ -88,6 +89,10 @@ module ahn_trk_entry
       flow_next_stash(req_r, view_r, result_r, action_r) : flow_next(req_r, view_r, result_r, action_r);
   assign step_valid = i_start || decide_now;
   assign step = i_start ? i_start_step : next_step;
+
+  // A read's follow-up after a lost dirty line waits for the CompAck, so the
+  // CompAck is then a decision point and never the last thing owed.
+  assign purge_waiting = result_r.purge_owed && !result_r.purge_done;
 
   // Write data beats
   assign beats_nxt = beats_r | (i_beat ? (BEATS'(1) << i_beat_index) : '0);
@@ -115,7 +120,7 @@ module ahn_trk_entry
     todo_nxt = (todo_r & ~i_taken) | todo_set;
     owed_nxt = (owed_r & ~owed_clear) | owed_set;
     decide_nxt = (decide_r && !decide_now) || i_snooped || i_mem_done || wdata_complete ||
-        (i_ack && comp_after_ack(req_r)) || i_alu_done;
+        (i_ack && (comp_after_ack(req_r) || purge_waiting)) || i_alu_done;
     active_nxt = active_r && !i_retire;
   end
 
@@ -130,6 +135,11 @@ module ahn_trk_entry
       result_nxt.snp_dirty = i_snooped_info.dirty;
       result_nxt.snp_kept_dirty = i_snooped_info.kept_dirty;
       result_nxt.snp_err = i_snooped_info.err;
+      result_nxt.purge_owed = result_r.purge_owed || i_snooped_info.purge;
+      result_nxt.purge_done = result_r.purge_done || action_r.snp_purge;
+      if (i_snooped_info.purge) begin
+        result_nxt.purge_self = i_snooped_info.purge_self;
+      end
     end
     if (i_mem_done) begin
       result_nxt.mem_read_done = result_r.mem_read_done || (i_mem_done_op == MEM_READ_HOME);
@@ -162,7 +172,7 @@ module ahn_trk_entry
     view_nxt = view_r;
     if (i_start) begin
       view_nxt = i_start_view;
-    end else if (i_snooped && i_snooped_info.update) begin
+    end else if (i_snooped && (i_snooped_info.update || i_snooped_info.purge)) begin
       view_nxt = i_snooped_info.view;
     end
 
@@ -175,6 +185,8 @@ module ahn_trk_entry
     if (todo_set.snp) begin
       action_nxt.snp_opcode = step.action.snp_opcode;
       action_nxt.snp_fwd = step.action.snp_fwd;
+      action_nxt.snp_purge = step.action.snp_purge;
+      action_nxt.purge_self = step.action.purge_self;
     end
     if (todo_set.mem) begin
       action_nxt.mem_op   = step.action.mem_op;
@@ -238,7 +250,7 @@ module ahn_trk_entry
   assign o_beats = beats_r;
   assign o_idle = active_r && !decide_r && (todo_r == '0) && (owed_r == '0);
   assign o_ack_last = active_r && !decide_r && (todo_r == '0) && (owed_r == OWED_ACK) &&
-      !comp_after_ack(req_r);
+      !comp_after_ack(req_r) && !purge_waiting;
 
 `ifndef SYNTHESIS
   a_alloc_idle :
@@ -266,6 +278,26 @@ module ahn_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_taken & ~todo_r) == '0);
   a_set_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (todo_set & todo_r & ~i_taken) == '0);
+
+  // Follow-up after a lost dirty line
+  a_purge_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (todo_set.snp && step.action.snp_purge) |-> purge_waiting && !i_start);
+  a_purge_read_after_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (todo_set.snp && step.action.snp_purge && (req_kind(req_r.opcode) != KIND_DATALESS)) |->
+      result_r.acked);
+  a_purge_before_comp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) todo_set.rsp |-> !purge_waiting);
+  a_purge_holds_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (todo_set.upd && !(i_snooped && action_r.snp_purge)) |-> !purge_waiting);
+  a_purge_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_snooped && i_snooped_info.purge) |-> (i_snooped_info.err && i_snooped_info.dirty &&
+                                               !action_r.snp_purge && !result_r.purge_owed));
+  a_purge_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> !purge_waiting);
 `endif
 
 endmodule

@@ -72,6 +72,9 @@ package ahn_trk_pkg;
     logic acked;
     logic alu_done;
     logic wdata_done;
+    logic purge_owed;
+    logic purge_self;
+    logic purge_done;
   } trk_result_t;
 
   // Message contents, loaded with the to-do bit they belong to
@@ -89,6 +92,8 @@ package ahn_trk_pkg;
     resp_e    dat_resp;
     resperr_e dat_err;
     logic     alu_bad;
+    logic     snp_purge;
+    logic     purge_self;
   } trk_action_t;
 
   typedef struct packed {
@@ -109,6 +114,8 @@ package ahn_trk_pkg;
     logic      err;
     logic      stash;
     logic      pulled;
+    logic      purge;
+    logic      purge_self;
   } trk_snooped_t;
 
   function automatic rn_mask_t rn_bit(input rn_t rn);
@@ -207,6 +214,13 @@ package ahn_trk_pkg;
     with_snoop.owed.snp = 1'b1;
     with_snoop.action.snp_opcode = opcode;
     with_snoop.action.snp_fwd = fwd;
+  endfunction
+
+  // Follow-up after a lost dirty line
+  function automatic trk_step_t with_purge(input trk_step_t step, input logic self);
+    with_purge = with_snoop(step, SNP_CLEAN_INVALID, 1'b0);
+    with_purge.action.snp_purge = 1'b1;
+    with_purge.action.purge_self = self;
   endfunction
 
   // A DMT read gets no receipt, so nothing is owed for it.
@@ -438,12 +452,27 @@ package ahn_trk_pkg;
     end
   endfunction
 
-  // Record a snoop done message and work out the filter update
+  // Requests that can leave a clean copy of dirty data lost to a snoop error
+  function automatic logic purge_class(input req_op_e opcode);
+    unique case (opcode)
+      REQ_CLEAN_SHARED, REQ_CLEAN_UNIQUE, REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY,
+          REQ_READ_SHARED:
+      purge_class = 1'b1;
+      default: purge_class = 1'b0;
+    endcase
+  endfunction
+
+  // Record a snoop done message and work out the filter update. After a lost
+  // dirty line the update waits for the follow-up snoop, which takes every
+  // good copy of the line except one R may keep.
   function automatic trk_snooped_t flow_snooped(input trk_req_t req, input trk_view_t view,
                                                 input trk_action_t action, input snp_done_t done);
     rn_mask_t self;
     rn_mask_t owner_bit;
     logic owner_lost;
+    logic purge_self;
+    logic read_keeps;
+    rn_mask_t purge_mask;
     trk_snooped_t info;
     self = rn_bit(req.rn);
     owner_bit = rn_bit(view.owner);
@@ -451,6 +480,8 @@ package ahn_trk_pkg;
     info.update = 1'b0;
     info.stash = 1'b0;
     info.pulled = 1'b0;
+    info.purge = 1'b0;
+    info.purge_self = 1'b0;
     info.view = view;
     info.fwded = done.fwded;
     info.data = done.data_valid;
@@ -499,7 +530,49 @@ package ahn_trk_pkg;
       info.update = !view.broadcast && (view.state == SF_O);
       info.view.state = SF_S;
     end
+
+    // Lost dirty line
+    if (req.opcode == REQ_CLEAN_SHARED) begin
+      purge_self = view.presence[req.rn];
+    end else if (req.opcode == REQ_CLEAN_UNIQUE) begin
+      purge_self = 1'b1;
+    end else begin
+      purge_self = done.fwded && (read_grant(req.opcode) != RESP_I);
+    end
+    purge_mask = (info.view.presence & ~self) | (purge_self ? self : '0);
+    read_keeps = !action.purge_self && (read_grant(req.opcode) != RESP_I);
+    if (action.snp_purge) begin
+      info.update = 1'b1;
+      if (req_kind(req.opcode) == KIND_READ) begin
+        info.view.state = read_keeps ? SF_S : SF_I;
+        info.view.presence = read_keeps ? self : '0;
+      end else if (req.opcode == REQ_CLEAN_UNIQUE) begin
+        info.view.state = SF_U;
+        info.view.owner = req.rn;
+        info.view.presence = self;
+      end else begin
+        info.view.state = SF_I;
+        info.view.presence = '0;
+      end
+    end else if (done.err && done.data_dirty && purge_class(req.opcode) &&
+                 ((purge_mask != '0) || (view.broadcast && (req.opcode == REQ_CLEAN_SHARED)))) begin
+      info.update = 1'b0;
+      info.purge = 1'b1;
+      info.purge_self = purge_self;
+    end
     flow_snooped = info;
+  endfunction
+
+  // Targets of the follow-up. R is the reader, which is T for a stash.
+  function automatic rn_mask_t purge_targets(input trk_req_t req, input trk_view_t view,
+                                             input trk_action_t action);
+    rn_t reader;
+    reader = ((req_kind(req.opcode) == KIND_STASH) && req.stash_valid) ? req.stash_rn : req.rn;
+    if (view.broadcast && (req.opcode == REQ_CLEAN_SHARED)) begin
+      purge_targets = '1;
+    end else begin
+      purge_targets = (view.presence & ~rn_bit(reader)) | (action.purge_self ? rn_bit(reader) : '0);
+    end
   endfunction
 
   // Next step, taken once no snoop, memory access or write data is owed.
@@ -519,7 +592,13 @@ package ahn_trk_pkg;
         takes_dirty = (req.opcode == REQ_READ_UNIQUE);
         write_back = result.snp_dirty && !result.snp_kept_dirty && !takes_dirty && !result.snp_err;
         resp = (takes_dirty && result.snp_dirty) ? RESP_UD_PD : action.grant_resp;
-        if (result.mem_write_done) begin
+        if (result.purge_owed && result.acked) begin
+          if (!result.purge_done) begin
+            step = with_purge(step, result.purge_self);
+          end else if (result.snp_dirty && !result.snp_err && !result.mem_write_done) begin
+            step = with_mem(step, result.snp_full ? MEM_WRITE_FULL : MEM_WRITE_PTL, RESP_I);
+          end
+        end else if (result.mem_write_done) begin
         end else if (result.snp_fwded) begin
           if (write_back && result.snp_full) begin
             step = with_mem(step, MEM_WRITE_FULL, RESP_I);
@@ -556,11 +635,14 @@ package ahn_trk_pkg;
       end
       KIND_DATALESS: begin
         write_back = result.snp_dirty && !result.snp_err;
-        if (write_back && !result.mem_write_done) begin
+        if (result.purge_owed && !result.purge_done) begin
+          step = with_purge(step, result.purge_self);
+        end else if (write_back && !result.mem_write_done) begin
           step = with_mem(step, result.snp_full ? MEM_WRITE_FULL : MEM_WRITE_PTL, RESP_I);
         end else begin
           step = with_rsp(step, RSP_COMP, action.grant_resp,
-                          (result.snp_err || result.mem_err) ? RESPERR_NDERR : action.grant_err);
+                          (result.snp_err || result.mem_err || result.purge_owed) ? RESPERR_NDERR :
+                                                                                   action.grant_err);
         end
       end
       KIND_WRITE: begin
