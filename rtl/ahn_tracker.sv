@@ -94,10 +94,10 @@ module ahn_tracker
   logic [ENTRIES-1:0] entry_active;
   logic [ENTRIES-1:0] entry_idle;
   logic [ENTRIES-1:0] entry_ack_last;
-  trk_req_t entry_req[ENTRIES];
-  trk_view_t entry_view[ENTRIES];
-  trk_action_t entry_action[ENTRIES];
-  trk_todo_t entry_todo[ENTRIES];
+  trk_req_t [ENTRIES-1:0] entry_req;
+  trk_view_t [ENTRIES-1:0] entry_view;
+  trk_action_t [ENTRIES-1:0] entry_action;
+  trk_todo_t [ENTRIES-1:0] entry_todo;
   trk_owed_t entry_owed[ENTRIES];
   logic [BEATS-1:0] entry_beats[ENTRIES];
 
@@ -150,47 +150,19 @@ module ahn_tracker
   logic beat_full;
   logic beat_err;
 
-  // Schedulers
-  logic [ENTRIES-1:0] rsp_request;
-  logic [ENTRIES-1:0] dat_request;
-  logic [ENTRIES-1:0] snp_request;
-  logic [ENTRIES-1:0] mem_request;
-  logic [ENTRIES-1:0] upd_request;
-  logic [ENTRIES-1:0] rsp_grant;
-  logic [ENTRIES-1:0] dat_grant;
-  logic [ENTRIES-1:0] snp_grant;
-  logic [ENTRIES-1:0] mem_grant;
-  logic [ENTRIES-1:0] upd_grant;
+  // Issue and retire
+  logic [ENTRIES-1:0] rsp_taken;
+  logic [ENTRIES-1:0] dat_taken;
+  logic [ENTRIES-1:0] snp_taken;
+  logic [ENTRIES-1:0] mem_taken;
+  logic [ENTRIES-1:0] upd_taken;
   logic [ENTRIES-1:0] retire_grant;
   logic [ENTRIES-1:0] sched_retire_grant;
   logic [ENTRIES-1:0] ack_retire_hit;
   logic ack_retire;
   logic sched_retire_valid;
   id_t sched_retire_index;
-  id_t rsp_index;
-  id_t dat_index;
-  id_t snp_index;
-  id_t mem_index;
-  id_t upd_index;
   id_t retire_index;
-  logic rsp_accept;
-  logic dat_accept;
-  logic snp_accept;
-  logic mem_accept;
-  logic upd_accept;
-
-  // Picked entries
-  trk_req_t rsp_req;
-  trk_action_t rsp_action;
-  trk_req_t dat_req;
-  trk_action_t dat_action;
-  trk_req_t snp_req;
-  trk_view_t snp_view;
-  trk_action_t snp_action;
-  trk_req_t mem_req;
-  trk_action_t mem_action;
-  trk_req_t upd_req;
-  trk_view_t upd_view;
   trk_req_t retire_req;
 
   // Errors
@@ -345,11 +317,11 @@ module ahn_tracker
   // Entries
   for (genvar n = 0; n < ENTRIES; n++) begin : g_entry
     assign taken[n] = '{
-            snp: snp_grant[n] && snp_accept,
-            mem: mem_grant[n] && mem_accept,
-            rsp: rsp_grant[n] && rsp_accept,
-            dat: dat_grant[n] && dat_accept,
-            upd: upd_grant[n] && upd_accept,
+            snp: snp_taken[n],
+            mem: mem_taken[n],
+            rsp: rsp_taken[n],
+            dat: dat_taken[n],
+            upd: upd_taken[n],
             alu: alu_taken[n]
         };
 
@@ -388,11 +360,6 @@ module ahn_tracker
         .o_ack_last    (entry_ack_last[n])
     );
 
-    assign rsp_request[n] = entry_todo[n].rsp;
-    assign dat_request[n] = entry_todo[n].dat;
-    assign snp_request[n] = entry_todo[n].snp;
-    assign mem_request[n] = entry_todo[n].mem;
-    assign upd_request[n] = entry_todo[n].upd;
     assign entry_atomic[n] = (req_kind(entry_req[n].opcode) == KIND_ATOMIC);
     assign alu_request[n] = entry_todo[n].alu;
     assign alu_line_bad[n] = entry_action[n].alu_bad;
@@ -415,76 +382,37 @@ module ahn_tracker
       .o_stat_done  (atomic_stat_done)
   );
 
-  // Schedulers
-  assign rsp_accept = o_rsp_valid && i_rsp_ready;
-  assign dat_accept = o_dat_send_valid && i_dat_send_ready;
-  assign snp_accept = o_snp_job_valid && i_snp_job_ready;
-  assign mem_accept = o_mem_req_valid && i_mem_req_ready;
-  assign upd_accept = o_update_valid && i_update_ready;
-
-  ahn_trk_sched #(
-      .WIDTH(ENTRIES),
-      .GROUP(TRK_GROUP)
-  ) u_rsp_sched (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(rsp_request),
-      .i_accept (rsp_accept),
-      .o_valid  (o_rsp_valid),
-      .o_grant  (rsp_grant),
-      .o_index  (rsp_index)
-  );
-
-  ahn_trk_sched #(
-      .WIDTH(ENTRIES),
-      .GROUP(TRK_GROUP)
-  ) u_dat_sched (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(dat_request),
-      .i_accept (dat_accept),
-      .o_valid  (o_dat_send_valid),
-      .o_grant  (dat_grant),
-      .o_index  (dat_index)
-  );
-
-  ahn_trk_sched #(
-      .WIDTH(ENTRIES),
-      .GROUP(TRK_GROUP)
-  ) u_snp_sched (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(snp_request),
-      .i_accept (snp_accept),
-      .o_valid  (o_snp_job_valid),
-      .o_grant  (snp_grant),
-      .o_index  (snp_index)
-  );
-
-  ahn_trk_sched #(
-      .WIDTH(ENTRIES),
-      .GROUP(TRK_GROUP)
-  ) u_mem_sched (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(mem_request),
-      .i_accept (mem_accept),
-      .o_valid  (o_mem_req_valid),
-      .o_grant  (mem_grant),
-      .o_index  (mem_index)
-  );
-
-  ahn_trk_sched #(
-      .WIDTH(ENTRIES),
-      .GROUP(TRK_GROUP)
-  ) u_upd_sched (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(upd_request),
-      .i_accept (upd_accept),
-      .o_valid  (o_update_valid),
-      .o_grant  (upd_grant),
-      .o_index  (upd_index)
+  // Outputs
+  ahn_trk_issue #(
+      .ENTRIES(ENTRIES)
+  ) u_issue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_home_nid      (i_home_nid),
+      .i_todo          (entry_todo),
+      .i_req           (entry_req),
+      .i_view          (entry_view),
+      .i_action        (entry_action),
+      .o_rsp_taken     (rsp_taken),
+      .o_dat_taken     (dat_taken),
+      .o_snp_taken     (snp_taken),
+      .o_mem_taken     (mem_taken),
+      .o_upd_taken     (upd_taken),
+      .o_rsp_valid     (o_rsp_valid),
+      .o_rsp           (o_rsp),
+      .i_rsp_ready     (i_rsp_ready),
+      .o_dat_send_valid(o_dat_send_valid),
+      .o_dat_send      (o_dat_send),
+      .i_dat_send_ready(i_dat_send_ready),
+      .o_snp_job_valid (o_snp_job_valid),
+      .o_snp_job       (o_snp_job),
+      .i_snp_job_ready (i_snp_job_ready),
+      .o_mem_req_valid (o_mem_req_valid),
+      .o_mem_req       (o_mem_req),
+      .i_mem_req_ready (i_mem_req_ready),
+      .o_update_valid  (o_update_valid),
+      .o_update        (o_update),
+      .i_update_ready  (i_update_ready)
   );
 
   // Retire. A CompAck that is the last thing owed retires its entry in the
@@ -510,144 +438,14 @@ module ahn_tracker
   assign retire_grant   = ack_retire ? ack_retire_hit : sched_retire_grant;
   assign retire_index   = ack_retire ? i_rxrsp.txn_id[ID_W-1:0] : sched_retire_index;
 
-  // Picked entry contents
+  // Retired entry
   always_comb begin
-    rsp_req = '0;
-    rsp_action = '0;
-    dat_req = '0;
-    dat_action = '0;
-    snp_req = '0;
-    snp_view = '0;
-    snp_action = '0;
-    mem_req = '0;
-    mem_action = '0;
-    upd_req = '0;
-    upd_view = '0;
     retire_req = '0;
     for (int n = 0; n < ENTRIES; n++) begin
-      if (rsp_grant[n]) begin
-        rsp_req = rsp_req | entry_req[n];
-        rsp_action = rsp_action | entry_action[n];
-      end
-      if (dat_grant[n]) begin
-        dat_req = dat_req | entry_req[n];
-        dat_action = dat_action | entry_action[n];
-      end
-      if (snp_grant[n]) begin
-        snp_req = snp_req | entry_req[n];
-        snp_view = snp_view | entry_view[n];
-        snp_action = snp_action | entry_action[n];
-      end
-      if (mem_grant[n]) begin
-        mem_req = mem_req | entry_req[n];
-        mem_action = mem_action | entry_action[n];
-      end
-      if (upd_grant[n]) begin
-        upd_req  = upd_req | entry_req[n];
-        upd_view = upd_view | entry_view[n];
-      end
       if (retire_grant[n]) begin
         retire_req = retire_req | entry_req[n];
       end
     end
-    dat_req = stash_route(dat_req, dat_index);
-    snp_req = stash_route(snp_req, snp_index);
-    mem_req = stash_route(mem_req, mem_index);
-  end
-
-  // TXRSP
-  always_comb begin
-    o_rsp = '0;
-    o_rsp.qos = rsp_req.qos;
-    o_rsp.tgt_id = rsp_req.src_id;
-    o_rsp.src_id = i_home_nid;
-    o_rsp.txn_id = rsp_req.txn_id;
-    o_rsp.opcode = rsp_action.rsp_opcode;
-    o_rsp.resp_err = rsp_action.rsp_err;
-    o_rsp.resp = rsp_action.rsp_resp;
-    o_rsp.dbid = txn_t'(rsp_index);
-  end
-
-  // CompData from the buffer line
-  always_comb begin
-    o_dat_send = '0;
-    o_dat_send.id = dat_index;
-    o_dat_send.tgt_id = dat_req.src_id;
-    o_dat_send.txn_id = dat_req.txn_id;
-    o_dat_send.opcode = DAT_COMP_DATA;
-    o_dat_send.resp = dat_action.dat_resp;
-    o_dat_send.resp_err = dat_action.dat_err;
-    o_dat_send.dbid = txn_t'(dat_index);
-    o_dat_send.qos = dat_req.qos;
-    if (req_kind(dat_req.opcode) == KIND_ATOMIC) begin
-      o_dat_send.be_sel = DAT_BE_ATOMIC;
-    end
-  end
-
-  // Snoop job. A forwarding snoop and a CleanShared snoop go to the recorded
-  // owner alone, and the other snoops go to every possible holder except the
-  // requester, who is snooped only by its own atomic with SnoopMe and by the
-  // follow-up after a lost dirty line.
-  always_comb begin
-    o_snp_job = '0;
-    o_snp_job.id = snp_index;
-    o_snp_job.line = snp_req.line;
-    o_snp_job.opcode = snp_action.snp_opcode;
-    o_snp_job.qos = snp_req.qos;
-    o_snp_job.fwd_nid = snp_req.src_id;
-    o_snp_job.fwd_txn_id = snp_req.txn_id;
-    if (snp_action.snp_fwd) begin
-      o_snp_job.targets = rn_bit(snp_view.owner);
-      o_snp_job.fwd_valid = 1'b1;
-      o_snp_job.fwd_rn = snp_view.owner;
-      o_snp_job.fwd_opcode = snp_action.snp_opcode;
-    end else if (snp_view.broadcast) begin
-      o_snp_job.targets = ~rn_bit(snp_req.rn) | (snp_req.snoop_me ? rn_bit(snp_req.rn) : '0);
-      o_snp_job.ret_to_src = snoop_ret_to_src(snp_action.snp_opcode);
-    end else if (snp_action.snp_opcode == SNP_CLEAN_SHARED) begin
-      o_snp_job.targets = rn_bit(snp_view.owner);
-    end else begin
-      o_snp_job.targets = (snp_view.presence & ~rn_bit(snp_req.rn)) |
-          (snp_req.snoop_me ? rn_bit(snp_req.rn) : '0);
-    end
-    o_snp_job = stash_job(o_snp_job, snp_req, snp_view, snp_action);
-    if (snp_action.snp_purge) begin
-      o_snp_job.targets = purge_targets(snp_req, snp_view, snp_action);
-    end
-  end
-
-  // Memory request. DMT reads return to the requester, home reads to this ID.
-  always_comb begin
-    o_mem_req = '0;
-    o_mem_req.id = mem_index;
-    o_mem_req.op = mem_action.mem_op;
-    o_mem_req.line = mem_req.line;
-    o_mem_req.part_id = mem_req.part_id;
-    o_mem_req.qos = mem_req.qos;
-    o_mem_req.return_resp = mem_action.mem_resp;
-    if (mem_action.mem_op == MEM_READ_DMT) begin
-      o_mem_req.return_nid = mem_req.src_id;
-      o_mem_req.return_txn_id = mem_req.txn_id;
-    end else begin
-      o_mem_req.return_nid = i_home_nid;
-      o_mem_req.return_txn_id = txn_t'(mem_index);
-    end
-  end
-
-  // Filter update
-  always_comb begin
-    o_update.op = SF_OP_UPDATE;
-    o_update.id = upd_index;
-    o_update.line = upd_req.line;
-    o_update.opcode = upd_req.opcode;
-    o_update.rn = upd_req.rn;
-    o_update.part_id = upd_req.part_id;
-    o_update.below_min = upd_req.below_min;
-    o_update.upd_state = upd_view.state;
-    o_update.upd_owner = upd_view.owner;
-    o_update.upd_presence = upd_view.presence;
-    o_update.excl = 1'b0;
-    o_update.stash = 1'b0;
   end
 
   // Retire
@@ -742,53 +540,6 @@ module ahn_tracker
       o_retire_valid |-> (retire_grant == (ENTRIES'(1) << retire_index)));
   a_one_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_grant));
-  a_grants_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      rsp_grant
-  ) && $onehot0(
-      dat_grant
-  ) && $onehot0(
-      snp_grant
-  ) && $onehot0(
-      mem_grant
-  ) && $onehot0(
-      upd_grant
-  ));
-  a_snp_targets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_snp_job_valid |-> (o_snp_job.targets != '0));
-  a_purge_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_snp_job_valid && snp_action.snp_purge) |-> ((o_snp_job.opcode == SNP_CLEAN_INVALID) &&
-      !o_snp_job.fwd_valid && !o_snp_job.stash_valid && !o_snp_job.ret_to_src &&
-      purge_class(snp_req.opcode == REQ_STASH_ONCE_SHARED ? REQ_READ_SHARED : snp_req.opcode)));
-
-  // Handshakes hold until taken
-  a_rsp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rsp_valid && !i_rsp_ready) |=> (o_rsp_valid && $stable(
-      o_rsp
-  )));
-  a_dat_send_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_dat_send_valid && !i_dat_send_ready) |=> (o_dat_send_valid && $stable(
-      o_dat_send
-  )));
-  a_snp_job_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_snp_job_valid && !i_snp_job_ready) |=> (o_snp_job_valid && $stable(
-      o_snp_job
-  )));
-  a_mem_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mem_req_valid && !i_mem_req_ready) |=> (o_mem_req_valid && $stable(
-      o_mem_req
-  )));
-  a_update_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_update_valid && !i_update_ready) |=> (o_update_valid && $stable(
-      o_update
-  )));
 `endif
 
 endmodule

@@ -3,4 +3,5 @@ ahn_trk_sched.sv
 ahn_trk_monitor.sv
 ahn_trk_entry.sv
 ahn_trk_atomic.sv
+ahn_trk_issue.sv
 ahn_tracker.sv
