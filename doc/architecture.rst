@@ -342,10 +342,19 @@ Each of its lookups allocates a way and then waits for tokens, so the set
 fills with its pending lines. Every other partition's miss in that set
 evicts one of them, and the slot has to wait for the tenant's memory read,
 which debt lets through at once. The tenant then runs far above its rate,
-paid for by the other partition's slots. The regulator therefore tells the
-hazard unit which partitions are in debt (both buckets below zero), and
-their heads keep their lookups back until the debt is repaid. A throttled
-partition then allocates ways only while it can pay for them.
+paid for by the other partition's slots. A partition in debt (both buckets
+below zero) is therefore refused by admission once it holds its minimum
+quota, and the credit arbiter grants it nothing, until a refill repays the
+debt. Its requests already admitted still look up and allocate ways, but
+no new ones join them while it is in debt, so the slots that wait on them
+drain.
+
+We hold the debtor at admission and not at its lookups, because a held head
+would keep every later request on its line waiting for the repayment,
+whatever that request's partition. For the same reason a request that other
+partitions wait behind on its line is sent on their tokens when its own
+are short (see Bandwidth regulation in the Interface chapter), and is
+charged to its own partition, which can put that partition in debt.
 
 Tracker and snoop engine
 ========================

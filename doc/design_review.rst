@@ -9,8 +9,10 @@ was shown with a failing case. A second review of the protocol decisions
 found six more (rows S1 to S6). Rows L1 to L5 were found later, by tests and
 by reading the Interface chapter against the RTL. Rows R1 to R8 come from
 the same kind of review of the new request flows, the bandwidth regulator
-and the AXI memory port, held while they were built. The architecture and
-the Interface chapter carry every fix.
+and the AXI memory port, held while they were built. Rows M1 to M8 come
+from a review of the memory debt hold change, which moved the hold of row
+L5 from the debtor's lookups to admission. The architecture and the
+Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -289,10 +291,11 @@ fails is marked "fails", and the README lists it as a known issue.
        at once. The tenant runs far above its rate and the protected
        partition kept about 26% of its solo throughput.
      - broken isolation
-     - A partition with both buckets below zero is in debt, and its heads
-       keep their filter lookups back until the debt is repaid.
-     - ``binv_throttle`` in both builds, which also prints the tenant's
-       rate
+     - A partition with both buckets below zero is in debt. Admission
+       refuses it at or above its minimum quota and the credit arbiter
+       grants it nothing until the debt is repaid (rows M1 to M8).
+     - ``binv_throttle`` in both builds, under the admission hold, which
+       also prints the tenant's rate
    * - R1
      - R1 holds a line UD. R0 sends WriteUniquePtl with DERR on one data
        beat. SnpUnique takes R1's dirty line into the buffer, the bad data
@@ -359,3 +362,75 @@ fails is marked "fails", and the README lists it as a known issue.
        AW is accepted.
      - the AXI port unit test, whose memory holds AWREADY until WVALID, and
        the top-level AXI memory model, which does so at random
+   * - M1
+     - Requests of another partition waiting behind a head sent the head's
+       memory requests at level 1, as a back-invalidation slot does. Two
+       flood partitions that touch the same lines then put each other's
+       heads at level 1 and take most memory slots without spending tokens.
+     - broken isolation
+     - A marked entry takes the best level that one of its waiters would
+       have from its own tokens (levels 2 to 5) and is charged to its own
+       partition. Each CAM entry keeps a mask of the partitions waiting
+       behind it and a class 3 bit, set by the insert compare. A waiter of
+       a partition with no tokens lends nothing.
+     - the case ``marks`` of the hazard unit test, and
+       ``debt_hold_same_line`` (not built)
+   * - M2
+     - A debtor waiting behind a head of the protected partition put that
+       partition in debt through level 1, and admission then refused it
+       the trackers reserved by its minimum quota.
+     - broken isolation
+     - Removed by row M1. Admission refuses a partition in debt only while
+       u[p] >= min[p].
+     - ``debt_hold_same_line`` (not built)
+   * - M3
+     - With the oldest-first credit arbiter, a debtor's backlog of retries
+       released at the end of its debt wins every grant by age.
+     - starvation
+     - The credit arbiter grants round robin over requesters within a
+       class. Retries of a partition in debt are printed apart and left
+       out of the 64-grant target, as those of capped partitions are.
+     - ``debt_hold_same_line`` (not built)
+   * - M4
+     - The debt was checked at admission but not in the retry queues'
+       offers, so the arbiter kept picking a debtor's oldest retry, failed
+       its admission check and granted nothing in that class until the
+       debt was repaid.
+     - hang of all grants, bounded by the debt
+     - The debt is folded into the quota mask that the retry queues offer
+       by and that the arbiter's winner check reads. Admission resumes in
+       cycle R+1 after a refill makes a bucket non-negative in cycle R,
+       and grants in cycle R+2.
+     - ``binv_throttle`` in both builds, and ``debt_hold_same_line`` (not
+       built)
+   * - M5
+     - A mark set by an insert in the cycle its entry retires stays on the
+       ID and lends tokens to the ID's next user.
+     - broken isolation
+     - Allocation clears the marks, and an insert never marks an entry
+       that retires in that cycle.
+     - the cases ``marks_cleared`` and ``marks_retiring`` of the hazard
+       unit test
+   * - M6
+     - The change said a debtor takes no new place in a wait chain, but its
+       requests sent on credits (AllowRetry 0) are accepted and join
+       chains.
+     - wrong specification
+     - The specification says so. They are bounded, because a partition's
+       credits and transactions together are at most its maximum quota.
+     - none, a statement of the specification
+   * - M7
+     - The change claimed that a request never waits for another
+       partition's tokens. A requester keeps at most 8 retries of a class
+       across partitions, so eight retries of a debtor hold that
+       requester's requests of every partition in that class.
+     - wrong specification
+     - The bound is stated inside the home, and the requester's rule is
+       named as the exception.
+     - none, a requester rule
+   * - M8
+     - The Interface chapter, the architecture's Back-invalidation section
+       and row L5 still described the removed lookup hold.
+     - wrong specification
+     - Every such passage is rewritten for the admission hold.
+     - ``binv_throttle`` in both builds, under the admission hold

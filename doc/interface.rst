@@ -1834,6 +1834,9 @@ of these hold:
    * - 3
      - u[p] < min[p], or e < shared pool for classes 0 to 2, or
        e < shared pool + 4 for class 3
+   * - 4
+     - u[p] < min[p], or partition p is not in memory debt (see Bandwidth
+       regulation)
 
 The four entries above the pool are therefore usable by class 3 alone.
 The arithmetic saturates, and since every admission needs a free ID, quotas
@@ -1842,6 +1845,19 @@ above a lowered quota drains as transactions retire. A new maximum applies
 from the cycle after its write. A new minimum applies from the cycle after
 its write, and admission through the shared pool pauses for the two cycles
 after a minimum changes while the shared count is recomputed.
+
+Rule 4 treats a partition in debt like a partition at its maximum quota
+once it holds its minimum. A new request of that partition with AllowRetry
+set is retried and queued as usual, its waiting retries are not offered to
+the credit arbiter, and the arbiter grants none of them. A request sent on
+a credit is still accepted on the ID its credit holds, and PCrdReturn still
+releases a held credit. Credited requests therefore still join wait chains
+while their partition is in debt, but its credits and transactions together
+never exceed max[p].
+
+Like a partition at its maximum quota, a partition in debt waits for
+itself, so the tests print the waits of its retries apart and apply the
+64-grant target to the retries of the other partitions (see Starvation).
 
 A new request takes the lowest free ID and a grant takes the highest. When
 a grant and a new arrival compete for the last free ID in one cycle, the
@@ -1903,16 +1919,54 @@ skips the token test. Back-invalidation writes are charged to no partition,
 and a head's request is charged to its partition as debt. A head stays in
 level 1 from the moment a back-invalidation slot finds it until it retires.
 
-A partition is in debt while both of its buckets are below zero, which only
-a level 1 request can cause. While a partition is in debt, its heads that
-have not looked up yet keep their filter lookups back, and lookups of other
-partitions go ahead of them. Requests behind such a head on the same line
-wait with it. This keeps a throttled partition from allocating filter ways
-that back-invalidation would then have to wait on, so its level 1 requests
-are limited to heads that had looked up before it fell into debt. The hold
-starts in the third cycle after the request that takes the partition into
-debt is sent, and ends in the cycle after a refill lifts either bucket to
-zero.
+A request that requests of other partitions wait behind on its line takes
+their tokens into account too, so that nobody waits for another partition's
+tokens. The hazard unit keeps two marks on every request ID: the set of
+partitions whose requests joined the line's wait chain behind it, and
+whether any of those requests is class 3. The marks are set when such a
+request is accepted and are cleared when the ID is next accepted. The
+memory requests of a marked ID are sorted at the better of two levels:
+
+* its own level, from its own class and partition,
+* level 2 if it has a class 3 waiter and any marked partition holds a
+  minimum token, otherwise level 3 for a marked partition holding a
+  minimum token, level 4 for a class 3 waiter and a marked partition
+  holding a maximum token, and level 5 for a marked partition holding a
+  maximum token.
+
+Because the class 3 mark is not tied to a partition, a class 3 waiter of a
+partition without tokens and a waiter of another class whose partition has
+tokens together give level 2 or 4. A marked partition with no whole token
+adds nothing. A marked request is always charged to its own partition, so
+the lent levels can take that partition's buckets below zero. For example,
+a request of partition 5, which has no tokens, with a ReadShared of
+partition 2 waiting behind it is sent as soon as partition 2 holds a
+token, and partition 5 pays the line.
+
+A partition is in debt while both of its buckets are below zero, which
+only a level 1 request or a request sent on its waiters' tokens can cause.
+While it is in debt, admission refuses it beyond its minimum quota (rule 4
+under Admission), so it takes no new ID and no new place in a wait chain
+until the debt is repaid. Its lookups and memory requests already under
+way go on as before. The debt mask is a register of the regulator, which
+admission and the credit arbiter's winner check read in the same cycle.
+When the request that takes a partition into debt is sent in cycle T,
+admission refuses the partition from cycle T+3, and no credit is granted
+for it from cycle T+3. When a refill leaves either bucket at zero or above
+from cycle R on, admission takes the partition's requests again in cycle
+R+1, and the arbiter can grant its retries from cycle R+2, because it
+registers the retry queues' offers.
+
+Inside the home a request never waits for another partition's tokens. Its
+wait on its line is the sum of the lifetimes of the requests ahead of it in
+the chain, and their memory requests are sorted at least as high as its own
+would be. The requests of a partition in debt that are ahead of it were
+admitted before the debt began, below the debtor's minimum quota, or on
+credits. Outside the home the bound does not hold, because a requester keeps
+at most 8 retried requests of one class across all partitions (see Retry
+queues). A requester whose eight waiting retries of a class belong to a
+partition in debt holds its further requests of that class, whatever their
+partition, until the debt is repaid.
 
 The scheduler sorts the waiting requests into levels one cycle ahead, so a
 request sent while others wait leaves at least one cycle after it arrived,
@@ -2029,6 +2083,22 @@ Where requests meet
        up
      - The back-invalidation waits until that head retires, so it never
        snoops a requester that is between its response and its CompAck.
+   * - A head of a partition that falls into memory debt, with its lookup
+       not yet sent
+     - The lookup goes ahead. Debt holds back new admissions of the
+       partition only.
+   * - A back-invalidation slot and a head of a partition in debt
+     - The head's memory requests go at level 1 as for any partition, and
+       its debt grows, at most to the -256 line floor.
+   * - A request and an earlier request of another partition on its line
+     - The earlier one is marked with the later one's partition, and as
+       having a class 3 waiter if the later one is class 3, until it
+       retires. Its memory requests go at the better of its own level and
+       the level lent by its marks, charged to its own partition.
+   * - A mark and the retirement of the marked ID in one cycle
+     - An insert never marks an entry that retires in that cycle, and an
+       accepted request clears the marks of its ID, so no mark passes to the
+       ID's next user.
    * - A tracker update and the eviction of its line
      - The update is dropped. The back-invalidation works from the entry
        as written at lookup, which covers every holder.
@@ -2072,6 +2142,15 @@ Where requests meet
    * - A freed ID, a waiting retry and a new arrival
      - An admissible arrival takes the ID first, because the head request
        is decided before the grant. The grant waits for the next free ID.
+   * - A partition entering or leaving memory debt, a credit grant and a
+       new arrival of that partition in one cycle
+     - Admission and the arbiter's winner check read the same debt mask, so
+       the arrival and the grant are both refused or both allowed. A retry
+       of the partition offered in the cycle before the debt began can
+       still be the arbiter's winner in the first cycle of the debt, and
+       that cycle then passes without a grant.
+   * - A request sent on a credit while its partition is in debt
+     - It is accepted on the ID its credit holds.
    * - A new arrival and waiting retries of its partition and class
      - The arrival is retried.
    * - A retry beyond 8 for one requester and class
