@@ -2,9 +2,10 @@
 // in use, and each one not free is charged to a partition. A partition is
 // admitted below its minimum, or below its maximum while the shared entries
 // in use (usage above each minimum, summed) leave room, with four more for the
-// top class. We rebuild that sum every cycle from partial sums two cycles old
-// plus the changes since, so a rewritten minimum pauses shared admission for
-// two cycles and nothing else.
+// top class. A partition in memory debt is admitted below its minimum only.
+// We rebuild that sum every cycle from partial sums two cycles old plus the
+// changes since, so a rewritten minimum pauses shared admission for two
+// cycles and nothing else.
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -13,6 +14,7 @@ module ahn_admission
     input  logic                                i_rst_n,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_min,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_max,
+    input  logic       [NUM_PART-1:0]           i_debt,
     output part_mask_t                          o_admissible      [NUM_CLASS],
     output part_mask_t                          o_quota_ok        [NUM_CLASS],
     output part_mask_t                          o_admissible_after[NUM_CLASS],
@@ -140,16 +142,18 @@ module ahn_admission
 
   // Admissible partitions per class, now and after a head allocation. The
   // quota part alone, without the free-ID check, is what the retry queues
-  // offer by.
+  // offer by. Debt closes the shared pool and the maximum to its partition,
+  // so the queues stop offering a debtor's retries and the arbiter's winner
+  // check agrees with the head decision.
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int p = 0; p < NUM_PART; p++) begin
         logic room;
         logic room_after;
         logic same;
-        room = (c == TOP_CLASS) ? room_top : room_low;
-        room_after = (c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
-                                        (head_shared ? room_low_next : room_low);
+        room = !i_debt[p] && ((c == TOP_CLASS) ? room_top : room_low);
+        room_after = !i_debt[p] && ((c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
+                                                       (head_shared ? room_low_next : room_low));
         same = part_t'(p) == i_head_part;
         o_quota_ok[c][p] = below_max[p] && (below_min[p] || room);
         o_admissible[c][p] = o_quota_ok[c][p] && any_free;
@@ -375,6 +379,18 @@ module ahn_admission
   a_retire_request_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_retire_valid |-> i_retire.id < id_t'(NUM_REQ_ID));
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_debt_checks
+    a_debt_refused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_quota_ok[c] & i_debt & ~below_min) == '0);
+    a_debt_refused_after :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_admissible_after[c] & i_debt & ~below_min) == '0);
+    a_below_min_admitted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (below_min & below_max & ~o_quota_ok[c]) == '0);
+  end
+
   a_excess_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     freeze_r == '0 |-> excess_r == count_t'(excess_now()));

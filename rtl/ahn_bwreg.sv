@@ -4,7 +4,9 @@
 // priority levels (back-invalidation work, then partitions holding minimum
 // tokens, then partitions holding maximum tokens, class 3 first inside each)
 // and register the first non-empty level as the eligible mask, from which the
-// memory queue picks the oldest.
+// memory queue picks the oldest. A request that requests of other partitions
+// wait behind on its line is sorted by their tokens too, and still charged to
+// its own partition.
 module ahn_bwreg
   import ahn_pkg::*;
 (
@@ -39,7 +41,11 @@ module ahn_bwreg
     input  logic     i_issue,
     input  id_t      i_issue_id,
 
-    // Partitions whose new lookups wait
+    // Partitions waiting behind each request ID
+    input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
+    input logic [NUM_REQ_ID-1:0]               i_waiter_top,
+
+    // Partitions in debt, which admission holds
     output logic [NUM_PART-1:0] o_debt
 );
 
@@ -186,8 +192,9 @@ module ahn_bwreg
   end
 
   // Debt
-  // Only level 1 takes both buckets below zero, so a partition in that state
-  // owes lines it was never given tokens for.
+  // Only level 1 and requests sent on their waiters' tokens take both buckets
+  // below zero, so a partition in that state owes lines it was never given
+  // tokens for.
   logic [NUM_PART-1:0] debt_r;
 
   always_ff @(posedge i_clk) begin
@@ -211,6 +218,9 @@ module ahn_bwreg
   id_mask_t              max_ok;
   id_mask_t              top;
   id_mask_t              skip;
+  id_mask_t              lend_min;
+  id_mask_t              lend_max;
+  id_mask_t              lend_top;
   id_mask_t [LEVELS-1:0] level;
   id_mask_t              eligible_nxt;
   id_mask_t              eligible_r;
@@ -231,11 +241,26 @@ module ahn_bwreg
       skip[id] = binv_head_r[id] || (push_hit[id] ? i_push.bypass_tokens : bypass_r[id]);
     end
 
+    // Levels lent by the waiters behind a request
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (id < NUM_REQ_ID) begin
+        lend_min[id] = (i_waiter_part[id] & min_token) != '0;
+        lend_max[id] = (i_waiter_part[id] & max_token) != '0;
+        lend_top[id] = i_waiter_top[id];
+      end else begin
+        lend_min[id] = 1'b0;
+        lend_max[id] = 1'b0;
+        lend_top[id] = 1'b0;
+      end
+    end
+
+    // A request lent a level also sits in every later one, which does no
+    // harm, because only the first level that is not empty counts.
     level[0] = waiting & skip;
-    level[1] = waiting & min_ok & top;
-    level[2] = waiting & min_ok & ~top;
-    level[3] = waiting & max_ok & top;
-    level[4] = waiting & max_ok & ~top;
+    level[1] = waiting & ((min_ok & top) | (lend_min & lend_top));
+    level[2] = waiting & ((min_ok & ~top) | lend_min);
+    level[3] = waiting & ((max_ok & top) | (lend_max & lend_top));
+    level[4] = waiting & ((max_ok & ~top) | lend_max);
 
     eligible_nxt = '0;
     level_nxt = '0;
@@ -286,6 +311,9 @@ module ahn_bwreg
   a_eligible_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (eligible_nxt & ~waiting) == '0);
+  a_eligible_has_tokens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (eligible_nxt & ~skip & ~min_ok & ~max_ok & ~lend_min & ~lend_max) == '0);
   for (genvar p = 0; p < NUM_PART; p++) begin : g_bucket_checks
     a_min_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,7 +6,9 @@
 // it the head of a new chain. Heads send one lookup each to the filter, and a
 // retiring head hands the line to its successor, which then sends its own
 // lookup. Back-invalidation slots search the CAM for a head on their line that
-// has already passed its lookup.
+// has already passed its lookup. Every entry also keeps the partitions of the
+// later requests of other partitions on its line, and whether one of them is
+// class 3, for the memory scheduler.
 module ahn_hazard
   import ahn_pkg::*;
 (
@@ -20,9 +22,6 @@ module ahn_hazard
     output sf_req_t o_lookup,
     input  logic    i_lookup_ready,
 
-    // Partitions whose heads hold their lookups
-    input logic [NUM_PART-1:0] i_lookup_hold,
-
     input logic    i_sf_rsp_valid,
     input sf_rsp_t i_sf_rsp,
 
@@ -32,7 +31,11 @@ module ahn_hazard
     input  logic           i_search_valid,
     input  hazard_search_t i_search,
     output logic           o_found_valid,
-    output hazard_found_t  o_found
+    output hazard_found_t  o_found,
+
+    // Partitions waiting behind each request ID
+    output logic [NUM_REQ_ID-1:0][NUM_PART-1:0] o_waiter_part,
+    output logic [NUM_REQ_ID-1:0]               o_waiter_top
 );
 
   // Back-invalidation IDs never insert, so the CAM holds the request IDs only.
@@ -66,11 +69,14 @@ module ahn_hazard
   logic [ENTRIES-1:0] looked_up_r;
   id_t [ENTRIES-1:0] next_r;
   request_t [ENTRIES-1:0] request_r;
+  logic [ENTRIES-1:0][NUM_PART-1:0] waiter_part_r;
+  logic [ENTRIES-1:0] waiter_top_r;
 
   // Insert
   logic insert_valid;
   id_t insert_id;
   request_t insert_request;
+  logic insert_top;
 
   // Lookup output
   logic lookup_valid_r;
@@ -85,7 +91,9 @@ module ahn_hazard
   logic [ENTRIES-1:0] insert_select;
   logic [ENTRIES-1:0] retire_select;
   logic [ENTRIES-1:0] response_select;
+  logic [ENTRIES-1:0] line_hit;
   logic [ENTRIES-1:0] tail_match;
+  logic [ENTRIES-1:0] mark_select;
   logic [ENTRIES-1:0] link_select;
   logic [ENTRIES-1:0] search_match;
   logic insert_linked;
@@ -96,7 +104,6 @@ module ahn_hazard
   logic [ENTRIES-1:0] wake_select;
 
   logic [ENTRIES-1:0] lookup_ready;
-  logic insert_held;
   logic [ENTRIES-1:0] pick_above;
   logic [ENTRIES-1:0] pick_select;
   id_t pick_id;
@@ -124,20 +131,27 @@ module ahn_hazard
     insert_request.stash = i_alloc.stash_valid;
   end
 
+  assign insert_top = qos_class(i_alloc.qos) == class_t'(TOP_CLASS);
+
   // Per-entry compare and decode
   // Compare and link share one cycle, because each match bit drives the link
   // write of its own entry with no encode. The next insert then sees this one
   // in the CAM without a bypass. A tail that retires in the insert cycle is left
   // out of the link, because it can no longer wake a successor, and the new
-  // request becomes the head instead.
+  // request becomes the head instead. The same line compare marks every
+  // earlier entry of another partition, except one retiring now, whose ID
+  // could pass the mark to its next user.
   always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
       insert_select[j] = insert_valid && (insert_id == ID_W'(j));
       retire_select[j] = i_retire_valid && (i_retire.id == ID_W'(j));
       response_select[j] = i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_LOOKUP)
           && (i_sf_rsp.id == ID_W'(j));
-      tail_match[j] = valid_r[j] && tail_r[j] && (request_r[j].line == insert_request.line);
+      line_hit[j] = valid_r[j] && (request_r[j].line == insert_request.line);
+      tail_match[j] = line_hit[j] && tail_r[j];
       link_select[j] = insert_valid && tail_match[j] && !retire_select[j];
+      mark_select[j] = insert_valid && line_hit[j] && !retire_select[j] &&
+                       (request_r[j].part_id != insert_request.part_id);
     end
   end
 
@@ -160,12 +174,10 @@ module ahn_hazard
   end
 
   // Round-robin pick of a pending lookup
-  // Heads of a partition in memory debt keep their lookups back, so that they
-  // allocate no filter way that a back-invalidation would have to wait on.
   always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
-      lookup_ready[j] = lookup_pending_r[j] && !i_lookup_hold[request_r[j].part_id];
-      pick_above[j] = ID_W'(j) > pick_pointer_r;
+      lookup_ready[j] = lookup_pending_r[j];
+      pick_above[j]   = ID_W'(j) > pick_pointer_r;
     end
     if ((lookup_ready & pick_above) != '0) begin
       pick_select = first_one(lookup_ready & pick_above);
@@ -186,9 +198,8 @@ module ahn_hazard
   // so the fast path never overtakes a waiting lookup.
   assign lookup_free = !lookup_valid_r || i_lookup_ready;
   assign pending_any = |lookup_ready;
-  assign insert_held = i_lookup_hold[insert_request.part_id];
   assign lookup_from_pending = lookup_free && pending_any;
-  assign lookup_from_insert = lookup_free && !pending_any && insert_new_head && !insert_held;
+  assign lookup_from_insert = lookup_free && !pending_any && insert_new_head;
 
   // Entry control state
   always_ff @(posedge i_clk) begin
@@ -235,6 +246,29 @@ module ahn_hazard
       end
     end
   end
+
+  // Waiter marks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiter_part_r <= '0;
+      waiter_top_r  <= '0;
+    end else begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (insert_select[j] || retire_select[j]) begin
+          waiter_part_r[j] <= '0;
+          waiter_top_r[j]  <= 1'b0;
+        end else if (mark_select[j]) begin
+          waiter_part_r[j][insert_request.part_id] <= 1'b1;
+          if (insert_top) begin
+            waiter_top_r[j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_waiter_part = waiter_part_r;
+  assign o_waiter_top  = waiter_top_r;
 
   // Entry payload and links
   always_ff @(posedge i_clk) begin
@@ -325,7 +359,7 @@ module ahn_hazard
   // Only the line, the lookup fields and the ID of an alloc are kept here.
   logic unused_alloc;
   assign unused_alloc = ^{i_alloc.src_id, i_alloc.txn_id, i_alloc.size, i_alloc.addr[LINE_OFFSET_W-1:0],
-                          i_alloc.qos, i_alloc.exp_comp_ack, i_alloc.excl, i_alloc.snoop_me,
+                          i_alloc.qos[QOS_W-CLASS_W-1:0], i_alloc.exp_comp_ack, i_alloc.excl, i_alloc.snoop_me,
                           i_alloc.stash_nid_valid, i_alloc.stash_nid};
   // The hazard only needs to know that a head's lookup has completed.
   logic unused_response;
@@ -399,6 +433,24 @@ module ahn_hazard
 
   a_one_found :
   assert property (i_search_valid |-> search_single);
+
+  // Waiter marks
+  for (genvar j = 0; j < ENTRIES; j++) begin : g_mark_check
+    a_mark_live :
+    assert property (!valid_r[j] |-> waiter_part_r[j] == '0 && !waiter_top_r[j]);
+
+    a_mark_other_partition :
+    assert property (valid_r[j] |-> !waiter_part_r[j][request_r[j].part_id]);
+
+    a_mark_top_has_partition :
+    assert property (waiter_top_r[j] |-> waiter_part_r[j] != '0);
+
+    a_mark_set :
+    assert property (mark_select[j] |=> waiter_part_r[j][$past(insert_request.part_id)]);
+
+    a_mark_not_retiring :
+    assert property (retire_select[j] |=> waiter_part_r[j] == '0 && !waiter_top_r[j]);
+  end
 
   // Chain order
   for (genvar j = 0; j < ENTRIES; j++) begin : g_chain_check

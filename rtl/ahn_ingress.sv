@@ -30,6 +30,7 @@ module ahn_ingress
     /* verilator lint_off UNUSEDSIGNAL */  // bandwidth and memory fields belong to other units
     input  cfg_t                        i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [NUM_PART-1:0] i_debt,
     output ingress_stat_t               o_stat,
     output err_event_t                  o_err
 );
@@ -275,6 +276,7 @@ module ahn_ingress
       .i_rst_n           (i_rst_n),
       .i_quota_min       (i_cfg.quota_min),
       .i_quota_max       (i_cfg.quota_max),
+      .i_debt            (i_debt),
       .o_admissible      (admissible),
       .o_quota_ok        (quota_ok),
       .o_admissible_after(admissible_after),

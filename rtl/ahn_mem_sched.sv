@@ -29,6 +29,10 @@ module ahn_mem_sched
     input logic          i_retire_valid,
     input retire_t       i_retire,
 
+    // Partitions waiting behind each request ID
+    input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
+    input logic [NUM_REQ_ID-1:0]               i_waiter_top,
+
     // Issue to the port
     output logic     o_issue_valid,
     output id_t      o_issue_id,
@@ -132,6 +136,8 @@ module ahn_mem_sched
       .o_push_allowed(push_allowed),
       .i_issue       (o_issue_valid && i_issue_ready),
       .i_issue_id    (o_issue_id),
+      .i_waiter_part (i_waiter_part),
+      .i_waiter_top  (i_waiter_top),
       .o_debt        (o_debt)
   );
 

@@ -52,6 +52,8 @@ module ahn_memport_mesh
     // Heads that back-invalidation waits on
     input logic          i_found_valid,
     input hazard_found_t i_found,
+    input  logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
+    input  logic [NUM_REQ_ID-1:0]               i_waiter_top,
     output logic [NUM_PART-1:0] o_debt,
 
     // Requests as they leave, for the partition monitors
@@ -121,6 +123,8 @@ module ahn_memport_mesh
       .i_found         (i_found),
       .i_retire_valid  (i_retire_valid),
       .i_retire        (i_retire),
+      .i_waiter_part   (i_waiter_part),
+      .i_waiter_top    (i_waiter_top),
       .o_issue_valid   (issue_valid),
       .o_issue_id      (issue_id),
       .o_issue         (issue_req),

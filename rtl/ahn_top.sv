@@ -193,6 +193,8 @@ module ahn_top
   logic                          mem_issue_valid;
   mem_req_t                      mem_issue;
   logic          [ NUM_PART-1:0] part_debt;
+  logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] waiter_part;
+  logic          [NUM_REQ_ID-1:0] waiter_top;
 
   // Data buffer
   logic                          db_send_valid      [ DB_CLIENTS];
@@ -385,6 +387,7 @@ module ahn_top
       .o_dat_send      (db_send[DB_CLIENT_INGRESS]),
       .i_dat_send_ready(db_send_ready[DB_CLIENT_INGRESS]),
       .i_cfg           (cfg),
+      .i_debt          (part_debt),
       .o_stat          (ingress_stat),
       .o_err           (err[ERR_SRC_INGRESS])
   );
@@ -398,7 +401,6 @@ module ahn_top
       .o_lookup_valid(lookup_valid),
       .o_lookup      (lookup),
       .i_lookup_ready(lookup_ready),
-      .i_lookup_hold (part_debt),
       .i_sf_rsp_valid(sf_rsp_valid),
       .i_sf_rsp      (sf_rsp),
       .i_retire_valid(retire_valid),
@@ -406,7 +408,9 @@ module ahn_top
       .i_search_valid(search_valid),
       .i_search      (search),
       .o_found_valid (found_valid),
-      .o_found       (found)
+      .o_found       (found),
+      .o_waiter_part (waiter_part),
+      .o_waiter_top  (waiter_top)
   );
 
   // The tracker marks an exclusive CleanUnique, which the filter must not
@@ -656,6 +660,8 @@ module ahn_top
         .i_retire         (retire),
         .i_found_valid    (found_valid),
         .i_found          (found),
+        .i_waiter_part    (waiter_part),
+        .i_waiter_top     (waiter_top),
         .o_debt           (part_debt),
         .o_issue_valid    (mem_issue_valid),
         .o_issue          (mem_issue),
@@ -715,6 +721,8 @@ module ahn_top
         .i_retire        (retire),
         .i_found_valid   (found_valid),
         .i_found         (found),
+        .i_waiter_part   (waiter_part),
+        .i_waiter_top    (waiter_top),
         .o_debt          (part_debt),
         .o_issue_valid   (mem_issue_valid),
         .o_issue         (mem_issue),
