@@ -29,6 +29,8 @@ module tb_hazard;
   hazard_search_t search;
   logic           found_valid;
   hazard_found_t  found;
+  logic [IDS-1:0][NUM_PART-1:0] waiter_part;
+  logic [IDS-1:0] waiter_top;
 
   ahn_hazard dut (
       .i_clk         (clk),
@@ -38,7 +40,6 @@ module tb_hazard;
       .o_lookup_valid(lookup_valid),
       .o_lookup      (lookup),
       .i_lookup_ready(lookup_ready),
-      .i_lookup_hold ('0),
       .i_sf_rsp_valid(sf_rsp_valid),
       .i_sf_rsp      (sf_rsp),
       .i_retire_valid(retire_valid),
@@ -46,7 +47,9 @@ module tb_hazard;
       .i_search_valid(search_valid),
       .i_search      (search),
       .o_found_valid (found_valid),
-      .o_found       (found)
+      .o_found       (found),
+      .o_waiter_part (waiter_part),
+      .o_waiter_top  (waiter_top)
   );
 
   initial begin
@@ -73,6 +76,8 @@ module tb_hazard;
   bit sent[IDS];
   bit answered[IDS];
   int unsigned lookup_wait[IDS];
+  logic [NUM_PART-1:0] mark_part[IDS];
+  bit mark_top[IDS];
   longint arrival_count;
   response_t responses[$];
 
@@ -212,6 +217,8 @@ module tb_hazard;
       sent[id] = 1'b0;
       answered[id] = 1'b0;
       lookup_wait[id] = 0;
+      mark_part[id] = '0;
+      mark_top[id] = 1'b0;
     end
     responses.delete();
     expect_found_valid = 1'b0;
@@ -240,6 +247,14 @@ module tb_hazard;
       seen_found = 1'b1;
       seen_found_hit = found.hit;
       seen_found_id = int'(found.id);
+    end
+
+    // Waiter marks of the previous cycles
+    for (int id = 0; id < IDS; id++) begin
+      check(waiter_part[id] == mark_part[id], $sformatf(
+            "waiter partitions of ID %0d expected %h seen %h", id, mark_part[id], waiter_part[id]));
+      check(waiter_top[id] == mark_top[id], $sformatf(
+            "class 3 waiter of ID %0d expected %0b seen %0b", id, mark_top[id], waiter_top[id]));
     end
 
     // Lookup handshake
@@ -299,10 +314,26 @@ module tb_hazard;
     if (next_retire) begin
       require(is_head(next_retire_id) && answered[next_retire_id], "retire of a non-head");
       live[next_retire_id] = 1'b0;
+      mark_part[next_retire_id] = '0;
+      mark_top[next_retire_id] = 1'b0;
     end
+
+    // Every earlier live request of another partition on the line is marked,
+    // and a request retiring in this cycle is already gone from the model.
     if (next_alloc) begin
       int id = int'(next_alloc_req.id);
       require(!live[id], "alloc of a live ID");
+      for (int other = 0; other < IDS; other++) begin
+        if (live[other] && pa_line(alloc_of[other].addr) == pa_line(next_alloc_req.addr) &&
+            alloc_of[other].part_id != next_alloc_req.part_id) begin
+          mark_part[other][next_alloc_req.part_id] = 1'b1;
+          if (qos_class(next_alloc_req.qos) == class_t'(TOP_CLASS)) begin
+            mark_top[other] = 1'b1;
+          end
+        end
+      end
+      mark_part[id] = '0;
+      mark_top[id] = 1'b0;
       live[id] = 1'b1;
       alloc_of[id] = next_alloc_req;
       arrival_of[id] = arrival_count++;
@@ -375,6 +406,13 @@ module tb_hazard;
   task automatic alloc_on(input int id, input line_t line);
     next_alloc = 1'b1;
     next_alloc_req = make_alloc(id, line);
+  endtask
+
+  task automatic alloc_in(input int id, input line_t line, input int part, input int req_class);
+    next_alloc = 1'b1;
+    next_alloc_req = make_alloc(id, line);
+    next_alloc_req.part_id = part_t'(part);
+    next_alloc_req.qos = {class_t'(req_class), 2'($urandom())};
   endtask
 
   task automatic search_on(input line_t line);
@@ -599,6 +637,110 @@ module tb_hazard;
     drain();
   endtask
 
+  // Marks set by later requests of other partitions on the line, and only by
+  // them: the same partition and another line leave an entry unmarked.
+  task automatic case_marks();
+    line_t line = random_line();
+    line_t other = line ^ line_t'(1);
+    case_name = "marks";
+    response_delay_max = 2;
+    next_ready = 1'b1;
+    clear_stimulus();
+    alloc_in(10, line, 4, 0);
+    step();
+    clear_stimulus();
+    alloc_in(11, line, 4, 3);
+    step();
+    clear_stimulus();
+    alloc_in(12, other, 7, 3);
+    step();
+    check(waiter_part[10] == '0 && !waiter_top[10], "same partition and other line do not mark");
+    clear_stimulus();
+    pick_response();
+    alloc_in(13, line, 9, 1);
+    step();
+    clear_stimulus();
+    pick_response();
+    step();
+    check(waiter_part[10] == NUM_PART'(1 << 9) && waiter_part[11] == NUM_PART'(1 << 9),
+          "partition 9 marks both earlier entries of partition 4");
+    check(!waiter_top[10] && !waiter_top[11], "class 1 waiter sets no class 3 mark");
+    clear_stimulus();
+    pick_response();
+    alloc_in(14, line, 2, 3);
+    step();
+    clear_stimulus();
+    pick_response();
+    step();
+    check(waiter_part[10] == NUM_PART'((1 << 9) | (1 << 2)) && waiter_top[10],
+          "class 3 waiter of partition 2 marks the head");
+    check(waiter_part[13] == NUM_PART'(1 << 2) && waiter_top[13], "and the partition 9 entry");
+    check(waiter_part[14] == '0 && !waiter_top[14], "the tail is unmarked");
+    drain();
+  endtask
+
+  // A retired entry's marks are gone, and an ID that is allocated again
+  // starts with none.
+  task automatic case_marks_cleared();
+    line_t line = random_line();
+    case_name = "marks_cleared";
+    response_delay_max = 1;
+    next_ready = 1'b1;
+    clear_stimulus();
+    alloc_in(20, line, 1, 0);
+    step();
+    clear_stimulus();
+    alloc_in(21, line, 5, 3);
+    step();
+    idle(4);
+    check(answered[20] && waiter_part[20] == NUM_PART'(1 << 5) && waiter_top[20],
+          "head of partition 1 marked by partition 5");
+    clear_stimulus();
+    next_retire = 1'b1;
+    next_retire_id = 20;
+    step();
+    clear_stimulus();
+    step();
+    check(waiter_part[20] == '0 && !waiter_top[20], "marks cleared on retire");
+    clear_stimulus();
+    alloc_in(20, line, 3, 0);
+    step();
+    clear_stimulus();
+    step();
+    check(waiter_part[20] == '0 && !waiter_top[20], "new user of the ID starts unmarked");
+    check(waiter_part[21] == NUM_PART'(1 << 3) && !waiter_top[21], "new user marks its head");
+    drain();
+  endtask
+
+  // An insert in the cycle its line's head retires does not mark the head,
+  // so the ID's next user starts unmarked.
+  task automatic case_marks_retiring();
+    line_t line = random_line();
+    case_name = "marks_retiring";
+    response_delay_max = 1;
+    next_ready = 1'b1;
+    clear_stimulus();
+    alloc_in(40, line, 6, 0);
+    step();
+    idle(4);
+    check(answered[40], "head of partition 6 looked up");
+    clear_stimulus();
+    next_retire = 1'b1;
+    next_retire_id = 40;
+    alloc_in(41, line, 8, 3);
+    step();
+    clear_stimulus();
+    step();
+    check(waiter_part[40] == '0 && !waiter_top[40], "retiring head left unmarked");
+    clear_stimulus();
+    alloc_in(40, line ^ line_t'(2), 6, 0);
+    step();
+    clear_stimulus();
+    step();
+    check(waiter_part[40] == '0 && !waiter_top[40], "next user of the ID unmarked");
+    drain();
+  endtask
+
   // Many heads pile up behind a stalled filter and drain with random backpressure
   task automatic case_backpressure();
     case_name = "backpressure";
@@ -695,6 +837,9 @@ module tb_hazard;
     case_interleaved();
     case_tail_retire();
     case_search();
+    case_marks();
+    case_marks_cleared();
+    case_marks_retiring();
     case_backpressure();
     case_random();
 
