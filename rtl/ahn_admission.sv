@@ -48,6 +48,12 @@ module ahn_admission
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  typedef struct packed {
+    logic hit;
+    logic below_min;
+    id_t  id;
+  } credit_pick_t;
+
   // Lowest set bit, with a prefix OR of log depth
   function automatic logic [NUM_REQ_ID-1:0] lowest(input logic [NUM_REQ_ID-1:0] bits);
     logic [NUM_REQ_ID-1:0] below;
@@ -63,6 +69,34 @@ module ahn_admission
     for (int i = 0; i < NUM_REQ_ID; i++) begin
       id_of = id_of | (onehot[i] ? id_t'(i) : '0);
     end
+  endfunction
+
+  // Lowest matching credit by a tree of pairs, each level adding one ID bit
+  // Each level is one mux, which keeps the lookup from its inputs to
+  // o_credit_id shorter than a prefix OR followed by a wide OR encode.
+  function automatic credit_pick_t first_credit(input logic [NUM_REQ_ID-1:0] match,
+                                                input logic [NUM_REQ_ID-1:0] below_min);
+    localparam int unsigned LEVELS = $clog2(NUM_REQ_ID);
+    credit_pick_t node[1 << LEVELS];
+    for (int i = 0; i < (1 << LEVELS); i++) begin
+      node[i] = '0;
+      if (i < NUM_REQ_ID) begin
+        node[i].hit = match[i];
+        node[i].below_min = match[i] && below_min[i];
+      end
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int i = 0; i < ((1 << LEVELS) >> (level + 1)); i++) begin
+        credit_pick_t low;
+        credit_pick_t high;
+        low = node[2*i];
+        high = node[2*i+1];
+        high.id[level] = 1'b1;
+        node[i] = low.hit ? low : high;
+        node[i].hit = low.hit || high.hit;
+      end
+    end
+    first_credit = node[0];
   endfunction
 
   // Admission state
@@ -102,6 +136,7 @@ module ahn_admission
   logic head_shared;
   logic [NUM_REQ_ID-1:0] credit_match;
   logic [NUM_REQ_ID-1:0] credit_first;
+  credit_pick_t credit_pick;
   logic [NUM_REQ_ID-1:0] head_first;
   logic [NUM_REQ_ID-1:0] free_reversed;
   logic [NUM_REQ_ID-1:0] grant_last_reversed;
@@ -185,11 +220,12 @@ module ahn_admission
                         (held_class_r[i] == i_credit_class) && (held_part_r[i] == i_credit_part);
     end
     credit_first = lowest(credit_match);
+    credit_pick  = first_credit(credit_match, held_below_min_r);
   end
 
-  assign o_credit_hit = |credit_match;
-  assign o_credit_id = id_of(credit_first);
-  assign o_credit_below_min = |(credit_first & held_below_min_r);
+  assign o_credit_hit = credit_pick.hit;
+  assign o_credit_id = credit_pick.id;
+  assign o_credit_below_min = credit_pick.below_min;
 
   // The head goes first within a cycle, so a grant to its partition sees its ID
   assign grant_below_min = (i_head_alloc && (i_grant_part == i_head_part)) ?
@@ -371,6 +407,10 @@ module ahn_admission
   a_credit_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_credit_use || i_credit_release |-> o_credit_hit);
+  a_credit_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_credit_hit == (credit_match != '0) && (!o_credit_hit || credit_first[o_credit_id]) &&
+    o_credit_below_min == |(credit_first & held_below_min_r));
   a_credit_single_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_credit_use && i_credit_release));
   a_retire_in_use :
