@@ -2,9 +2,10 @@
 // in use, and each one not free is charged to a partition. A partition is
 // admitted below its minimum, or below its maximum while the shared entries
 // in use (usage above each minimum, summed) leave room, with four more for the
-// top class. We rebuild that sum every cycle from partial sums two cycles old
-// plus the changes since, so a rewritten minimum pauses shared admission for
-// two cycles and nothing else.
+// top class. A partition in memory debt is admitted below its minimum only.
+// We rebuild that sum every cycle from partial sums two cycles old plus the
+// changes since, so a rewritten minimum pauses shared admission for two
+// cycles and nothing else.
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -13,6 +14,7 @@ module ahn_admission
     input  logic                                i_rst_n,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_min,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_max,
+    input  logic       [NUM_PART-1:0]           i_debt,
     output part_mask_t                          o_admissible      [NUM_CLASS],
     output part_mask_t                          o_quota_ok        [NUM_CLASS],
     output part_mask_t                          o_admissible_after[NUM_CLASS],
@@ -46,6 +48,12 @@ module ahn_admission
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  typedef struct packed {
+    logic hit;
+    logic below_min;
+    id_t  id;
+  } credit_pick_t;
+
   // Lowest set bit, with a prefix OR of log depth
   function automatic logic [NUM_REQ_ID-1:0] lowest(input logic [NUM_REQ_ID-1:0] bits);
     logic [NUM_REQ_ID-1:0] below;
@@ -61,6 +69,34 @@ module ahn_admission
     for (int i = 0; i < NUM_REQ_ID; i++) begin
       id_of = id_of | (onehot[i] ? id_t'(i) : '0);
     end
+  endfunction
+
+  // Lowest matching credit by a tree of pairs, each level adding one ID bit
+  // Each level is one mux, which keeps the lookup from its inputs to
+  // o_credit_id shorter than a prefix OR followed by a wide OR encode.
+  function automatic credit_pick_t first_credit(input logic [NUM_REQ_ID-1:0] match,
+                                                input logic [NUM_REQ_ID-1:0] below_min);
+    localparam int unsigned LEVELS = $clog2(NUM_REQ_ID);
+    credit_pick_t node[1 << LEVELS];
+    for (int i = 0; i < (1 << LEVELS); i++) begin
+      node[i] = '0;
+      if (i < NUM_REQ_ID) begin
+        node[i].hit = match[i];
+        node[i].below_min = match[i] && below_min[i];
+      end
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int i = 0; i < ((1 << LEVELS) >> (level + 1)); i++) begin
+        credit_pick_t low;
+        credit_pick_t high;
+        low = node[2*i];
+        high = node[2*i+1];
+        high.id[level] = 1'b1;
+        node[i] = low.hit ? low : high;
+        node[i].hit = low.hit || high.hit;
+      end
+    end
+    first_credit = node[0];
   endfunction
 
   // Admission state
@@ -100,6 +136,7 @@ module ahn_admission
   logic head_shared;
   logic [NUM_REQ_ID-1:0] credit_match;
   logic [NUM_REQ_ID-1:0] credit_first;
+  credit_pick_t credit_pick;
   logic [NUM_REQ_ID-1:0] head_first;
   logic [NUM_REQ_ID-1:0] free_reversed;
   logic [NUM_REQ_ID-1:0] grant_last_reversed;
@@ -140,16 +177,18 @@ module ahn_admission
 
   // Admissible partitions per class, now and after a head allocation. The
   // quota part alone, without the free-ID check, is what the retry queues
-  // offer by.
+  // offer by. Debt closes the shared pool and the maximum to its partition,
+  // so the queues stop offering a debtor's retries and the arbiter's winner
+  // check agrees with the head decision.
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int p = 0; p < NUM_PART; p++) begin
         logic room;
         logic room_after;
         logic same;
-        room = (c == TOP_CLASS) ? room_top : room_low;
-        room_after = (c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
-                                        (head_shared ? room_low_next : room_low);
+        room = !i_debt[p] && ((c == TOP_CLASS) ? room_top : room_low);
+        room_after = !i_debt[p] && ((c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
+                                                       (head_shared ? room_low_next : room_low));
         same = part_t'(p) == i_head_part;
         o_quota_ok[c][p] = below_max[p] && (below_min[p] || room);
         o_admissible[c][p] = o_quota_ok[c][p] && any_free;
@@ -181,11 +220,12 @@ module ahn_admission
                         (held_class_r[i] == i_credit_class) && (held_part_r[i] == i_credit_part);
     end
     credit_first = lowest(credit_match);
+    credit_pick  = first_credit(credit_match, held_below_min_r);
   end
 
-  assign o_credit_hit = |credit_match;
-  assign o_credit_id = id_of(credit_first);
-  assign o_credit_below_min = |(credit_first & held_below_min_r);
+  assign o_credit_hit = credit_pick.hit;
+  assign o_credit_id = credit_pick.id;
+  assign o_credit_below_min = credit_pick.below_min;
 
   // The head goes first within a cycle, so a grant to its partition sees its ID
   assign grant_below_min = (i_head_alloc && (i_grant_part == i_head_part)) ?
@@ -367,6 +407,10 @@ module ahn_admission
   a_credit_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_credit_use || i_credit_release |-> o_credit_hit);
+  a_credit_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_credit_hit == (credit_match != '0) && (!o_credit_hit || credit_first[o_credit_id]) &&
+    o_credit_below_min == |(credit_first & held_below_min_r));
   a_credit_single_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_credit_use && i_credit_release));
   a_retire_in_use :
@@ -375,6 +419,18 @@ module ahn_admission
   a_retire_request_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_retire_valid |-> i_retire.id < id_t'(NUM_REQ_ID));
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_debt_checks
+    a_debt_refused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_quota_ok[c] & i_debt & ~below_min) == '0);
+    a_debt_refused_after :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_admissible_after[c] & i_debt & ~below_min) == '0);
+    a_below_min_admitted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (below_min & below_max & ~o_quota_ok[c]) == '0);
+  end
+
   a_excess_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     freeze_r == '0 |-> excess_r == count_t'(excess_now()));
