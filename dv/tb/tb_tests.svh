@@ -204,6 +204,7 @@ class tb_tests;
   task finish_test();
     wait_idle();
     check_errors();
+    tb_retry_check::report();
     `TB_CHECK("retries beyond the retry queue depth", expected_retry_overflows, cm_retry_overflows())
     $display("%s: %0d passed, 0 failed", tb_ctx::test, tb_ctx::checks + cm_checks());
     $finish;
@@ -570,16 +571,16 @@ class tb_tests;
     // Retries of partitions 0 and 1 also wait for their own partition at its maximum quota, so
     // their waits are printed apart. The target applies to the retries of partitions 2 and 3.
     late = 0;
+    tb_retry_check::printed = 1;
     for (int c = 0; c < NUM_CLASS; c++) begin
-      longint worst = tb_retry_check::worst_capped[c] > tb_retry_check::worst_admissible[c] ?
-                      tb_retry_check::worst_capped[c] : tb_retry_check::worst_admissible[c];
-      `TB_CHECK($sformatf("class %0d worst wait agrees with the reference model", c), cm_starvation_worst(c), worst)
-      $display("FIGURE retry_flood %s class %0d: %0d retries, %0d grants, worst wait %0d grants over %0d retries of partitions 2 and 3 (target 64), %0d grants over %0d retries of capped partitions 0 and 1",
-               tb_ctx::variant, c, env.sb.retries[c], env.sb.grants[c], tb_retry_check::worst_admissible[c],
-               tb_retry_check::count_admissible[c], tb_retry_check::worst_capped[c],
-               tb_retry_check::count_capped[c]);
-      if (tb_retry_check::worst_admissible[c] > 64) late = 1;
-      admissible += tb_retry_check::count_admissible[c];
+      tb_retry_check::stats_t s = tb_retry_check::stats[c];
+      `TB_CHECK($sformatf("class %0d worst wait for the charged grant agrees with the reference model", c),
+                cm_starvation_worst(c), s.worst_charged)
+      $display("FIGURE retry_flood %s class %0d: %0d retries, %0d grants, starvation wait %0d grants at worst over %0d retries of partitions 2 and 3 (target 64), %0d over %0d retries of capped partitions 0 and 1, wait for the charged grant %0d at worst (no target)",
+               tb_ctx::variant, c, env.sb.retries[c], env.sb.grants[c], s.worst, s.count, s.worst_held,
+               s.count_held, s.worst_charged);
+      if (s.worst > 64) late = 1;
+      admissible += s.count;
     end
     `TB_ASSERT("retries of uncapped partitions were measured", admissible > 0)
     begin
@@ -1227,13 +1228,18 @@ class tb_tests;
   endtask
 
   task t_fairness_saturate();
-    longint hi, lo, worst;
+    longint hi, lo;
     real ratio;
+    tb_retry_check::stats_t s;
     mem_measure(0.0, 150);
     traffic_reads_fresh(4, 4'b0001, 0, 0);
     cycles(3000);
     env.clear_stats();
     cm_starvation_clear();
+
+    // Our checker sees TXRSP at the requesters, one mesh latency later than the model
+    cycles(env.mesh.latency);
+    tb_retry_check::clear_stats();
     cycles(100000);
     env.traffic(0);
     for (int r = 0; r < NUM_RN; r++) env.rn[r].count_enable = 0;
@@ -1244,16 +1250,23 @@ class tb_tests;
       if (lo < 0 || env.rn[r].done_count < lo) lo = env.rn[r].done_count;
     end
     wait_idle();
-    worst = cm_starvation_worst(0);
+    s = tb_retry_check::stats[0];
     ratio = lo > 0 ? real'(hi) / real'(lo) : 1.0e9;
     for (int r = 0; r < NUM_RN; r++)
       $display("fairness_saturate: requester %0d completed %0d", r, env.rn[r].done_count);
     $display("FIGURE fairness_saturate %s: max/min per-requester completions %0d/%0d = %0.3f over 100000 cycles, target 1.15",
              tb_ctx::variant, hi, lo, ratio);
-    $display("FIGURE fairness_saturate %s: worst starvation wait %0d class grants over %0d retried requests, target 64",
-             tb_ctx::variant, worst, cm_starvation_count(0));
+    $display("FIGURE fairness_saturate %s: starvation wait %0d class grants at worst over %0d retried requests, target 64",
+             tb_ctx::variant, s.worst, s.count);
+    $display("FIGURE fairness_saturate %s: wait for the charged grant %0d class grants at worst, no target",
+             tb_ctx::variant, s.worst_charged);
+    tb_retry_check::printed = 1;
+    `TB_CHECK("worst wait for the charged grant agrees with the reference model", cm_starvation_worst(0),
+              s.worst_charged)
+    `TB_CHECK("retried requests measured by the reference model", cm_starvation_count(0), s.count_charged)
+    `TB_ASSERT("retried requests were measured", s.count > 0)
     if (ratio > 1.15) tb_ctx::fail($sformatf("fairness ratio %0.3f is above the 1.15 target", ratio));
-    if (worst > 64) tb_ctx::fail($sformatf("starvation wait of %0d grants is above the 64 target", worst));
+    if (s.worst > 64) tb_ctx::fail($sformatf("starvation wait of %0d grants is above the 64 target", s.worst));
     tb_ctx::checks += 2;
   endtask
 

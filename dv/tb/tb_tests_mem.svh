@@ -74,7 +74,7 @@
     binv_writes = mem_writes() - writes_start;
     env.traffic(0);
 
-    // The tenant's debt would hold its last requests for a long time at its own rate
+    // The tenant's debt would keep its last retries waiting for a long time at its own rate
     if (tenant) apb_write(REG_BUCKET_MAX_RATE + 4 * 1, 16'hffff);
     wait_idle();
   endtask
@@ -92,6 +92,9 @@
     apb_write(REG_BUCKET_MAX_RATE + 4 * 1, 0, 1);
     apb_write(REG_BUCKET_DEPTH + 4 * 1, 32'h00ff, 1);
     mem_measure(0.3, 150);
+
+    // The tenant's retries can wait out its debt, so their waits are printed apart
+    tb_retry_check::capped[1] = 1;
     throttle_phase(0, set_base, 20000, solo, solo_tenant, solo_writes);
     throttle_phase(1, set_base, 20000, flood, flood_tenant, flood_writes);
     kept = solo > 0.0 ? flood / solo : 0.0;
@@ -102,8 +105,9 @@
     `TB_ASSERT("the tenant's dirty lines were back-invalidated to memory", flood_writes > 0)
 
     // The tenant may read its tokens (rate times window, plus a depth of one) and,
-    // beyond them, only heads that looked up before it fell into debt, at most its
-    // 32 outstanding requests in each of two debt periods that meet the window.
+    // beyond them, only requests admitted before it fell into debt, because its new
+    // requests are retried and its credits withheld while it is in debt. That is at most
+    // its 32 outstanding requests in each of two debt periods that meet the window.
     `TB_ASSERT($sformatf("tenant at %0.4f lines/cycle is held to its rate and debt", flood_tenant),
                flood_tenant <= (20000.0 / 1024.0 + 1.0 + 2.0 * 32.0) / 20000.0)
     if (kept < 0.9)

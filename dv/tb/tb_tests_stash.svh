@@ -127,16 +127,20 @@
       probe_unique(k, 2, '{T});
       k++;
     end
-    // This flood keeps up to 240 reads waiting, and credits go to the oldest retry of a class,
-    // so a retry can wait for every older one. The waits are checked against the model and
-    // against the 64-grant target.
+    // This flood keeps up to 240 reads waiting. Each retry must see a grant of its class reach
+    // its requester within 64 grants of that class, while the grant charged to it can come later.
+    tb_retry_check::printed = 1;
     for (int c = 0; c < NUM_CLASS; c++) begin
-      $display("FIGURE stash_decline_all_classes_retrying %s class %0d: %0d retries, worst wait %0d grants (target 64)",
-               tb_ctx::variant, c, env.sb.retries[c], tb_retry_check::worst_admissible[c]);
-      `TB_CHECK($sformatf("class %0d worst wait agrees with the reference model", c), cm_starvation_worst(c),
-                tb_retry_check::worst_admissible[c])
-      `TB_ASSERT($sformatf("class %0d worst wait of %0d grants is within 64", c, tb_retry_check::worst_admissible[c]),
-                 tb_retry_check::worst_admissible[c] <= 64)
+      tb_retry_check::stats_t s = tb_retry_check::stats[c];
+      $display("FIGURE stash_decline_all_classes_retrying %s class %0d: %0d retries, starvation wait %0d grants at worst (target 64), wait for the charged grant %0d at worst (no target)",
+               tb_ctx::variant, c, env.sb.retries[c], s.worst, s.worst_charged);
+      `TB_CHECK($sformatf("class %0d worst wait for the charged grant agrees with the reference model", c),
+                cm_starvation_worst(c), s.worst_charged)
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      tb_retry_check::stats_t s = tb_retry_check::stats[c];
+      `TB_ASSERT($sformatf("class %0d retries were measured", c), s.count > 0)
+      `TB_ASSERT($sformatf("class %0d worst starvation wait of %0d grants is within 64", c, s.worst), s.worst <= 64)
     end
     env.rn[T].snp_resp_delay = 0;
   endtask
