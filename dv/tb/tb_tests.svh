@@ -1329,6 +1329,7 @@ class tb_tests;
   `include "tb_tests_mem.svh"
   `include "tb_tests_stash.svh"
   `include "tb_tests_atomic.svh"
+  `include "tb_tests_retry.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1392,6 +1393,9 @@ class tb_tests;
       "atomic_vs_owner_same_cycle": t_atomic_vs_owner_same_cycle();
       "atomic_fields": t_atomic_fields();
       "atomic_errors": t_atomic_errors();
+      "retry_rr_eight_vs_one": t_retry_rr_eight_vs_one();
+      "retry_class_regs_mid_flood": t_retry_class_regs_mid_flood();
+      "debt_hold_same_line": t_debt_hold_same_line();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

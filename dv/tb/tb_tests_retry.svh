@@ -1,0 +1,578 @@
+// Credit arbiter order and the memory debt hold
+
+  // ------------------------------------------------------------------
+  // Round robin within a class: one requester keeps eight retries of class 0 waiting while
+  // each of the other 31 keeps one. The retry checker holds every RetryAck to a grant of its
+  // class to the same requester within 64 grants of the class.
+
+  task t_retry_rr_eight_vs_one();
+    localparam int PART = 5;
+    localparam int HEAVY = 0;
+    localparam int HEAVY_BUDGET = 160;
+    localparam int LIGHT_BUDGET = 24;
+    int peak[NUM_RN];
+    longint start;
+    apb_write(REG_QUOTA_MAX + 4 * PART, 4);
+    mem_latency(100, 200);
+    traffic_reads_fresh(1, 4'b0001, PART, PART);
+    env.clear_stats();
+    for (int r = 0; r < NUM_RN; r++) begin
+      env.rn[r].tr.budget = r == HEAVY ? HEAVY_BUDGET : LIGHT_BUDGET;
+      env.rn[r].tr.max_out = r == HEAVY ? RETRY_DEPTH : 1;
+      peak[r] = 0;
+    end
+
+    start = tb_ctx::cycle;
+    while (!env.idle()) begin
+      @(negedge vif.clk);
+      for (int r = 0; r < NUM_RN; r++)
+        if (tb_retry_check::waiting_count(r, 0) > peak[r]) peak[r] = tb_retry_check::waiting_count(r, 0);
+      if (tb_ctx::cycle - start > 400000) tb_ctx::fail("time-out: the requesters did not finish their reads");
+    end
+    wait_idle();
+    env.traffic(0);
+
+    `TB_CHECK("retries of the heavy requester waiting at once, at most", RETRY_DEPTH, peak[HEAVY])
+    for (int r = 0; r < NUM_RN; r++) begin
+      longint sent = 0;
+      foreach (env.rn[r].issued[op]) sent += env.rn[r].issued[op];
+      if (r != HEAVY) `TB_CHECK($sformatf("retries of requester %0d waiting at once, at most", r), 1, peak[r])
+      `TB_CHECK($sformatf("requester %0d reads completed", r), sent, env.rn[r].done_count)
+      `TB_ASSERT($sformatf("requester %0d used its budget", r),
+                 env.rn[r].done_count >= (r == HEAVY ? HEAVY_BUDGET : LIGHT_BUDGET))
+      `TB_CHECK($sformatf("requester %0d retries left waiting", r), 0, tb_retry_check::waiting_count(r, 0))
+    end
+    `TB_CHECK("class 0 PCrdGrants equal RetryAcks", env.sb.retries[0], env.sb.grants[0])
+    `TB_ASSERT("retries were measured", tb_retry_check::stats[0].count > 0)
+    $display("retry_rr_eight_vs_one %s: %0d retries of class 0, peak of %0d waiting for requester %0d",
+             tb_ctx::variant, env.sb.retries[0], peak[HEAVY], HEAVY);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Class weights and the age limit rewritten in mid-flood. We replay every grant through our
+  // own weighted round robin with aging, fed with the retries seen waiting on TXRSP, and the
+  // class of each grant must be one that the rules allow.
+
+  typedef struct packed {
+    logic [1:0] cur;
+    logic [7:0] run;
+    logic [NUM_CLASS-1:0][7:0] age;
+  } wrr_state_t;
+
+  typedef struct {
+    longint cycle;
+    logic [15:0] weight;
+    logic [7:0] limit;
+  } class_cfg_t;
+
+  // Cycles around a register write or a RetryAck in which the arbiter may still decide on the
+  // old view, generous beside its pipeline to TXRSP
+  localparam int ARB_SLACK = 16;
+
+  // More states than this means the check cannot decide
+  localparam int WRR_STATES_MAX = 200000;
+
+  bit wrr_next[longint];
+
+  function automatic wrr_state_t wrr_charge(wrr_state_t s, logic [3:0] offers, int granted);
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (c == granted) s.age[c] = 0;
+      else if (offers[c] && s.age[c] != 8'hff) s.age[c] = s.age[c] + 1;
+    return s;
+  endfunction
+
+  // Successors of one arbiter state for a grant to class granted. Where the rules leave it
+  // open, every reading is kept: an aged grant may leave the current class alone, break its
+  // run, or take it over, and a class that takes over from itself may start a new run.
+  function void wrr_step(wrr_state_t s, logic [15:0] weight, logic [7:0] limit, logic [3:0] offers,
+                         int granted);
+    int aged = -1;
+    int turn;
+    int pick;
+    wrr_state_t n;
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (offers[c] && limit != 0 && s.age[c] >= limit) aged = c;
+    if (aged >= 0) begin
+      if (aged != granted) return;
+      n = wrr_charge(s, offers, granted);
+      wrr_next[longint'(n)] = 1;
+      n.run = 0;
+      wrr_next[longint'(n)] = 1;
+      n.cur = 2'(granted);
+      n.run = (s.cur == 2'(granted) && s.run != 8'hff) ? s.run + 8'd1 : 8'd1;
+      wrr_next[longint'(n)] = 1;
+      return;
+    end
+
+    turn = int'(weight[4*s.cur+:4]);
+    if (turn == 0) turn = 1;
+    if (offers[s.cur] && int'(s.run) < turn) begin
+      if (granted != int'(s.cur)) return;
+      n = wrr_charge(s, offers, granted);
+      n.run = s.run + 8'd1;
+      wrr_next[longint'(n)] = 1;
+      return;
+    end
+
+    pick = -1;
+    for (int i = 1; i <= NUM_CLASS; i++)
+      if (pick < 0 && offers[(int'(s.cur) + i) % NUM_CLASS]) pick = (int'(s.cur) + i) % NUM_CLASS;
+    if (pick != granted) return;
+    n = wrr_charge(s, offers, granted);
+    n.cur = 2'(pick);
+    n.run = 1;
+    wrr_next[longint'(n)] = 1;
+    if (pick == int'(s.cur) && s.run != 8'hff) begin
+      n.run = s.run + 8'd1;
+      wrr_next[longint'(n)] = 1;
+    end
+  endfunction
+
+  // Class order of every logged grant. A class offers for certain when one of its retries was
+  // acknowledged at least ARB_SLACK cycles before the grant and is still waiting, and may offer
+  // when its only waiting retries are younger or a RetryAck of it follows within ARB_SLACK.
+  function void check_class_order(class_cfg_t cfgs[$], output longint checked, output longint open_grants,
+                                  output int states_max);
+    tb_retry_check::event_t ev[$];
+    longint acks[NUM_RN][NUM_CLASS][$];
+    bit states[longint];
+    wrr_state_t s;
+    ev = tb_retry_check::log;
+    checked = 0;
+    open_grants = 0;
+    states_max = 0;
+
+    // After reset the current class is unknown, and no class has waited
+    s = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      s.cur = 2'(c);
+      s.run = 0;
+      states[longint'(s)] = 1;
+      s.run = 8'hff;
+      states[longint'(s)] = 1;
+    end
+
+    foreach (ev[i]) begin
+      logic [3:0] sure, maybe;
+      longint t, tx;
+      int k;
+      int cfg_first, cfg_last;
+      bit ambiguous;
+      if (!ev[i].grant) begin
+        acks[ev[i].rn][ev[i].cls].push_back(ev[i].cycle);
+        continue;
+      end
+      t = ev[i].cycle;
+      k = ev[i].cls;
+
+      // Offers
+      sure = '0;
+      maybe = '0;
+      for (int r = 0; r < NUM_RN; r++)
+        for (int c = 0; c < NUM_CLASS; c++)
+          foreach (acks[r][c][j])
+            if (acks[r][c][j] <= t - ARB_SLACK) sure[c] = 1;
+            else maybe[c] = 1;
+      for (int j = i + 1; j < ev.size() && ev[j].cycle <= t + ARB_SLACK; j++)
+        if (!ev[j].grant) maybe[ev[j].cls] = 1;
+      sure[k] = 1;
+      maybe = maybe & ~sure;
+      void'(acks[ev[i].rn][k].pop_front());
+
+      // Registers in force while the grant may have been decided, in TXRSP cycles
+      tx = t - env.mesh.latency;
+      cfg_first = 0;
+      cfg_last = 0;
+      foreach (cfgs[j]) begin
+        if (cfgs[j].cycle <= tx - ARB_SLACK - 2) cfg_first = j;
+        if (cfgs[j].cycle <= tx + 2) cfg_last = j;
+      end
+      ambiguous = cfg_first != cfg_last || maybe != 0;
+      if (ambiguous) open_grants++;
+
+      wrr_next.delete();
+      foreach (states[key])
+        for (int j = cfg_first; j <= cfg_last; j++)
+          for (int m = 0; m < 16; m++)
+            if ((4'(m) & ~maybe) == 0)
+              wrr_step(wrr_state_t'(key[$bits(wrr_state_t)-1:0]), cfgs[j].weight, cfgs[j].limit, sure | 4'(m), k);
+      if (wrr_next.size() == 0) begin
+        string seen = "";
+        int shown = 0;
+        foreach (states[key]) begin
+          wrr_state_t x = wrr_state_t'(key[$bits(wrr_state_t)-1:0]);
+          if (shown < 4)
+            seen = {seen, $sformatf(" [current %0d run %0d ages %0d %0d %0d %0d]", x.cur, x.run, x.age[0], x.age[1],
+                                    x.age[2], x.age[3])};
+          shown++;
+        end
+        tb_ctx::fail($sformatf("class order: PCrdGrant of class %0d to requester %0d on TXRSP in cycle %0d is not one the weighted round robin and aging allow (classes offering 0x%0h, maybe 0x%0h, CLASS_WEIGHT 0x%04h, CLASS_AGE_LIMIT %0d), from %0d states:%s",
+                               k, ev[i].rn, tx, sure, maybe, cfgs[cfg_last].weight, cfgs[cfg_last].limit,
+                               states.size(), seen));
+        return;
+      end
+      if (wrr_next.size() > WRR_STATES_MAX)
+        tb_ctx::fail($sformatf("class order: %0d arbiter states after the grant in cycle %0d, too many to decide",
+                               wrr_next.size(), tx));
+      states = wrr_next;
+      if (states.size() > states_max) states_max = states.size();
+      checked++;
+    end
+  endfunction
+
+  task t_retry_class_regs_mid_flood();
+    localparam int PART = 7;
+    localparam int STEPS = 7;
+    logic [15:0] weights[STEPS] = '{16'h4321, 16'h0000, 16'hf102, 16'h0f00, 16'h1234, 16'h0305, 16'h2222};
+    int limits[STEPS] = '{8, 0, 3, 0, 1, 2, 0};
+    class_cfg_t cfgs[$];
+    class_cfg_t cfg;
+    longint checked, open_grants;
+    int states_max;
+    apb_write(REG_QUOTA_MAX + 4 * PART, 6);
+    mem_latency(20, 40);
+    tb_retry_check::log.delete();
+    tb_retry_check::log_on = 1;
+    cfg.cycle = 0;
+    cfg.weight = 16'h1111;
+    cfg.limit = 16;
+    cfgs.push_back(cfg);
+
+    // Every requester keeps up to eight reads of each class in partition PART
+    traffic_reads_fresh(NUM_CLASS * RETRY_DEPTH, 4'b1111, PART, PART);
+    for (int i = 0; i < STEPS; i++) begin
+      cycles(1500);
+      for (int c = 0; c < NUM_CLASS; c++)
+        `TB_ASSERT($sformatf("class %0d retries wait before write %0d", c, i), waiting_retries(c) > 0)
+      apb_write(REG_CLASS_WEIGHT, 32'(weights[i]));
+      cfg.cycle = tb_ctx::cycle;
+      cfg.weight = weights[i];
+      cfgs.push_back(cfg);
+      cycles(tb_rng::below(64));
+      apb_write(REG_CLASS_AGE_LIMIT, limits[i]);
+      cfg.cycle = tb_ctx::cycle;
+      cfg.limit = 8'(limits[i]);
+      cfgs.push_back(cfg);
+    end
+    cycles(1500);
+    env.traffic(0);
+    wait_idle();
+    tb_retry_check::log_on = 0;
+
+    check_class_order(cfgs, checked, open_grants, states_max);
+    $display("retry_class_regs_mid_flood %s: %0d grants replayed, %0d of them near a register write or a change of the offering classes, at most %0d arbiter states",
+             tb_ctx::variant, checked, open_grants, states_max);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      `TB_ASSERT($sformatf("class %0d had retries", c), env.sb.retries[c] > 0)
+      `TB_CHECK($sformatf("class %0d PCrdGrants equal RetryAcks", c), env.sb.retries[c], env.sb.grants[c])
+      `TB_CHECK($sformatf("class %0d retries left waiting", c), 0, waiting_retries(c))
+    end
+    `TB_ASSERT("most grants were decided with a single reading", checked > 2 * open_grants)
+  endtask
+
+  // ------------------------------------------------------------------
+  // Memory debt. A tenant partition with a maximum rate of 1/1024 lines per cycle thrashes one
+  // full filter set with ReadUnique, so back-invalidation waits on its heads and charges it
+  // into debt, while a protected partition reads the same lines.
+
+  localparam int DEBT_TENANT = 1;
+  localparam int DEBT_RATE = 64;
+  localparam int DEBT_DEPTH = 1;
+  localparam longint DEBT_LINE = 64'd1 << 16;
+  localparam int DEBT_SLACK = 16;
+
+  // Latency bound of a protected read with n requests ahead of it on its line.
+  //   T_mem   150   memory latency of the models in this test (no bandwidth cap)
+  //   T_fixed  64   ingress, lookup, a snoop round trip on the 4-cycle mesh, data and CompAck
+  //   T_slot  214   a level 1 request waits at most one memory request lifetime
+  //                 (T_mem + T_fixed) for a slot, because level 1 goes first and fewer level 1
+  //                 requests than the 45 slots can wait (8 back-invalidation writes, 8 heads
+  //                 they wait on, and one inheriting head for each of the 16 protected reads)
+  //   T_req   428   one request on the line, its memory read at level 1 (T_fixed + T_slot + T_mem)
+  //   T_binv  856   a back-invalidation: the head it waits on (T_req), then its victim write
+  //                 (T_slot + T_mem + T_fixed)
+  // Each request on the line, the protected read included, lives at most T_req + T_binv,
+  // because it parks at most once on a back-invalidation of its own line. A lookup that needs
+  // a slot while all 8 are busy waits for one to retire, and the 48 requests of the test can
+  // fill the slots at most 6 times over, so the chain adds 6 * T_binv once.
+  //   bound(n) = (n + 1) * (T_req + T_binv) + 6 * T_binv
+  localparam int DEBT_MEM_LATENCY = 150;
+  localparam int DEBT_FIXED = 64;
+  localparam int DEBT_T_SLOT = DEBT_MEM_LATENCY + DEBT_FIXED;
+  localparam int DEBT_T_REQ = DEBT_FIXED + DEBT_T_SLOT + DEBT_MEM_LATENCY;
+  localparam int DEBT_T_BINV = DEBT_T_REQ + DEBT_T_SLOT + DEBT_MEM_LATENCY + DEBT_FIXED;
+
+  function int debt_read_bound(int ahead);
+    return (ahead + 1) * (DEBT_T_REQ + DEBT_T_BINV) + 6 * DEBT_T_BINV;
+  endfunction
+
+  // The registers show no bucket level, so we rebuild the tenant's maximum bucket from its
+  // monitor counts. Its minimum bucket has no refill, so it stays negative after the first
+  // charge. Charges fall somewhere between two snapshots, so each snapshot keeps a lowest and a
+  // highest possible level, and the span ending there is surely in debt when even the highest
+  // level stays below zero, and possibly in debt when the lowest level can dip below zero.
+  typedef struct {
+    longint cycle;
+    longint charges;
+    longint lo;
+    longint hi;
+    bit sure;
+    bit maybe;
+  } debt_sample_t;
+  debt_sample_t debt_samples[$];
+  bit debt_sampling;
+
+  function void debt_add_sample(longint cycle, longint count);
+    debt_sample_t s;
+    debt_sample_t last;
+    longint k, refill;
+    s.cycle = cycle;
+    s.charges = count;
+    if (debt_samples.size() == 0) begin
+      s.lo = DEBT_DEPTH * DEBT_LINE;
+      s.hi = s.lo;
+      s.sure = 0;
+      s.maybe = 0;
+      debt_samples.push_back(s);
+      return;
+    end
+    last = debt_samples[$];
+    k = (count - last.charges) * DEBT_LINE;
+    refill = (cycle - last.cycle) * DEBT_RATE;
+    s.sure = last.charges > debt_samples[0].charges && last.hi + refill < 0;
+    s.maybe = count > debt_samples[0].charges && last.lo - k < 0;
+    s.hi = last.hi - k + refill;
+    if (s.hi > DEBT_DEPTH * DEBT_LINE) s.hi = DEBT_DEPTH * DEBT_LINE;
+    s.lo = last.lo + refill;
+    if (s.lo > DEBT_DEPTH * DEBT_LINE) s.lo = DEBT_DEPTH * DEBT_LINE;
+    s.lo -= k;
+    if (s.lo < -250 * DEBT_LINE)
+      tb_ctx::fail("debt model: the tenant's bucket may have reached its floor of -256 lines, where charges are dropped");
+    debt_samples.push_back(s);
+    tb_retry_check::set_debt(DEBT_TENANT, s.maybe || s.lo < 0);
+  endfunction
+
+  // Whether every cycle from t1 to t2 lies in a span surely in debt
+  function bit debt_sure_over(longint t1, longint t2);
+    bit covered = 0;
+    for (int i = 1; i < debt_samples.size(); i++) begin
+      if (debt_samples[i].cycle < t1) continue;
+      if (debt_samples[i-1].cycle >= t2) break;
+      if (!debt_samples[i].sure) return 0;
+      covered = 1;
+    end
+    return covered && debt_samples[$].cycle >= t2;
+  endfunction
+
+  task debt_sampler();
+    logic [31:0] reads, writes;
+    longint at;
+    while (debt_sampling) begin
+      apb_write(REG_MON_CONTROL, MON_SNAPSHOT);
+      at = tb_ctx::cycle;
+      apb_read(REG_MON_READS + 4 * DEBT_TENANT, reads);
+      apb_read(REG_MON_WRITES + 4 * DEBT_TENANT, writes);
+      debt_add_sample(at, longint'(reads) + longint'(writes));
+    end
+  endtask
+
+  typedef struct {
+    int rn;
+    line_t line;
+    longint start;
+    longint done;
+    int ahead;
+    bit retried;
+  } watched_t;
+  watched_t protected_reads[$];
+  watched_t tenant_sends[$];
+
+  // Requests of other requesters on the line that may already be in its chain
+  function int requests_ahead(int rn, line_t line);
+    int n = 0;
+    for (int r = 0; r < NUM_RN; r++)
+      if (r != rn)
+        foreach (env.rn[r].ot[t])
+          if (pa_line(env.rn[r].ot[t].req.addr) == line && env.rn[r].ot[t].phase == tb_rn::PH_SENT) n++;
+    return n;
+  endfunction
+
+  // Follow the reads of requesters 0 and 1 and the first sends of the tenant's requesters
+  task debt_watch(int window, int tenant_hi);
+    int open[NUM_RN][int];
+    for (int n = 0; n < window; n++) begin
+      @(negedge vif.clk);
+      for (int r = 0; r <= tenant_hi; r++) begin
+        int gone[$];
+        bit tenant = r >= 2;
+        foreach (env.rn[r].ot[t]) begin
+          tb_rn::ot_t o = env.rn[r].ot[t];
+          if (!open[r].exists(t)) begin
+            watched_t w;
+            w.rn = r;
+            w.line = pa_line(o.req.addr);
+            w.start = tb_ctx::cycle;
+            w.done = -1;
+            w.retried = 0;
+            w.ahead = tenant ? 0 : requests_ahead(r, w.line);
+            if (tenant && !o.req.allow_retry) continue;
+            if (!tenant && req_kind(o.req.opcode) != KIND_READ) continue;
+            if (tenant) begin
+              open[r][t] = tenant_sends.size();
+              tenant_sends.push_back(w);
+            end else begin
+              open[r][t] = protected_reads.size();
+              protected_reads.push_back(w);
+            end
+          end else if (o.phase == tb_rn::PH_RETRIED) begin
+            if (tenant) tenant_sends[open[r][t]].retried = 1;
+            else protected_reads[open[r][t]].retried = 1;
+          end
+        end
+        foreach (open[r][t]) if (!env.rn[r].ot.exists(t)) gone.push_back(t);
+        foreach (gone[i]) begin
+          if (tenant) tenant_sends[open[r][gone[i]]].done = tb_ctx::cycle;
+          else protected_reads[open[r][gone[i]]].done = tb_ctx::cycle;
+          open[r].delete(gone[i]);
+        end
+      end
+    end
+  endtask
+
+  task t_debt_hold_same_line();
+    localparam int WINDOW = 20000;
+    localparam int TENANT_HI = 9;
+    longint unsigned set_base = 12'h1d3;
+    longint worst_latency = 0;
+    real worst_share = 0.0;
+    int measured = 0, chained = 0, late = 0, retried_protected = 0;
+    int checked_sends = 0, accepted_in_debt = 0, checked_grants = 0, grants_in_debt = 0, tenant_grants = 0;
+    longint debt_cycles = 0, deepest = 0;
+    string first_late = "", first_accepted = "", first_grant = "";
+    apb_write(REG_QUOTA_MIN + 4 * 0, 16);
+    apb_write(REG_MEM_SLOTS, 45);
+    apb_write(REG_BUCKET_MIN_RATE + 4 * 0, MIN_RATE_30_PERCENT);
+    apb_write(REG_BUCKET_MIN_RATE + 4 * DEBT_TENANT, 0);
+    apb_write(REG_BUCKET_MAX_RATE + 4 * DEBT_TENANT, DEBT_RATE);
+    apb_write(REG_BUCKET_DEPTH + 4 * DEBT_TENANT, DEBT_DEPTH << 8);
+    mem_measure(0.0, DEBT_MEM_LATENCY);
+    tb_retry_check::log.delete();
+    tb_retry_check::log_on = 1;
+    debt_samples.delete();
+    protected_reads.delete();
+    tenant_sends.delete();
+
+    // Protected requesters 0 and 1 read the 64 lines that the tenant's eight requesters share
+    for (int r = 0; r <= TENANT_HI; r++) begin
+      tb_traffic t = env.rn[r].tr;
+      t.enable = 1;
+      t.budget = -1;
+      t.max_out = r < 2 ? 8 : 4;
+      t.class_mask = r < 2 ? 4'b0011 : 4'b0001;
+      t.part_lo = r < 2 ? 0 : DEBT_TENANT;
+      t.part_hi = t.part_lo;
+      t.small_read_percent = 0;
+      t.w_read_no_snp = 0;
+      t.w_upgrade = 0;
+      t.w_write_back = 0;
+      t.w_write_clean = 0;
+      t.w_to_uce = 0;
+      t.w_read_unique = r < 2 ? 0 : 1;
+      t.w_read_once = r < 2 ? 1 : 0;
+      t.w_read_clean = r < 2 ? 1 : 0;
+      t.w_read_not_shared_dirty = r < 2 ? 1 : 0;
+      t.w_read_shared = r < 2 ? 4 : 0;
+      t.w_store = r < 2 ? 0 : 4;
+      t.w_evict = r < 2 ? 1 : 0;
+      t.w_drop = r < 2 ? 1 : 0;
+      if (r < 2) pool_in_set(t, set_base, 64);
+      else pool_in_set(t, set_base + (r - 2) * 8 * SF_SETS, 8);
+    end
+
+    debt_sampling = 1;
+    fork
+      debt_sampler();
+      begin
+        debt_watch(WINDOW, TENANT_HI);
+        debt_sampling = 0;
+      end
+    join
+    env.traffic(0);
+
+    // The tenant's debt would keep its last retries waiting for a long time at its own rate
+    apb_write(REG_BUCKET_MAX_RATE + 4 * DEBT_TENANT, 16'hffff);
+    wait_idle();
+    tb_retry_check::log_on = 0;
+
+    // Debt seen by the model
+    for (int i = 1; i < debt_samples.size(); i++) begin
+      if (debt_samples[i].sure) debt_cycles += debt_samples[i].cycle - debt_samples[i-1].cycle;
+      if (-debt_samples[i].lo > deepest) deepest = -debt_samples[i].lo;
+    end
+
+    // Protected reads against the bound
+    foreach (protected_reads[i]) begin
+      watched_t w = protected_reads[i];
+      longint latency;
+      if (w.retried) retried_protected++;
+      if (w.done < 0 || w.retried) continue;
+      latency = w.done - w.start;
+      measured++;
+      if (w.ahead > 0) chained++;
+      if (latency > worst_latency) worst_latency = latency;
+      if (real'(latency) / real'(debt_read_bound(w.ahead)) > worst_share)
+        worst_share = real'(latency) / real'(debt_read_bound(w.ahead));
+      if (latency > debt_read_bound(w.ahead)) begin
+        if (late == 0)
+          first_late = $sformatf("requester %0d read of line 0x%0h sent in cycle %0d took %0d cycles with %0d requests ahead (bound %0d)",
+                                 w.rn, w.line, w.start, latency, w.ahead, debt_read_bound(w.ahead));
+        late++;
+      end
+    end
+
+    // New tenant requests sent while surely in debt are retried
+    foreach (tenant_sends[i]) begin
+      watched_t w = tenant_sends[i];
+      if (!debt_sure_over(w.start - DEBT_SLACK, w.start + env.mesh.latency + 4 * DEBT_SLACK)) continue;
+      checked_sends++;
+      if (w.retried) continue;
+      if (accepted_in_debt == 0)
+        first_accepted = $sformatf("tenant requester %0d read of line 0x%0h sent in cycle %0d was accepted",
+                                   w.rn, w.line, w.start);
+      accepted_in_debt++;
+    end
+
+    // No credit of the tenant's partition while it is surely in debt
+    foreach (tb_retry_check::log[i]) begin
+      tb_retry_check::event_t e = tb_retry_check::log[i];
+      longint tx = e.cycle - env.mesh.latency;
+      if (!e.grant || e.part != DEBT_TENANT) continue;
+      tenant_grants++;
+      if (tx > debt_samples[$].cycle) continue;
+      checked_grants++;
+      if (debt_sure_over(tx - DEBT_SLACK, tx)) begin
+        if (grants_in_debt == 0)
+          first_grant = $sformatf("PCrdGrant of class %0d to requester %0d on TXRSP in cycle %0d", e.cls, e.rn, tx);
+        grants_in_debt++;
+      end
+    end
+
+    $display("FIGURE debt_hold_same_line %s: protected reads %0d cycles at worst, %0.2f of their bound at worst, over %0d reads (%0d behind requests of the line)",
+             tb_ctx::variant, worst_latency, worst_share, measured, chained);
+    $display("debt_hold_same_line %s: tenant surely in debt for %0d of %0d cycles, %0.1f lines deep at most, %0d of its new requests sent in debt (%0d accepted), %0d of its %0d credits checked (%0d granted in debt), %0d protected reads beyond their bound",
+             tb_ctx::variant, debt_cycles, WINDOW, real'(deepest) / real'(DEBT_LINE), checked_sends, accepted_in_debt,
+             checked_grants, tenant_grants, grants_in_debt, late);
+    `TB_CHECK("protected reads retried", 0, retried_protected)
+    `TB_ASSERT("protected reads were measured behind requests of their line", chained > 0)
+    `TB_ASSERT("the tenant fell into debt", debt_cycles > 0)
+    `TB_ASSERT("tenant requests were sent while it was in debt", checked_sends > 0)
+    if (late != 0)
+      tb_ctx::fail($sformatf("%0d protected reads waited beyond their bound, the first: %s", late, first_late));
+    if (accepted_in_debt != 0)
+      tb_ctx::fail($sformatf("%0d new requests of the tenant were accepted while it was in debt, the first: %s",
+                             accepted_in_debt, first_accepted));
+    if (grants_in_debt != 0)
+      tb_ctx::fail($sformatf("%0d credits of the tenant's partition were granted while it was in debt, the first: %s",
+                             grants_in_debt, first_grant));
+    tb_ctx::checks += 3;
+  endtask
