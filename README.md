@@ -100,14 +100,14 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle (MESH) | 0.470 | 0.448 | `throughput_four_class` |
 | Throughput, one class | at least 0.45 lines per cycle (MESH) | 0.451 | 0.438 | `throughput_one_class` |
 | Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | 1367 / 1366 = 1.001 | `fairness_saturate` |
-| Starvation, worst wait of a retried request in grants of its class | at most 64 | 45 | 45 | `fairness_saturate` |
-| Starvation with partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 31, 11 grants (classes 0 to 2; class 3 had none) | 22, 30, 27, 19 grants | `retry_flood` |
+| Starvation, worst wait of a retried request in grants of its class until a grant of that class reaches its requester | at most 64 | 45 | 45 | `fairness_saturate` |
+| Starvation with partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 31, 11 grants (classes 0 to 2; class 3 had none) | 22, 29, 27, 19 grants | `retry_flood` |
 | Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% (seed 11) | `partition_flood` |
 | Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 99.6% (tenant at 0.0009 lines per cycle) | 99.7% (tenant at 0.0008) | `binv_throttle` |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | | `top_smoke` |
 
-`retry_flood` also prints the worst waits of retries of the two capped partitions (up to 164 grants on MESH and 158 on AXI), which include the time their own partition stays at its maximum quota. The 64-grant target is not applied to them.
+`retry_flood` also prints the worst waits of retries of the two capped partitions (up to 133 grants on MESH and 102 on AXI), which include the time their own partition stays at its maximum quota. The 64-grant target is not applied to them. Every top-level run with retries checks the 64-grant target and prints its worst waits, and beside them, with no target, the wait until the grant charged to that very retry (up to 164 grants in `retry_flood` on MESH and 158 on AXI, and 255 in `retry_class_regs_mid_flood`, where 256 retries of one class wait at once).
 
 Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% of the period outside each unit's ports (`make synth UNITS=<unit>`). The repaired slack is taken after the resizer's design repair.
 
@@ -129,8 +129,8 @@ The credit arbiter's restructure (offers registered in the arbiter, each class's
 | 450 MHz is not shown for the whole design | the hierarchical `make synth` of the whole design (every unit, retry queue and tracker entry mapped on its own) had mapped 7 of about 235 modules after 2 hours 13 minutes on a shared machine, with the RTL as it was before the arbiter and admission changes, and was stopped; the back-invalidation unit, tracker with the atomic and stash rules, snoop engine, data buffer, memory ports, regulator, registers and the ingress as a whole were not timed; `make pnr`, coverage and formal are not set up yet |
 | Admission fails as a unit: -337 ps with 1,333 ps of the path in the port budgets | the credit lookup runs from input to output, so it carries both budgets, and about 300 ps of it is a chain of five input buffers that synthesis built and the repair did not rebuild; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
 | The filter's macro row address fails before repair (-103 ps) | one driver feeds 32 macros; the resizer's repair gives +400 ps, as placement will |
-| `stash_decline_all_classes_retrying` fails its 64-grant check on both builds: worst waits of 65 grants (MESH, class 0) and 71 (AXI, class 1), and the run stops at the first class over 64 | its flood keeps up to 240 reads waiting, and a credit goes to the oldest retry of its class, so a retry waits behind every older one; the starvation target holds in `fairness_saturate` and `retry_flood`, but the design has no bound of 64 grants once more than 64 retries of one class wait |
-| A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid | found by reasoning about the debt hold of the lookups; the wait is bounded by the debt (at most 256 lines) at the debtor's maximum rate, which at 1/1024 lines per cycle is up to about 262,000 cycles, and no test measures it |
+| `stash_decline_all_classes_retrying` fails its 64-grant check on both builds: starvation waits of 69 grants (MESH, class 2) and 70 (AXI, class 1) | the wait of a retry ends at the next grant of its class to its requester, and the arbiter gives each grant to the oldest offer of the class, so a requester whose oldest retry is young waits behind every older retry of the other requesters while its flood keeps up to 240 reads waiting; a round robin over requesters within the class bounds the wait at 31 grants and the arbiter pipeline |
+| A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid, and `debt_hold_same_line` fails on both builds | the debt holds the lookups of the debtor's heads instead of retrying its new requests at admission; the test measures protected reads of up to 18,420 cycles (MESH) and 19,097 (AXI) behind the tenant against a bound of 7,704, and finds 22 (MESH) and 24 (AXI) new tenant requests accepted while it is in debt |
 | A holder that keeps its copy and returns dirty data with an error leaves memory stale | CleanShared to a UD owner (which keeps UC) or CleanUnique beside an SD owner: the errored data is not written, so the holder keeps a clean copy that differs from memory; found while writing the snoop-error phases, which leave these two cases out |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | Memory CompData in MESH is not checked for its source node | the data buffer checks only write data for its source |
