@@ -933,8 +933,11 @@ every cycle it is valid.
 
 The data buffer writes every RXDAT beat into line TxnID at the rank its
 opcode implies, but only if the line's owner has raised the expect bit for
-that rank. Data for an ID that expects nothing of that rank is dropped and
-logged once as ERR_UNEXPECTED_DAT. The tracker logs dropped requester data,
+that rank and the beat passes its checks. Write data must come from the
+line's requester and memory CompData from the subordinate, and neither may
+repeat a beat. The memory port counts only the subordinate's beats toward a
+home read. A beat that fails, or data for an ID that expects nothing of
+that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. The tracker logs dropped requester data,
 the snoop engine logs dropped snoop data, and the data buffer logs the
 rest.
 

@@ -2155,7 +2155,8 @@ Errors
      - not logged
    * - Response, CompAck or data for an ID or opcode that does not expect
        it (a CompAck on a back-invalidation ID included), a data beat with
-       DataID 2 or 3, write data from a node other than the requester, a
+       DataID 2 or 3, write data from a node other than the requester,
+       CompData from a node other than the subordinate (``i_sn_nid``), a
        repeated write data or memory data beat, and an AXI R or B on an AXI
        ID with nothing outstanding
      - dropped, and never merged into the buffer

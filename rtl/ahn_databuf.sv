@@ -16,6 +16,7 @@ module ahn_databuf
     input logic  i_clk,
     input logic  i_rst_n,
     input node_t i_home_nid,
+    input node_t i_sn_nid,
 
     // Line clears
     input logic   i_alloc_valid,
@@ -179,7 +180,8 @@ module ahn_databuf
   assign head_beat = i_rxdat.data_id[0];
 
   // A beat is merged only if it is beat 0 or 1, write data comes from the
-  // line's requester, and neither write data nor memory data repeats a beat.
+  // line's requester, memory data from the subordinate, and neither write data
+  // nor memory data repeats a beat.
   // Snoop data may come from several holders, so it is not checked for repeats.
   // A line allocated in this cycle counts as already clear.
   logic  head_fresh;
@@ -193,7 +195,8 @@ module ahn_databuf
     unique case (head_rank)
       RANK_REQ: head_beat_ok &= (i_rxdat.src_id == head_requester) &&
                                  (line_clear[head_id] || !req_seen_r[head_id][head_beat]);
-      RANK_MEM: head_beat_ok &= line_clear[head_id] || !mem_seen_r[head_id][head_beat];
+      RANK_MEM: head_beat_ok &= (i_rxdat.src_id == i_sn_nid) &&
+                                 (line_clear[head_id] || !mem_seen_r[head_id][head_beat]);
       default:  ;
     endcase
   end

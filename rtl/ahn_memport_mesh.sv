@@ -200,8 +200,9 @@ module ahn_memport_mesh
   // Responses on the sink DBID are dropped without a log entry
   assign rsp_take = i_rxrsp_valid && (i_rxrsp.txn_id != SINK_DBID) &&
                     ((i_rxrsp.opcode == RSP_DBID_RESP) || (i_rxrsp.opcode == RSP_COMP));
+  // Read data from any other node is dropped and logged by the data buffer
   assign dat_take = i_rxdat_valid && (i_rxdat.opcode == DAT_COMP_DATA) &&
-                    (i_rxdat.txn_id < TXN_W'(NUM_ID));
+                    (i_rxdat.src_id == i_sn_nid) && (i_rxdat.txn_id < TXN_W'(NUM_ID));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

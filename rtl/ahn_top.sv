@@ -549,6 +549,7 @@ module ahn_top
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_home_nid        (i_home_nid),
+      .i_sn_nid          (i_sn_nid),
       .i_alloc_valid     (alloc_valid),
       .i_alloc           (alloc),
       .i_binv_clear_valid(db_clear_valid),

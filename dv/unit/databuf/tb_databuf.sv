@@ -7,6 +7,7 @@
 // never written or cleared, and a send is raised at least one cycle after the
 // last beat to its line. Stray write data and snoop data are logged by the
 // tracker and the snoop engine, so the buffer must log only the other ranks.
+// Memory data is taken only from the subordinate node.
 // The atomic path sits on the bank ports as in the top level. Its results are
 // checked against the C reference of the atomic unit testbench.
 module tb_databuf;
@@ -59,6 +60,7 @@ module tb_databuf;
   logic       clk;
   logic       rst_n;
   node_t      home_nid;
+  node_t      sn_nid;
   logic       alloc_valid;
   alloc_t     alloc;
   logic       binv_clear_valid;
@@ -110,6 +112,7 @@ module tb_databuf;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_home_nid        (home_nid),
+      .i_sn_nid          (sn_nid),
       .i_alloc_valid     (alloc_valid),
       .i_alloc           (alloc),
       .i_binv_clear_valid(binv_clear_valid),
@@ -343,8 +346,8 @@ module tb_databuf;
   endfunction
 
   // A beat is merged only with DataID 0 or 1. Write data must come from the
-  // line's requester, and write data and memory data must not repeat a beat
-  // while the line expects that source.
+  // line's requester and memory data from the subordinate, and write data and
+  // memory data must not repeat a beat while the line expects that source.
   function automatic bit expected_now(input dat_flit_t flit);
     int line;
     int beat;
@@ -358,7 +361,8 @@ module tb_databuf;
       return model_expect_req[line] && flit.src_id == requester_of(line) &&
           !model_req_seen[line][beat];
       RANK_SNP: return model_expect_snp[line];
-      RANK_MEM: return model_expect_mem[line] && !model_mem_seen[line][beat];
+      RANK_MEM:
+      return model_expect_mem[line] && flit.src_id == sn_nid && !model_mem_seen[line][beat];
       default: return 1'b0;
     endcase
   endfunction
@@ -580,9 +584,10 @@ module tb_databuf;
     flit = '0;
     flit.qos = qos_t'($urandom_range(0, 15));
     flit.tgt_id = home_nid;
-    flit.src_id = ($urandom_range(0, 9) == 0) ? node_t'($urandom_range(0, 255)) : requester_of(line);
     flit.txn_id = txn_t'(line);
     flit.opcode = opcodes[$urandom_range(0, 6)];
+    flit.src_id = (flit.opcode == DAT_COMP_DATA) ? sn_nid : requester_of(line);
+    if ($urandom_range(0, 9) == 0) flit.src_id = node_t'($urandom_range(0, 255));
     flit.resp = resp_e'($urandom_range(0, 7));
     flit.data_id = dataid_t'($urandom_range(0, 1));
     if (paired_beats) begin
@@ -810,7 +815,7 @@ module tb_databuf;
     dat_flit_t flit;
     flit = '0;
     flit.tgt_id = home_nid;
-    flit.src_id = node_t'(32'h40 + line);
+    flit.src_id = (opcode == DAT_COMP_DATA) ? sn_nid : requester_of(line);
     flit.txn_id = txn_t'(line);
     flit.opcode = opcode;
     flit.data_id = dataid_t'(beat);
@@ -968,8 +973,10 @@ module tb_databuf;
     drain();
   endtask
 
-  // Beats that must not be merged: write data from another node, a repeated
-  // write data beat, and DataID 2 or 3. Only the memory beat is logged here.
+  // Beats that must not be merged: write data or memory data from another
+  // node, a repeated write data beat, and DataID 2 or 3. Only the memory beats
+  // are logged here. The stray memory beat must not close its beat either, so
+  // the subordinate's beat 0 that follows it is still merged.
   task automatic directed_beat_checks();
     byte unsigned want[LINE_BYTES];
     bit want_valid[LINE_BYTES];
@@ -988,10 +995,16 @@ module tb_databuf;
     beat_queue.push_back(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 2, '1, fill(8'h34)));
     beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 3, '1, fill(8'h35)));
     beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 1, '1, fill(8'h36)));
+    flit = make_beat(13, DAT_COMP_DATA, 0, '1, fill(8'h37));
+    flit.src_id = requester_of(13);
+    beat_queue.push_back(flit);
+    beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 0, '1, fill(8'h38)));
     wait_cycles(8);
     for (int index = 0; index < LINE_BYTES; index++) begin
-      want_valid[index] = (index >= 4 && index < 8) || index >= 32;
-      want[index] = (index < 32) ? 8'h32 : 8'h36;
+      want_valid[index] = 1'b1;
+      if (index >= 32) want[index] = 8'h36;
+      else if (index >= 4 && index < 8) want[index] = 8'h32;
+      else want[index] = 8'h38;
     end
     check_line(13, want, want_valid);
     client_queue[0].push_back(line_send(13, DAT_BE_WRITTEN));
@@ -1423,6 +1436,7 @@ module tb_databuf;
     paired_beats = 1'b0;
     next_beat = 1'b0;
     home_nid = 8'h3c;
+    sn_nid = 8'h3d;
     rst_n = 1'b0;
     alloc_valid = 1'b0;
     alloc = '0;

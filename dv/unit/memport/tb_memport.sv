@@ -173,12 +173,13 @@ module tb_memport;
     rxrsp_valid <= 1'b0;
   endtask
 
-  task automatic read_beat(input int id, input int beat, input resperr_e resp_err);
+  task automatic read_beat(input int id, input int beat, input resperr_e resp_err,
+                           input node_t src = SN);
     rxdat_valid <= 1'b1;
     rxdat <= '0;
     rxdat.opcode <= DAT_COMP_DATA;
     rxdat.txn_id <= txn_t'(id);
-    rxdat.src_id <= SN;
+    rxdat.src_id <= src;
     rxdat.data_id <= dataid_t'(beat);
     rxdat.be <= '1;
     rxdat.resp_err <= resp_err;
@@ -402,6 +403,20 @@ module tb_memport;
     read_beat(11, 1, RESPERR_OK);
     check_done(11, MEM_READ_HOME, 1'b1, 4);
     check_err(ERR_MEM_READ, 11, 4, 1'b1, want_txreq(request).addr);
+    check_quiet();
+
+    // Read data from a node other than the subordinate is no beat of the read
+    // and carries no error into it. The data buffer logs it, so we log nothing.
+    phase   = "home_read_wrong_source";
+    request = make_req(12, MEM_READ_HOME, 46'h3_0000_00c0);
+    push(1'b0, request);
+    check_txreq(request);
+    read_beat(12, 0, RESPERR_DERR, 8'h61);
+    read_beat(12, 1, RESPERR_OK);
+    check_no_done(4);
+    expect_true(expect_mem[12], "read data still expected after a stray beat");
+    read_beat(12, 0, RESPERR_OK);
+    check_done(12, MEM_READ_HOME, 1'b0, 4);
     check_quiet();
 
     phase   = "write_ptl_comp_first";

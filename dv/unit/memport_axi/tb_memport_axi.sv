@@ -149,6 +149,7 @@ module tb_memport_axi;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_home_nid        (HOME),
+      .i_sn_nid          ('0),
       .i_alloc_valid     (alloc_valid),
       .i_alloc           (alloc),
       .i_binv_clear_valid(1'b0),
