@@ -115,8 +115,9 @@ Units
        collection, DCT forwarding and stash delivery.
      - in design
    * - Data buffer
-     - ``ahn_databuf``
-     - 96 lines with byte masks, rank merge, send port for TXDAT.
+     - ``ahn_databuf``, ``ahn_databuf_merge``
+     - 96 lines with byte masks, beat checks and rank merge on the write
+       side, send port for TXDAT and AXI W.
      - in design
    * - Far atomics
      - ``ahn_atomic``
@@ -412,6 +413,11 @@ Writers are RXDAT, AXI R and the merge and ALU path. Readers are TXDAT,
 AXI W and the merge and ALU path. Every stream moves a line as beat 0 then
 beat 1, so two streams that meet on a bank fall into step after one stall
 and then share both banks at full rate.
+
+The write side (``ahn_databuf_merge``) checks each beat, merges it and
+keeps the byte masks. The send side reads both banks for TXDAT and AXI W
+and shares their read ports with the old-word reads of the merge and with
+the atomic path.
 
 Merging goes by source rank and never by arrival time. Requester write
 data usually arrives before the snoop data it must override, and in AXI

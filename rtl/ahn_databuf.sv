@@ -1,13 +1,10 @@
 // Data buffer
 //
 // Each ID owns one 64-byte line, kept as two 256-bit beats in two 1R1W banks
-// (beat 0 and beat 1) with the requester, snoop and memory byte masks of every
-// line in flops. Every RXDAT beat that its owner expects, and in AXI every R
-// beat, is merged by source rank. A beat that does not rewrite its whole word
-// reads the old word in the cycle after it arrives, ahead of any send, and
-// writes the merged word one cycle later. Sends from three clients are read
-// beat 0 then beat 1 and leave on TXDAT, or on AXI W for memory writes, in the
-// order they were accepted.
+// (beat 0 and beat 1). The write side (ahn_databuf_merge) checks and merges
+// every RXDAT beat and AXI R beat and keeps the byte masks. Sends from three
+// clients are read beat 0 then beat 1 and leave on TXDAT, or on AXI W for
+// memory writes, in the order they were accepted.
 module ahn_databuf
   import ahn_pkg::*;
 #(
@@ -20,17 +17,13 @@ module ahn_databuf
 
     // Line clears
     input logic   i_alloc_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the ID and requester of an allocation are kept
     input alloc_t i_alloc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic   i_binv_clear_valid,
     input id_t    i_binv_clear_id,
 
     // RXDAT head, taken every cycle
     input logic      i_rxdat_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // response and routing fields belong to the flow owners
     input dat_flit_t i_rxdat,
-    /* verilator lint_on UNUSEDSIGNAL */
     input id_mask_t  i_expect_req_data,
     input id_mask_t  i_expect_snp_data,
     input id_mask_t  i_expect_mem_data,
@@ -92,13 +85,6 @@ module ahn_databuf
 
   typedef logic [CLIENT_W-1:0] client_t;
 
-  typedef enum logic [1:0] {
-    RANK_NONE = 2'd0,
-    RANK_REQ  = 2'd1,
-    RANK_SNP  = 2'd2,
-    RANK_MEM  = 2'd3
-  } rank_e;
-
   typedef struct packed {
     dat_send_t send;
     client_t   client;
@@ -117,331 +103,66 @@ module ahn_databuf
     logic  last;
   } w_entry_t;
 
-  function automatic rank_e rank_of(input dat_op_e opcode);
-    unique case (opcode)
-      DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA, DAT_WRITE_DATA_CANCEL: rank_of = RANK_REQ;
-      DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED: rank_of = RANK_SNP;
-      DAT_COMP_DATA: rank_of = RANK_MEM;
-      default: rank_of = RANK_NONE;
-    endcase
-  endfunction
-
-  // Byte masks per line
-  line_mask_t [NUM_ID-1:0] req_mask_r;
-  line_mask_t [NUM_ID-1:0] snp_mask_r;
-  line_mask_t [NUM_ID-1:0] mem_mask_r;
-  line_mask_t [NUM_ID-1:0] req_mask_nxt;
-  line_mask_t [NUM_ID-1:0] snp_mask_nxt;
-  line_mask_t [NUM_ID-1:0] mem_mask_nxt;
-  id_mask_t                line_clear;
-
   // Banks
-  logic                    bank_re         [BEATS];
-  id_t                     bank_raddr      [BEATS];
-  data_t                   bank_rdata      [BEATS];
-  logic                    bank_we         [BEATS];
-  id_t                     bank_waddr      [BEATS];
-  data_t                   bank_wdata      [BEATS];
-
-  // Write stage 1
-  logic                    w1_valid_r;
-  logic                    w1_need_old_r;
-  id_t                     w1_id_r;
-  logic                    w1_beat_r;
-  rank_e                   w1_rank_r;
-  be_t                     w1_be_r;
-  data_t                   w1_data_r;
+  logic                    bank_re           [BEATS];
+  id_t                     bank_raddr        [BEATS];
+  data_t                   bank_rdata        [BEATS];
+  logic                    bank_we           [BEATS];
+  id_t                     bank_waddr        [BEATS];
+  data_t                   bank_wdata        [BEATS];
 
   // ------------------------------------------------------------------
-  // RXDAT head
+  // Write side
   // ------------------------------------------------------------------
 
-  rank_e                   head_rank;
-  id_t                     head_id;
-  logic                    head_in_range;
-  logic                    head_sink;
-  logic                    head_expected;
-  logic                    head_beat_ok;
-  logic                    head_owned;
-  logic                    head_accept;
-  logic                    head_unexpected;
-  logic                    head_beat;
-  be_t                     head_be;
+  logic                    merge_stage_valid;
+  id_t                     merge_stage_id;
+  logic                    merge_stage_beat;
+  logic                    merge_read;
+  logic                    merge_write;
+  id_t                     merge_write_id;
+  logic                    merge_write_beat;
+  data_t                   merge_write_data;
+  data_t                   forward_data;
+  line_mask_t [NUM_ID-1:0] req_mask;
+  line_mask_t [NUM_ID-1:0] snp_mask;
+  line_mask_t [NUM_ID-1:0] mem_mask;
 
-  // Requester of each line and the beats already merged, for the beat checks
-  node_t    [NUM_ID-1:0]   requester_r;
-  logic     [NUM_ID-1:0][BEATS-1:0] req_seen_r;
-  logic     [NUM_ID-1:0][BEATS-1:0] mem_seen_r;
-
-  assign head_rank = rank_of(i_rxdat.opcode);
-  assign head_id = i_rxdat.txn_id[ID_W-1:0];
-  assign head_in_range = (i_rxdat.txn_id < TXN_W'(NUM_ID));
-  assign head_sink = (i_rxdat.txn_id == SINK_DBID);
-  assign head_beat = i_rxdat.data_id[0];
-
-  // A beat is merged only if it is beat 0 or 1, write data comes from the
-  // line's requester, memory data from the subordinate, and neither write data
-  // nor memory data repeats a beat.
-  // Snoop data may come from several holders, so it is not checked for repeats.
-  // A line allocated in this cycle counts as already clear.
-  logic  head_fresh;
-  node_t head_requester;
-
-  assign head_fresh = i_alloc_valid && (i_alloc.id == head_id);
-  assign head_requester = head_fresh ? i_alloc.src_id : requester_r[head_id];
-
-  always_comb begin
-    head_beat_ok = (i_rxdat.data_id[1] == 1'b0);
-    unique case (head_rank)
-      RANK_REQ: head_beat_ok &= (i_rxdat.src_id == head_requester) &&
-                                 (line_clear[head_id] || !req_seen_r[head_id][head_beat]);
-      RANK_MEM: head_beat_ok &= (i_rxdat.src_id == i_sn_nid) &&
-                                 (line_clear[head_id] || !mem_seen_r[head_id][head_beat]);
-      default:  ;
-    endcase
-  end
-
-  always_comb begin
-    unique case (head_rank)
-      RANK_REQ: head_expected = head_in_range && i_expect_req_data[head_id];
-      RANK_SNP: head_expected = head_in_range && i_expect_snp_data[head_id];
-      RANK_MEM: head_expected = head_in_range && i_expect_mem_data[head_id];
-      default:  head_expected = 1'b0;
-    endcase
-    head_expected &= head_beat_ok;
-  end
-
-  // The tracker logs stray write data and the snoop engine stray snoop data,
-  // because they also see the source of each beat. We log only the beats that
-  // no other unit takes, so one bad beat makes one log entry.
-  assign head_owned = (i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) ||
-                      (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA) || (head_rank == RANK_SNP);
-  assign head_accept = i_rxdat_valid && head_expected;
-  assign head_unexpected = i_rxdat_valid && !head_expected && !head_sink && !head_owned;
-  assign head_be = (i_rxdat.opcode == DAT_WRITE_DATA_CANCEL) ? '0 : i_rxdat.be;
-
-  // ------------------------------------------------------------------
-  // Write input: the RXDAT head, or else an AXI read beat
-  // ------------------------------------------------------------------
-
-  // RXDAT cannot wait, so a read beat goes in only when RXDAT brings nothing.
-  logic  mem_take;
-  logic  in_valid;
-  id_t   in_id;
-  logic  in_beat;
-  rank_e in_rank;
-  be_t   in_be;
-  data_t in_data;
-  be_t   in_req_bytes;
-  be_t   in_snp_bytes;
-  logic  in_after_w1;
-  logic  in_whole;
-  logic  in_need_old;
-
-  assign o_mem_ready = !head_accept;
-  assign mem_take = i_mem_valid && !head_accept;
-  assign in_valid = head_accept || mem_take;
-  assign in_id = head_accept ? head_id : i_mem_id;
-  assign in_beat = head_accept ? head_beat : i_mem_beat;
-  assign in_rank = head_accept ? head_rank : RANK_MEM;
-  assign in_be = head_accept ? head_be : '1;
-  assign in_data = head_accept ? i_rxdat.data : i_mem_data;
-
-  // Old word needed unless the beat rewrites all of it. The masks do not yet
-  // hold a beat of the same word in write stage 1, so such a beat counts as
-  // data already there.
-  assign in_req_bytes = req_mask_r[in_id][in_beat*BE_W+:BE_W];
-  assign in_snp_bytes = snp_mask_r[in_id][in_beat*BE_W+:BE_W];
-  assign in_after_w1 = w1_valid_r && (w1_id_r == in_id) && (w1_beat_r == in_beat);
-
-  always_comb begin
-    unique case (in_rank)
-      RANK_REQ: in_whole = 1'b1;
-      RANK_SNP: in_whole = (in_req_bytes == '0) && !in_after_w1;
-      RANK_MEM: in_whole = ((in_req_bytes | in_snp_bytes) == '0) && !in_after_w1;
-      default:  in_whole = 1'b0;
-    endcase
-  end
-
-  assign in_need_old = (in_be != '0) && !(in_whole && (in_be == '1));
-
-  // Unexpected data log
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_err <= '0;
-    end else begin
-      o_err.valid  <= head_unexpected;
-      o_err.code   <= ERR_UNEXPECTED_DAT;
-      o_err.src_id <= i_rxdat.src_id;
-      o_err.addr   <= '0;
-      o_err.txn_id <= i_rxdat.txn_id;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Write path, stage 1: masks and old-word read
-  // ------------------------------------------------------------------
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w1_valid_r <= 1'b0;
-      w1_need_old_r <= 1'b0;
-    end else begin
-      w1_valid_r <= in_valid;
-      w1_need_old_r <= in_valid && in_need_old;
-    end
-  end
-
-  // A write-data cancel carries no bytes, so it only closes the beat.
-  always_ff @(posedge i_clk) begin
-    if (in_valid) begin
-      w1_id_r   <= in_id;
-      w1_beat_r <= in_beat;
-      w1_rank_r <= in_rank;
-      w1_be_r   <= in_be;
-      w1_data_r <= in_data;
-    end
-  end
-
-  be_t w1_req_bytes;
-  be_t w1_snp_bytes;
-  be_t w1_write_bytes;
-
-  assign w1_req_bytes = req_mask_r[w1_id_r][w1_beat_r*BE_W+:BE_W];
-  assign w1_snp_bytes = snp_mask_r[w1_id_r][w1_beat_r*BE_W+:BE_W];
-
-  // Merge rank
-  always_comb begin
-    unique case (w1_rank_r)
-      RANK_REQ: w1_write_bytes = w1_be_r;
-      RANK_SNP: w1_write_bytes = w1_be_r & ~w1_req_bytes;
-      RANK_MEM: w1_write_bytes = w1_be_r & ~w1_req_bytes & ~w1_snp_bytes;
-      default:  w1_write_bytes = '0;
-    endcase
-  end
-
-  // ------------------------------------------------------------------
-  // Write path, stage 2: merge and write
-  // ------------------------------------------------------------------
-
-  logic  w2_valid_r;
-  id_t   w2_id_r;
-  logic  w2_beat_r;
-  be_t   w2_bytes_r;
-  data_t w2_data_r;
-  logic  w2_forward_r;
-  data_t w2_old;
-  data_t w2_merged;
-
-  // The last written word, for a read of the same word in the write cycle
-  data_t forward_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w2_valid_r <= 1'b0;
-    end else begin
-      w2_valid_r <= w1_valid_r && (w1_write_bytes != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (w1_valid_r) begin
-      w2_id_r <= w1_id_r;
-      w2_beat_r <= w1_beat_r;
-      w2_bytes_r <= w1_write_bytes;
-      w2_data_r <= w1_data_r;
-      w2_forward_r <= w2_valid_r && (w2_id_r == w1_id_r) && (w2_beat_r == w1_beat_r);
-    end
-  end
-
-  // The old word comes from the bank, or from the previous write when the
-  // bank was read in the same cycle as that write and returned stale data.
-  assign w2_old = w2_forward_r ? forward_data_r : bank_rdata[w2_beat_r];
-
-  always_comb begin
-    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
-      w2_merged[byte_index*8+:8] = w2_bytes_r[byte_index] ?
-          w2_data_r[byte_index*8+:8] : w2_old[byte_index*8+:8];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (w2_valid_r) begin
-      forward_data_r <= w2_merged;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Masks
-  // ------------------------------------------------------------------
-
-  always_comb begin
-    for (int line = 0; line < NUM_ID; line++) begin
-      line_clear[line] = (i_alloc_valid && (i_alloc.id == id_t'(line))) ||
-                         (i_binv_clear_valid && (i_binv_clear_id == id_t'(line)));
-    end
-  end
-
-  always_comb begin
-    for (int line = 0; line < NUM_ID; line++) begin
-      req_mask_nxt[line] = line_clear[line] ? '0 : req_mask_r[line];
-      snp_mask_nxt[line] = line_clear[line] ? '0 : snp_mask_r[line];
-      mem_mask_nxt[line] = line_clear[line] ? '0 : mem_mask_r[line];
-      if (w1_valid_r && (w1_id_r == id_t'(line))) begin
-        unique case (w1_rank_r)
-          RANK_REQ: req_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
-          RANK_SNP: snp_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
-          RANK_MEM: mem_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
-          default:  ;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_mask_r <= '0;
-      snp_mask_r <= '0;
-      mem_mask_r <= '0;
-    end else begin
-      req_mask_r <= req_mask_nxt;
-      snp_mask_r <= snp_mask_nxt;
-      mem_mask_r <= mem_mask_nxt;
-    end
-  end
-
-  // Beats seen per line while its source is expected, set when a beat enters
-  // write stage 1
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_seen_r <= '0;
-      mem_seen_r <= '0;
-    end else begin
-      for (int line = 0; line < NUM_ID; line++) begin
-        for (int beat = 0; beat < BEATS; beat++) begin
-          logic hit;
-
-          hit = in_valid && (in_id == id_t'(line)) && (in_beat == 1'(beat));
-          if (hit && (in_rank == RANK_REQ)) begin
-            req_seen_r[line][beat] <= 1'b1;
-          end else if (line_clear[line] || !i_expect_req_data[line]) begin
-            req_seen_r[line][beat] <= 1'b0;
-          end
-          if (hit && (in_rank == RANK_MEM)) begin
-            mem_seen_r[line][beat] <= 1'b1;
-          end else if (line_clear[line] || !i_expect_mem_data[line]) begin
-            mem_seen_r[line][beat] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
-      requester_r[i_alloc.id] <= i_alloc.src_id;
-    end
-  end
+  ahn_databuf_merge #(
+      .MEM_PORT(MEM_PORT)
+  ) u_merge (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sn_nid          (i_sn_nid),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc           (i_alloc),
+      .i_binv_clear_valid(i_binv_clear_valid),
+      .i_binv_clear_id   (i_binv_clear_id),
+      .i_rxdat_valid     (i_rxdat_valid),
+      .i_rxdat           (i_rxdat),
+      .i_expect_req_data (i_expect_req_data),
+      .i_expect_snp_data (i_expect_snp_data),
+      .i_expect_mem_data (i_expect_mem_data),
+      .i_mem_valid       (i_mem_valid),
+      .i_mem_id          (i_mem_id),
+      .i_mem_beat        (i_mem_beat),
+      .i_mem_data        (i_mem_data),
+      .o_mem_ready       (o_mem_ready),
+      .o_stage_valid     (merge_stage_valid),
+      .o_stage_id        (merge_stage_id),
+      .o_stage_beat      (merge_stage_beat),
+      .o_read_valid      (merge_read),
+      .i_read_data       (bank_rdata),
+      .o_write_valid     (merge_write),
+      .o_write_id        (merge_write_id),
+      .o_write_beat      (merge_write_beat),
+      .o_write_data      (merge_write_data),
+      .o_forward_data    (forward_data),
+      .o_req_mask        (req_mask),
+      .o_snp_mask        (snp_mask),
+      .o_mem_mask        (mem_mask),
+      .o_err             (o_err)
+  );
 
   // ------------------------------------------------------------------
   // Send arbitration
@@ -546,7 +267,7 @@ module ahn_databuf
 
   // A beat in write stage 1 that reads the old word holds its bank's read
   // port, and an ALU line read comes next.
-  assign issue_bank_free = !(w1_need_old_r && (w1_beat_r == issue_beat_r)) &&
+  assign issue_bank_free = !(merge_read && (merge_stage_beat == issue_beat_r)) &&
                            !(o_alu_read_grant && (i_alu_read_beat == issue_beat_r));
   // Memory writes of the AXI build leave on W, through a queue of their own
   assign issue_to_w = (MEM_PORT == MEM_PORT_AXI) && (job_head.client == client_t'(DB_CLIENT_MEMPORT)) &&
@@ -564,9 +285,9 @@ module ahn_databuf
   always_comb begin
     unique case (job_head.send.be_sel)
       DAT_BE_WRITTEN:
-      issue_line_be = req_mask_r[job_head.send.id] | snp_mask_r[job_head.send.id] |
-          mem_mask_r[job_head.send.id];
-      DAT_BE_NO_MEMORY: issue_line_be = req_mask_r[job_head.send.id] | snp_mask_r[job_head.send.id];
+      issue_line_be = req_mask[job_head.send.id] | snp_mask[job_head.send.id] |
+          mem_mask[job_head.send.id];
+      DAT_BE_NO_MEMORY: issue_line_be = req_mask[job_head.send.id] | snp_mask[job_head.send.id];
       default: issue_line_be = '1;
     endcase
   end
@@ -596,7 +317,8 @@ module ahn_databuf
       s2_job_r <= job_head;
       s2_beat_r <= issue_beat_r;
       s2_be_r <= issue_be;
-      s2_forward_r <= w2_valid_r && (w2_id_r == job_head.send.id) && (w2_beat_r == issue_beat_r);
+      s2_forward_r <= merge_write && (merge_write_id == job_head.send.id) &&
+                      (merge_write_beat == issue_beat_r);
     end
   end
 
@@ -606,9 +328,9 @@ module ahn_databuf
 
   always_comb begin
     for (int bank = 0; bank < BEATS; bank++) begin
-      if (w1_need_old_r && (w1_beat_r == 1'(bank))) begin
+      if (merge_read && (merge_stage_beat == 1'(bank))) begin
         bank_re[bank] = 1'b1;
-        bank_raddr[bank] = w1_id_r;
+        bank_raddr[bank] = merge_stage_id;
       end else if (o_alu_read_grant && (i_alu_read_beat == 1'(bank))) begin
         bank_re[bank] = 1'b1;
         bank_raddr[bank] = i_alu_read_id;
@@ -616,10 +338,10 @@ module ahn_databuf
         bank_re[bank] = issue && !issue_no_bank && (issue_beat_r == 1'(bank));
         bank_raddr[bank] = job_head.send.id;
       end
-      if (w2_valid_r && (w2_beat_r == 1'(bank))) begin
+      if (merge_write && (merge_write_beat == 1'(bank))) begin
         bank_we[bank] = 1'b1;
-        bank_waddr[bank] = w2_id_r;
-        bank_wdata[bank] = w2_merged;
+        bank_waddr[bank] = merge_write_id;
+        bank_wdata[bank] = merge_write_data;
       end else begin
         bank_we[bank] = o_alu_write_grant && (i_alu_write_beat == 1'(bank));
         bank_waddr[bank] = i_alu_write_id;
@@ -631,8 +353,10 @@ module ahn_databuf
   // ALU ports. Merges of RXDAT beats cannot wait, so they keep both ports.
   logic alu_read_beat_r;
 
-  assign o_alu_read_grant = i_alu_read_valid && !(w1_need_old_r && (w1_beat_r == i_alu_read_beat));
-  assign o_alu_write_grant = i_alu_write_valid && !(w2_valid_r && (w2_beat_r == i_alu_write_beat));
+  assign o_alu_read_grant = i_alu_read_valid &&
+                            !(merge_read && (merge_stage_beat == i_alu_read_beat));
+  assign o_alu_write_grant = i_alu_write_valid &&
+                             !(merge_write && (merge_write_beat == i_alu_write_beat));
 
   always_ff @(posedge i_clk) begin
     if (o_alu_read_grant) begin
@@ -675,7 +399,7 @@ module ahn_databuf
     end else if (s2_job_r.send.zero_data || (s2_job_r.send.be_sel == DAT_BE_ATOMIC)) begin
       s2_data = '0;
     end else if (s2_forward_r) begin
-      s2_data = forward_data_r;
+      s2_data = forward_data;
     end else begin
       s2_data = bank_rdata[s2_beat_r];
     end
@@ -765,24 +489,6 @@ module ahn_databuf
   end
 
 `ifndef SYNTHESIS
-  if (MEM_PORT == MEM_PORT_MESH) begin : g_mesh_check
-    a_no_read_beat :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_mem_valid);
-  end
-
-  logic masks_grow;
-
-  always_comb begin
-    masks_grow = 1'b1;
-    for (int line = 0; line < NUM_ID; line++) begin
-      if (!line_clear[line]) begin
-        masks_grow &= ((req_mask_nxt[line] & req_mask_r[line]) == req_mask_r[line]);
-        masks_grow &= ((snp_mask_nxt[line] & snp_mask_r[line]) == snp_mask_r[line]);
-        masks_grow &= ((mem_mask_nxt[line] & mem_mask_r[line]) == mem_mask_r[line]);
-      end
-    end
-  end
-
   for (genvar client = 0; client < DB_CLIENTS; client++) begin : g_client_assert
     a_send_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -820,14 +526,9 @@ module ahn_databuf
     o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       {o_w_data, o_w_strb, o_w_last}
   ));
-  a_mem_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_valid && !o_mem_ready |=> i_mem_valid && $stable(
-      {i_mem_id, i_mem_beat, i_mem_data}
-  ));
   a_read_port_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && !issue_no_bank |-> !(w1_need_old_r && (w1_beat_r == issue_beat_r)) &&
+    issue && !issue_no_bank |-> !(merge_read && (merge_stage_beat == issue_beat_r)) &&
       !(o_alu_read_grant && (i_alu_read_beat == issue_beat_r)));
   // Every buffer byte of an atomic is in before its ALU runs, and its sends
   // follow the result, so an ALU write never meets another access to its word.
@@ -835,21 +536,16 @@ module ahn_databuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alu_write_grant |-> !(bank_re[i_alu_write_beat] &&
       (bank_raddr[i_alu_write_beat] == i_alu_write_id)) &&
-      !(w1_valid_r && (w1_id_r == i_alu_write_id)));
+      !(merge_stage_valid && (merge_stage_id == i_alu_write_id)));
   a_alu_read_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alu_read_grant |-> !(w2_valid_r && (w2_id_r == i_alu_read_id) &&
-      (w2_beat_r == i_alu_read_beat)));
+    o_alu_read_grant |-> !(merge_write && (merge_write_id == i_alu_read_id) &&
+      (merge_write_beat == i_alu_read_beat)));
   a_alu_read_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alu_read_valid && !o_alu_read_grant |=> i_alu_read_valid && $stable(
       {i_alu_read_id, i_alu_read_beat}
   ));
-  a_whole_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w1_valid_r && !w1_need_old_r && (w1_be_r != '0) |-> (w1_write_bytes == '1));
-  a_masks_grow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) masks_grow);
   a_clear_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid && i_binv_clear_valid |-> (i_alloc.id != i_binv_clear_id));

@@ -1,4 +1,5 @@
 ahn_snoop.sv
+ahn_databuf_merge.sv
 ahn_databuf.sv
 ahn_mem_err.sv
 ahn_mem_queue.sv

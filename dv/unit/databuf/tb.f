@@ -1,5 +1,6 @@
 -F rtl/common.f
 -F rtl/atomic.f
+rtl/ahn_databuf_merge.sv
 rtl/ahn_databuf.sv
 dv/unit/atomic/atomic_ref.c
 dv/unit/databuf/tb_databuf.sv
