@@ -72,7 +72,7 @@ Units
      - Job
      - Status
    * - Link layer
-     - ``ahn_link_rx``, ``ahn_link_tx``
+     - ``ahn_link`` with ``ahn_link_rx``, ``ahn_link_tx``
      - Credited flit channels. An RX buffer returns link credits as it
        drains. A TX port holds a credit counter and arbitrates round robin
        among its sources, with a registered output.
@@ -129,7 +129,9 @@ Units
      - ``ahn_memport_mesh``, ``ahn_memport_axi``
      - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI),
        with the shared scheduler ``ahn_mem_sched`` (request queue ``ahn_mem_queue``,
-       memory slots) and the error output ``ahn_mem_err``.
+       memory slots) and the error output ``ahn_mem_err``. ``ahn_mem_side``
+       picks the port by ``MEM_PORT`` and drives the other build's outputs
+       idle.
      - in design, both ports
    * - Bandwidth regulation
      - ``ahn_bwreg``, ``ahn_part_mon``
@@ -142,7 +144,7 @@ Units
      - in design
    * - Top
      - ``ahn_top``
-     - Wiring only. ``MEM_PORT`` picks the memory port.
+     - Wiring only.
      - ports defined
 
 The shared package ``ahn_pkg`` holds every parameter, encoding, flit layout

@@ -250,71 +250,6 @@ module ahn_top
   err_event_t                    err                [NUM_ERR_SRC];
   flow_stat_t                    flow_stat;
 
-  // RXREQ takes no request until the filter has initialized.
-  ahn_link_rx #(
-      .FLIT_T (req_flit_t),
-      .DEPTH  (REQ_QUEUE_DEPTH),
-      .CREDITS(RXREQ_CREDITS)
-  ) u_rxreq (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_credit_enable(sf_init_done),
-      .i_valid        (i_rxreq_valid),
-      .i_flit         (i_rxreq_flit),
-      .o_lcrdv        (o_rxreq_lcrdv),
-      .o_head_valid   (rxreq_head_valid),
-      .o_head         (rxreq_head),
-      .i_pop          (rxreq_pop)
-  );
-
-  // RXRSP and RXDAT heads are seen by every consumer and popped every cycle.
-  ahn_link_rx #(
-      .FLIT_T (rsp_flit_t),
-      .DEPTH  (RXRSP_CREDITS),
-      .CREDITS(RXRSP_CREDITS)
-  ) u_rxrsp (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_credit_enable(1'b1),
-      .i_valid        (i_rxrsp_valid),
-      .i_flit         (i_rxrsp_flit),
-      .o_lcrdv        (o_rxrsp_lcrdv),
-      .o_head_valid   (rxrsp_valid),
-      .o_head         (rxrsp),
-      .i_pop          (rxrsp_valid)
-  );
-
-  ahn_link_rx #(
-      .FLIT_T (dat_flit_t),
-      .DEPTH  (RXDAT_CREDITS),
-      .CREDITS(RXDAT_CREDITS)
-  ) u_rxdat (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_credit_enable(1'b1),
-      .i_valid        (i_rxdat_valid),
-      .i_flit         (i_rxdat_flit),
-      .o_lcrdv        (o_rxdat_lcrdv),
-      .o_head_valid   (rxdat_valid),
-      .o_head         (rxdat),
-      .i_pop          (rxdat_valid)
-  );
-
-  // Transmit channels
-  ahn_link_tx #(
-      .FLIT_T (req_flit_t),
-      .NUM_SRC(1)
-  ) u_txreq (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_src_valid(txreq_src_valid),
-      .i_src_flit (txreq_src_flit),
-      .o_src_ready(txreq_src_ready),
-      .o_valid    (o_txreq_valid),
-      .o_flit     (o_txreq_flit),
-      .i_lcrdv    (i_txreq_lcrdv)
-  );
-
   assign txrsp_src_valid[0] = ingress_rsp_valid;
   assign txrsp_src_flit[0]  = ingress_rsp;
   assign ingress_rsp_ready  = txrsp_src_ready[0];
@@ -322,46 +257,51 @@ module ahn_top
   assign txrsp_src_flit[1]  = tracker_rsp;
   assign tracker_rsp_ready  = txrsp_src_ready[1];
 
-  ahn_link_tx #(
-      .FLIT_T (rsp_flit_t),
-      .NUM_SRC(2)
-  ) u_txrsp (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_src_valid(txrsp_src_valid),
-      .i_src_flit (txrsp_src_flit),
-      .o_src_ready(txrsp_src_ready),
-      .o_valid    (o_txrsp_valid),
-      .o_flit     (o_txrsp_flit),
-      .i_lcrdv    (i_txrsp_lcrdv)
-  );
-
-  ahn_link_tx #(
-      .FLIT_T (snp_flit_t),
-      .NUM_SRC(1)
-  ) u_txsnp (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_src_valid(txsnp_src_valid),
-      .i_src_flit (txsnp_src_flit),
-      .o_src_ready(txsnp_src_ready),
-      .o_valid    (o_txsnp_valid),
-      .o_flit     (o_txsnp_flit),
-      .i_lcrdv    (i_txsnp_lcrdv)
-  );
-
-  ahn_link_tx #(
-      .FLIT_T (dat_flit_t),
-      .NUM_SRC(1)
-  ) u_txdat (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_src_valid(txdat_src_valid),
-      .i_src_flit (txdat_src_flit),
-      .o_src_ready(txdat_src_ready),
-      .o_valid    (o_txdat_valid),
-      .o_flit     (o_txdat_flit),
-      .i_lcrdv    (i_txdat_lcrdv)
+  // Link layer
+  ahn_link u_links (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_rxreq_credit_enable(sf_init_done),
+      .i_rxreq_valid        (i_rxreq_valid),
+      .i_rxreq_flit         (i_rxreq_flit),
+      .o_rxreq_lcrdv        (o_rxreq_lcrdv),
+      .o_rxreq_head_valid   (rxreq_head_valid),
+      .o_rxreq_head         (rxreq_head),
+      .i_rxreq_pop          (rxreq_pop),
+      .i_rxrsp_valid        (i_rxrsp_valid),
+      .i_rxrsp_flit         (i_rxrsp_flit),
+      .o_rxrsp_lcrdv        (o_rxrsp_lcrdv),
+      .o_rxrsp_valid        (rxrsp_valid),
+      .o_rxrsp              (rxrsp),
+      .i_rxdat_valid        (i_rxdat_valid),
+      .i_rxdat_flit         (i_rxdat_flit),
+      .o_rxdat_lcrdv        (o_rxdat_lcrdv),
+      .o_rxdat_valid        (rxdat_valid),
+      .o_rxdat              (rxdat),
+      .i_txreq_src_valid    (txreq_src_valid),
+      .i_txreq_src_flit     (txreq_src_flit),
+      .o_txreq_src_ready    (txreq_src_ready),
+      .o_txreq_valid        (o_txreq_valid),
+      .o_txreq_flit         (o_txreq_flit),
+      .i_txreq_lcrdv        (i_txreq_lcrdv),
+      .i_txrsp_src_valid    (txrsp_src_valid),
+      .i_txrsp_src_flit     (txrsp_src_flit),
+      .o_txrsp_src_ready    (txrsp_src_ready),
+      .o_txrsp_valid        (o_txrsp_valid),
+      .o_txrsp_flit         (o_txrsp_flit),
+      .i_txrsp_lcrdv        (i_txrsp_lcrdv),
+      .i_txsnp_src_valid    (txsnp_src_valid),
+      .i_txsnp_src_flit     (txsnp_src_flit),
+      .o_txsnp_src_ready    (txsnp_src_ready),
+      .o_txsnp_valid        (o_txsnp_valid),
+      .o_txsnp_flit         (o_txsnp_flit),
+      .i_txsnp_lcrdv        (i_txsnp_lcrdv),
+      .i_txdat_src_valid    (txdat_src_valid),
+      .i_txdat_src_flit     (txdat_src_flit),
+      .o_txdat_src_ready    (txdat_src_ready),
+      .o_txdat_valid        (o_txdat_valid),
+      .o_txdat_flit         (o_txdat_flit),
+      .i_txdat_lcrdv        (i_txdat_lcrdv)
   );
 
   // Ingress and admission
@@ -626,159 +566,90 @@ module ahn_top
       .o_old_data      (old_data)
   );
 
-  // Memory port
-  if (MEM_PORT == MEM_PORT_MESH) begin : g_mesh
-    ahn_memport_mesh u_memport (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_home_nid       (i_home_nid),
-        .i_sn_nid         (i_sn_nid),
-        .i_trk_req_valid  (trk_mem_req_valid),
-        .i_trk_req        (trk_mem_req),
-        .o_trk_req_ready  (trk_mem_req_ready),
-        .i_binv_req_valid (binv_mem_req_valid),
-        .i_binv_req       (binv_mem_req),
-        .o_binv_req_ready (binv_mem_req_ready),
-        .o_done_valid     (mem_done_valid),
-        .o_done           (mem_done),
-        .o_txreq_valid    (txreq_src_valid[0]),
-        .o_txreq          (txreq_src_flit[0]),
-        .i_txreq_ready    (txreq_src_ready[0]),
-        .i_rxrsp_valid    (rxrsp_valid),
-        .i_rxrsp          (rxrsp),
-        .i_rxdat_valid    (rxdat_valid),
-        .i_rxdat          (rxdat),
-        .o_send_valid     (db_send_valid[DB_CLIENT_MEMPORT]),
-        .o_send           (db_send[DB_CLIENT_MEMPORT]),
-        .i_send_ready     (db_send_ready[DB_CLIENT_MEMPORT]),
-        .i_sent_valid     (db_sent_valid),
-        .i_sent           (db_sent),
-        .i_retire_valid   (retire_valid),
-        .i_retire         (retire),
-        .i_found_valid    (found_valid),
-        .i_found          (found),
-        .o_debt           (part_debt),
-        .o_issue_valid    (mem_issue_valid),
-        .o_issue          (mem_issue),
-        .o_expect_mem_data(expect_mem_data),
-        .i_cfg            (cfg),
-        .o_err            (err[ERR_SRC_MEMPORT])
-    );
-
-    // The AXI port is idle in this build
-    assign o_axi_awvalid = 1'b0;
-    assign o_axi_awid = '0;
-    assign o_axi_awaddr = '0;
-    assign o_axi_awlen = '0;
-    assign o_axi_awsize = '0;
-    assign o_axi_awburst = '0;
-    assign o_axi_awcache = '0;
-    assign o_axi_awprot = '0;
-    assign o_axi_awqos = '0;
-    assign o_axi_bready = 1'b0;
-    assign o_axi_arvalid = 1'b0;
-    assign o_axi_arid = '0;
-    assign o_axi_araddr = '0;
-    assign o_axi_arlen = '0;
-    assign o_axi_arsize = '0;
-    assign o_axi_arburst = '0;
-    assign o_axi_arcache = '0;
-    assign o_axi_arprot = '0;
-    assign o_axi_arqos = '0;
-    assign o_axi_rready = 1'b0;
-    assign db_mem_valid = 1'b0;
-    assign db_mem_id = '0;
-    assign db_mem_beat = 1'b0;
-    assign db_mem_data = '0;
-    assign db_w_ready = 1'b0;
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The AXI inputs and the buffer's read-beat and W ports are not used here.
-    logic unused_axi;
-    assign unused_axi = ^{i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp, i_axi_arready,
-                          i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast,
-                          db_mem_ready, db_w_valid, db_w_data, db_w_strb, db_w_last};
-    /* verilator lint_on UNUSEDSIGNAL */
-  end else begin : g_axi
-    ahn_memport_axi u_memport (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_home_nid      (i_home_nid),
-        .i_trk_req_valid (trk_mem_req_valid),
-        .i_trk_req       (trk_mem_req),
-        .o_trk_req_ready (trk_mem_req_ready),
-        .i_binv_req_valid(binv_mem_req_valid),
-        .i_binv_req      (binv_mem_req),
-        .o_binv_req_ready(binv_mem_req_ready),
-        .o_done_valid    (mem_done_valid),
-        .o_done          (mem_done),
-        .i_retire_valid  (retire_valid),
-        .i_retire        (retire),
-        .i_found_valid   (found_valid),
-        .i_found         (found),
-        .o_debt          (part_debt),
-        .o_issue_valid   (mem_issue_valid),
-        .o_issue         (mem_issue),
-        .o_axi_awvalid   (o_axi_awvalid),
-        .i_axi_awready   (i_axi_awready),
-        .o_axi_awid      (o_axi_awid),
-        .o_axi_awaddr    (o_axi_awaddr),
-        .o_axi_awlen     (o_axi_awlen),
-        .o_axi_awsize    (o_axi_awsize),
-        .o_axi_awburst   (o_axi_awburst),
-        .o_axi_awcache   (o_axi_awcache),
-        .o_axi_awprot    (o_axi_awprot),
-        .o_axi_awqos     (o_axi_awqos),
-        .i_axi_bvalid    (i_axi_bvalid),
-        .o_axi_bready    (o_axi_bready),
-        .i_axi_bid       (i_axi_bid),
-        .i_axi_bresp     (i_axi_bresp),
-        .o_axi_arvalid   (o_axi_arvalid),
-        .i_axi_arready   (i_axi_arready),
-        .o_axi_arid      (o_axi_arid),
-        .o_axi_araddr    (o_axi_araddr),
-        .o_axi_arlen     (o_axi_arlen),
-        .o_axi_arsize    (o_axi_arsize),
-        .o_axi_arburst   (o_axi_arburst),
-        .o_axi_arcache   (o_axi_arcache),
-        .o_axi_arprot    (o_axi_arprot),
-        .o_axi_arqos     (o_axi_arqos),
-        .i_axi_rvalid    (i_axi_rvalid),
-        .o_axi_rready    (o_axi_rready),
-        .i_axi_rid       (i_axi_rid),
-        .i_axi_rdata     (i_axi_rdata),
-        .i_axi_rresp     (i_axi_rresp),
-        .i_axi_rlast     (i_axi_rlast),
-        .o_mem_valid     (db_mem_valid),
-        .o_mem_id        (db_mem_id),
-        .o_mem_beat      (db_mem_beat),
-        .o_mem_data      (db_mem_data),
-        .i_mem_ready     (db_mem_ready),
-        .o_send_valid    (db_send_valid[DB_CLIENT_MEMPORT]),
-        .o_send          (db_send[DB_CLIENT_MEMPORT]),
-        .i_send_ready    (db_send_ready[DB_CLIENT_MEMPORT]),
-        .i_cfg           (cfg),
-        .o_err           (err[ERR_SRC_MEMPORT])
-    );
-
-    // Memory is not on the fabric in this build, so TXREQ stays idle and no
-    // read data is expected on RXDAT.
-    assign txreq_src_valid[0] = 1'b0;
-    assign txreq_src_flit[0] = '0;
-    assign expect_mem_data = '0;
-    assign db_w_ready = i_axi_wready;
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The subordinate node ID, the TXREQ ready and the sent pulses mean nothing here.
-    logic unused_mesh;
-    assign unused_mesh = ^{i_sn_nid, txreq_src_ready[0]};
-    /* verilator lint_on UNUSEDSIGNAL */
-  end
-
-  assign o_axi_wvalid = db_w_valid;
-  assign o_axi_wdata = db_w_data;
-  assign o_axi_wstrb = db_w_strb;
-  assign o_axi_wlast = db_w_last;
+  // Memory port of the build
+  ahn_mem_side #(
+      .MEM_PORT(MEM_PORT)
+  ) u_memport (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_home_nid       (i_home_nid),
+      .i_sn_nid         (i_sn_nid),
+      .i_trk_req_valid  (trk_mem_req_valid),
+      .i_trk_req        (trk_mem_req),
+      .o_trk_req_ready  (trk_mem_req_ready),
+      .i_binv_req_valid (binv_mem_req_valid),
+      .i_binv_req       (binv_mem_req),
+      .o_binv_req_ready (binv_mem_req_ready),
+      .o_done_valid     (mem_done_valid),
+      .o_done           (mem_done),
+      .i_retire_valid   (retire_valid),
+      .i_retire         (retire),
+      .i_found_valid    (found_valid),
+      .i_found          (found),
+      .o_debt           (part_debt),
+      .o_issue_valid    (mem_issue_valid),
+      .o_issue          (mem_issue),
+      .o_txreq_valid    (txreq_src_valid[0]),
+      .o_txreq          (txreq_src_flit[0]),
+      .i_txreq_ready    (txreq_src_ready[0]),
+      .i_rxrsp_valid    (rxrsp_valid),
+      .i_rxrsp          (rxrsp),
+      .i_rxdat_valid    (rxdat_valid),
+      .i_rxdat          (rxdat),
+      .o_expect_mem_data(expect_mem_data),
+      .o_send_valid     (db_send_valid[DB_CLIENT_MEMPORT]),
+      .o_send           (db_send[DB_CLIENT_MEMPORT]),
+      .i_send_ready     (db_send_ready[DB_CLIENT_MEMPORT]),
+      .i_sent_valid     (db_sent_valid),
+      .i_sent           (db_sent),
+      .o_mem_valid      (db_mem_valid),
+      .o_mem_id         (db_mem_id),
+      .o_mem_beat       (db_mem_beat),
+      .o_mem_data       (db_mem_data),
+      .i_mem_ready      (db_mem_ready),
+      .i_w_valid        (db_w_valid),
+      .i_w_data         (db_w_data),
+      .i_w_strb         (db_w_strb),
+      .i_w_last         (db_w_last),
+      .o_w_ready        (db_w_ready),
+      .o_axi_awvalid    (o_axi_awvalid),
+      .i_axi_awready    (i_axi_awready),
+      .o_axi_awid       (o_axi_awid),
+      .o_axi_awaddr     (o_axi_awaddr),
+      .o_axi_awlen      (o_axi_awlen),
+      .o_axi_awsize     (o_axi_awsize),
+      .o_axi_awburst    (o_axi_awburst),
+      .o_axi_awcache    (o_axi_awcache),
+      .o_axi_awprot     (o_axi_awprot),
+      .o_axi_awqos      (o_axi_awqos),
+      .o_axi_wvalid     (o_axi_wvalid),
+      .i_axi_wready     (i_axi_wready),
+      .o_axi_wdata      (o_axi_wdata),
+      .o_axi_wstrb      (o_axi_wstrb),
+      .o_axi_wlast      (o_axi_wlast),
+      .i_axi_bvalid     (i_axi_bvalid),
+      .o_axi_bready     (o_axi_bready),
+      .i_axi_bid        (i_axi_bid),
+      .i_axi_bresp      (i_axi_bresp),
+      .o_axi_arvalid    (o_axi_arvalid),
+      .i_axi_arready    (i_axi_arready),
+      .o_axi_arid       (o_axi_arid),
+      .o_axi_araddr     (o_axi_araddr),
+      .o_axi_arlen      (o_axi_arlen),
+      .o_axi_arsize     (o_axi_arsize),
+      .o_axi_arburst    (o_axi_arburst),
+      .o_axi_arcache    (o_axi_arcache),
+      .o_axi_arprot     (o_axi_arprot),
+      .o_axi_arqos      (o_axi_arqos),
+      .i_axi_rvalid     (i_axi_rvalid),
+      .o_axi_rready     (o_axi_rready),
+      .i_axi_rid        (i_axi_rid),
+      .i_axi_rdata      (i_axi_rdata),
+      .i_axi_rresp      (i_axi_rresp),
+      .i_axi_rlast      (i_axi_rlast),
+      .i_cfg            (cfg),
+      .o_err            (err[ERR_SRC_MEMPORT])
+  );
 
   // Registers and error log
   ahn_regs u_regs (

@@ -7,4 +7,5 @@ ahn_bwreg.sv
 ahn_mem_sched.sv
 ahn_memport_mesh.sv
 ahn_memport_axi.sv
+ahn_mem_side.sv
 ahn_part_mon.sv

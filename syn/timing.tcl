@@ -22,7 +22,7 @@ proc unit_of { name } {
   if { [regexp {^(u_ingress)[/.](u_admission|u_arb)[/.]} $name -> outer inner] } {
     return $outer/$inner
   }
-  if { [regexp {^u_(rx|tx)[a-z]+[/.]} $name] } {
+  if { [regexp {^u_links[/.]} $name] } {
     return links
   }
   if { [regexp {^(?:g_[a-z]+\.)?(u_[^/.]+)[/.]} $name -> unit] } {
