@@ -144,7 +144,8 @@ Units
      - in design
    * - Top
      - ``ahn_top``
-     - Wiring only.
+     - Wiring, and assertions on the block's ports: output valids known
+       after reset, and no TX flit without a link credit.
      - ports defined
 
 The shared package ``ahn_pkg`` holds every parameter, encoding, flit layout
@@ -961,6 +962,12 @@ and an AXI memory model vary their latency, and a mesh model adds latency
 and withholds link credits. Checkers enforce the three invariants: a single
 writer, reads that return the last write serialized at the home, and a
 filter that includes every valid requester copy.
+
+Assertions at the end of ``ahn_top`` check the block's ports in every
+top-level test. A TX flit must be covered by a link credit returned in an
+earlier cycle, counted per channel from reset. The checks that every output
+valid, credit return, PREADY and ``o_irq`` is known after reset act only in
+a four-state simulator, because Verilator never produces an unknown value.
 
 The message protocol, with retry and credit return, and the filter pipeline
 are model-checked with rumur at three requesters, two lines and two
