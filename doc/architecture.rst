@@ -72,7 +72,7 @@ Units
      - Job
      - Status
    * - Link layer
-     - ``ahn_link_rx``, ``ahn_link_tx``
+     - ``ahn_link`` with ``ahn_link_rx``, ``ahn_link_tx``
      - Credited flit channels. An RX buffer returns link credits as it
        drains. A TX port holds a credit counter and arbitrates round robin
        among its sources, with a registered output.
@@ -115,8 +115,9 @@ Units
        collection, DCT forwarding and stash delivery.
      - in design
    * - Data buffer
-     - ``ahn_databuf``
-     - 96 lines with byte masks, rank merge, send port for TXDAT.
+     - ``ahn_databuf``, ``ahn_databuf_merge``
+     - 96 lines with byte masks, beat checks and rank merge on the write
+       side, send port for TXDAT and AXI W.
      - in design
    * - Far atomics
      - ``ahn_atomic``
@@ -128,7 +129,9 @@ Units
      - ``ahn_memport_mesh``, ``ahn_memport_axi``
      - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI),
        with the shared scheduler ``ahn_mem_sched`` (request queue ``ahn_mem_queue``,
-       memory slots) and the error output ``ahn_mem_err``.
+       memory slots) and the error output ``ahn_mem_err``. ``ahn_mem_side``
+       picks the port by ``MEM_PORT`` and drives the other build's outputs
+       idle.
      - in design, both ports
    * - Bandwidth regulation
      - ``ahn_bwreg``, ``ahn_part_mon``
@@ -141,7 +144,8 @@ Units
      - in design
    * - Top
      - ``ahn_top``
-     - Wiring only. ``MEM_PORT`` picks the memory port.
+     - Wiring, and assertions on the block's ports: output valids known
+       after reset, and no TX flit without a link credit.
      - ports defined
 
 The shared package ``ahn_pkg`` holds every parameter, encoding, flit layout
@@ -421,6 +425,11 @@ Writers are RXDAT, AXI R and the merge and ALU path. Readers are TXDAT,
 AXI W and the merge and ALU path. Every stream moves a line as beat 0 then
 beat 1, so two streams that meet on a bank fall into step after one stall
 and then share both banks at full rate.
+
+The write side (``ahn_databuf_merge``) checks each beat, merges it and
+keeps the byte masks. The send side reads both banks for TXDAT and AXI W
+and shares their read ports with the old-word reads of the merge and with
+the atomic path.
 
 Merging goes by source rank and never by arrival time. Requester write
 data usually arrives before the snoop data it must override, and in AXI
@@ -942,8 +951,11 @@ every cycle it is valid.
 
 The data buffer writes every RXDAT beat into line TxnID at the rank its
 opcode implies, but only if the line's owner has raised the expect bit for
-that rank. Data for an ID that expects nothing of that rank is dropped and
-logged once as ERR_UNEXPECTED_DAT. The tracker logs dropped requester data,
+that rank and the beat passes its checks. Write data must come from the
+line's requester and memory CompData from the subordinate, and neither may
+repeat a beat. The memory port counts only the subordinate's beats toward a
+home read. A beat that fails, or data for an ID that expects nothing of
+that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. The tracker logs dropped requester data,
 the snoop engine logs dropped snoop data, and the data buffer logs the
 rest.
 
@@ -959,6 +971,12 @@ and an AXI memory model vary their latency, and a mesh model adds latency
 and withholds link credits. Checkers enforce the three invariants: a single
 writer, reads that return the last write serialized at the home, and a
 filter that includes every valid requester copy.
+
+Assertions at the end of ``ahn_top`` check the block's ports in every
+top-level test. A TX flit must be covered by a link credit returned in an
+earlier cycle, counted per channel from reset. The checks that every output
+valid, credit return, PREADY and ``o_irq`` is known after reset act only in
+a four-state simulator, because Verilator never produces an unknown value.
 
 The message protocol, with retry and credit return, and the filter pipeline
 are model-checked with rumur at three requesters, two lines and two

@@ -1,4 +1,5 @@
 ahn_snoop.sv
+ahn_databuf_merge.sv
 ahn_databuf.sv
 ahn_mem_err.sv
 ahn_mem_queue.sv
@@ -6,4 +7,5 @@ ahn_bwreg.sv
 ahn_mem_sched.sv
 ahn_memport_mesh.sv
 ahn_memport_axi.sv
+ahn_mem_side.sv
 ahn_part_mon.sv
