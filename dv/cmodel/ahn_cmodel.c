@@ -71,6 +71,7 @@ typedef struct line_rec {
   uint8_t rn_state[NUM_RN];
   uint64_t rn_mask[NUM_RN];
   int active;
+  int unrecorded;         /* its entry was in a poisoned way, so its holders may be unknown */
   int axi_arid;           /* AXI build: ARID of a read seen before its transaction, -1 if none */
   int axi_beats, axi_err;
   struct line_rec *next;
@@ -178,6 +179,7 @@ typedef struct txn_rec {
   uint32_t old_pres;
   uint32_t pull_mask;     /* DataPull of each snoop response */
   int stash_err;          /* the target's answer carried an error */
+  int bcast;              /* the lookup returned broadcast */
 } txn_rec;
 
 /* Model state */
@@ -211,8 +213,9 @@ static uint8_t g_snoop_me[NUM_RN][4096];
 static int g_mon_valid[NUM_RN];
 static uint64_t g_mon_line[NUM_RN];
 enum { ERR_BAD_OPCODE = 1, ERR_BAD_SIZE = 2, ERR_BAD_SLICE = 3, ERR_BAD_SOURCE = 4, ERR_MEM_READ = 5,
-       ERR_MEM_WRITE = 6, ERR_SNOOP = 7, ERR_NO_CREDIT = 0xa, ERR_RETRY_OVERFLOW = 0xb };
-enum { UNIT_INGRESS = 0 };
+       ERR_MEM_WRITE = 6, ERR_SNOOP = 7, ERR_UNEXPECTED_DAT = 9, ERR_NO_CREDIT = 0xa, ERR_RETRY_OVERFLOW = 0xb,
+       ERR_SF_UNCORRECTABLE = 0xc };
+enum { UNIT_INGRESS = 0, UNIT_TRACKER = 1, UNIT_SNOOP = 2, UNIT_FILTER = 4, UNIT_DATABUF = 5 };
 
 /* Error log. A field of -1 is one the specification leaves open, which the testbench does not check. */
 static int g_log_valid, g_log_code, g_log_unit, g_log_src, g_log_txn, g_log_overflow;
@@ -220,6 +223,13 @@ static unsigned g_log_status;
 static uint64_t g_log_addr;
 static int g_err_resperr_read = RESPERR_NDERR;
 static int g_err_resperr_other = RESPERR_NDERR;
+static long g_unexpected_dat;
+
+/* Filter sets with a poisoned way, and a double error that no lookup has found yet (way + 1) */
+#define SF_SETS 4096
+static uint8_t g_set_poisoned[SF_SETS];
+static uint8_t g_set_err_way[SF_SETS];
+static int line_set(uint64_t line) { return (int)((line >> 4) & (SF_SETS - 1)); }
 
 static int fail(const char *fmt, ...) {
   va_list ap;
@@ -240,6 +250,19 @@ static void log_error(int code, int unit, int src, uint64_t addr, int txn) {
   g_log_src = src;
   g_log_addr = addr;
   g_log_txn = txn;
+}
+
+/* A data beat that nothing expects is dropped, never merged, and logged by the unit of its
+   opcode: the tracker for requester write data, the snoop engine for snoop data, and the data
+   buffer for any other beat */
+static int unexpected_dat(int src, int txn, int opcode) {
+  int unit = UNIT_DATABUF;
+  if (opcode == DAT_COPY_BACK_WR_DATA || opcode == DAT_NON_COPY_BACK_WR_DATA) unit = UNIT_TRACKER;
+  if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_PTL || opcode == DAT_SNP_RESP_DATA_FWDED)
+    unit = UNIT_SNOOP;
+  log_error(ERR_UNEXPECTED_DAT, unit, src, 0, txn);
+  g_unexpected_dat++;
+  return 0;
 }
 
 void cm_log_clear(void) { g_log_valid = 0; g_log_overflow = 0; g_log_status = 0; }
@@ -425,6 +448,8 @@ void cm_reset(void) {
   memset(g_credit, 0, sizeof(g_credit));
   memset(g_nretry, 0, sizeof(g_nretry));
   memset(g_grants, 0, sizeof(g_grants));
+  memset(g_set_poisoned, 0, sizeof(g_set_poisoned));
+  memset(g_set_err_way, 0, sizeof(g_set_err_way));
   g_seq = 0;
   cm_log_clear();
 }
@@ -779,14 +804,14 @@ static void serialize(txn_rec *t) {
     t->wr_snoops = P;
     add_exp(t, X_RSP, r, RSP_DBID_RESP, RESP_I, RESPERR_OK, 0, 0);
   } else if (is_atomic(op)) {
-    /* SnoopMe adds R whatever the filter records */
+    /* SnoopMe adds R whatever the filter records, and a broadcast snoops every other requester */
     uint32_t me = t->req.snoop_me ? 1u << r : 0;
     t->flow = FLOW_ATOMIC;
     t->owe_wdata = 1;
     add_exp(t, X_RSP, r, RSP_DBID_RESP, RESP_I, RESPERR_OK, 0, 0);
-    snoop_set(t, P | me, SNP_UNIQUE);
+    snoop_set(t, (t->bcast ? ~(1u << r) : P) | me, SNP_UNIQUE);
   }
-  lookup_write(t);
+  if (!t->bcast) lookup_write(t);
   if (t->flow) decide_flow(t);
   g_checks++;
 }
@@ -946,6 +971,26 @@ static int mem_write_done(txn_rec *t, int error) {
   return try_complete(t);
 }
 
+/* The lookup returns broadcast when it finds a double error in its set, or misses in a set with
+   a poisoned way. The model predicts broadcasts of the atomics, the stashes and the classes
+   that snoop nobody, and stops the run on any other. */
+static int lookup_broadcast(txn_rec *t) {
+  int set = line_set(t->line);
+  int op = t->req.opcode;
+  if (g_set_err_way[set]) {
+    log_error(ERR_SF_UNCORRECTABLE, UNIT_FILTER, 0, (t->line << 6) | (uint64_t)(g_set_err_way[set] - 1), t->id);
+    g_set_err_way[set] = 0;
+    g_set_poisoned[set] = 1;
+    t->bcast = 1;
+  } else {
+    t->bcast = g_set_poisoned[set] && t->L->sf_state == SF_I;
+  }
+  if (t->bcast && !is_atomic(op) && !is_stash(op) && !is_copyback(op) && op != REQ_EVICT && op != REQ_READ_NO_SNP)
+    return fail("%s from requester %d on line 0x%llx got a broadcast lookup, which the model does not predict",
+                op_name(op), t->req.rn, (unsigned long long)t->line);
+  return 0;
+}
+
 static int bind_txn(txn_rec *t, int src, int txn) {
   pend_req *p = find_pend(src, txn);
   if (!p) return fail("home ID %d answers node 0x%02x TxnID 0x%03x, which has no request waiting at the home",
@@ -964,6 +1009,7 @@ static int bind_txn(txn_rec *t, int src, int txn) {
   t->req = *p;
   p->used = 0;
   t->bound = 1;
+  if (lookup_broadcast(t)) return 1;
   serialize(t);
 
   /* replay what was seen before the requester was known */
@@ -1174,8 +1220,8 @@ static void stash_serialize(txn_rec *t) {
   line_rec *L = t->L;
   int op = t->req.opcode;
   int r = t->req.rn;
-  int tr = stash_target(&t->req);
-  uint32_t P = L->sf_pres & ~(1u << r);
+  int tr = t->bcast ? -1 : stash_target(&t->req);
+  uint32_t P = t->bcast ? ~(1u << r) : L->sf_pres & ~(1u << r);
 
   t->stash_t = tr;
   t->stash_pull = -1;
@@ -1191,7 +1237,7 @@ static void stash_serialize(txn_rec *t) {
     if (tr < 0) {
       t->flow = FLOW_WRITE_UNIQUE_FULL;
       t->wr_snoops = P;
-      lookup_write(t);
+      if (!t->bcast) lookup_write(t);
       return;
     }
     t->flow = FLOW_STASH_WRITE;
@@ -1205,7 +1251,7 @@ static void stash_serialize(txn_rec *t) {
     t->flow = FLOW_STASH_ONCE;
     add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_OK, 0, 0);
     t->decided = 1;
-    lookup_write(t);
+    if (!t->bcast) lookup_write(t);
     return;
   }
   t->flow = FLOW_STASH_SNOOP;
@@ -1278,14 +1324,14 @@ static void decide_stash(txn_rec *t) {
     for (int b = 0; b < 64; b++)
       if ((t->req_mask >> b) & 1) L->gold[b] = t->req_data[b];
     t->comp_resp = RESP_I;
-    t->comp_err = t->stash_err ? RESPERR_NDERR : RESPERR_OK;
+    t->comp_err = (t->stash_err || t->snp_err) ? RESPERR_NDERR : RESPERR_OK;
     if (t->stash_pull) {
       t->r_resp = RESP_UD_PD;
       t->r_from_mem = 0;
       t->owe_compack = 1;
       add_exp(t, X_CDATA, tr, DAT_COMP_DATA, RESP_UD_PD, RESPERR_OK, 0, 0);
       add_exp(t, X_CDATA, tr, DAT_COMP_DATA, RESP_UD_PD, RESPERR_OK, 1, 0);
-    } else if (t->stash_err) {
+    } else if (t->stash_err || t->snp_err) {
       /* as WriteUniqueFull after a snoop error: nothing is written and every copy is gone */
       memcpy(L->gold, L->mem, 64);
       add_exp(t, X_RSP, r, RSP_COMP, RESP_I, RESPERR_NDERR, 0, 0);
@@ -1425,6 +1471,14 @@ static int snoop_error(txn_rec *t, int r, int kind) {
     t->stash_err = 1;
     return 0;
   }
+  /* Another holder of a WriteUniqueFullStash: SnpMakeInvalid is answered without data, and
+     the outcome is that of WriteUniqueFull after a snoop error, a pull still taking R's line */
+  if (!t->binv && t->flow == FLOW_STASH_WRITE) {
+    if (!t->snp_err && !t->stash_err) log_error(ERR_SNOOP, UNIT_SNOOP, g_base + r, t->line << 6, t->id);
+    else if (g_log_valid && g_log_overflow == 0) g_log_overflow = -1;
+    t->snp_err = 1;
+    return 0;
+  }
   if (!t->binv && (!t->flow || t->flow >= FLOW_STASH_ONCE) && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
     return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
                 r, t->id, op_name(t->req.opcode), kind);
@@ -1548,8 +1602,8 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
 /* ------------------------------------------------------------------ */
 /* Home outputs */
 
-/* RetToSrc is set only on broadcast read snoops. The model keeps no poisoned sets, so none
-   of the snoops it sees is a broadcast and each must carry 0. */
+/* RetToSrc is set only on broadcast read snoops. The model predicts no broadcast read, so
+   every snoop it sees must carry 0. */
 int cm_txsnp_ret_to_src(int txn, int opcode, int ret_to_src) {
   if (ret_to_src) return fail("snoop 0x%02x on ID %d carries RetToSrc 1 outside a broadcast", opcode, txn);
   g_checks++;
@@ -1873,8 +1927,7 @@ int cm_txdat(int tgt, int txn, int opcode, int resp_err, int resp, int dbid, int
    of the line, so R gets DERR on both beats and the write-back keeps only snooped bytes. After a
    snoop error those bytes are bad as well, and a read then writes nothing back. */
 static int sub_data(txn_rec *t, int data_id, int resp_err) {
-  if (!t->owe_hread || (t->hread_beats & (1 << data_id)))
-    return fail("memory data beat %d on ID %d, which has no home read outstanding", data_id, t->id);
+  if (!t->owe_hread || (t->hread_beats & (1 << data_id))) return unexpected_dat(g_sn, t->id, DAT_COMP_DATA);
   t->hread_beats |= 1 << data_id;
   if (resp_err != RESPERR_OK) {
     /* whether a second bad beat of one read counts as a second error is left open */
@@ -1968,12 +2021,15 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
   int r = rn_of(src);
   uint8_t d[32];
   bits_to_bytes(data, d);
-  if (txn == SINK_DBID || txn >= NUM_ID || data_id > 1) return 0;
+  if (txn == SINK_DBID) return 0;
+  if (txn >= NUM_ID || data_id > 1) return unexpected_dat(src, txn, opcode);
   txn_rec *t = &g_txn[txn];
-  if (!t->active) return 0;
+  if (!t->active) return unexpected_dat(src, txn, opcode);
 
+  /* Memory data comes from the subordinate only, and never on the fabric in AXI */
+  if (opcode == DAT_COMP_DATA && (src != g_sn || g_axi)) return unexpected_dat(src, txn, opcode);
   if (src == g_sn) {
-    if (opcode != DAT_COMP_DATA) return 0;
+    if (opcode != DAT_COMP_DATA) return unexpected_dat(src, txn, opcode);
     if (!t->bound) {
       if (t->nrec >= MAX_REC) return fail("model record overflow on ID %d", t->id);
       rec_ev *e = &t->rec[t->nrec++];
@@ -1984,11 +2040,11 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
     if (sub_data(t, data_id, resp_err)) return 1;
     return try_complete(t);
   }
-  if (r < 0) return 0;
+  if (r < 0) return unexpected_dat(src, txn, opcode);
   if (opcode == DAT_COPY_BACK_WR_DATA) {
-    if (!t->bound || t->req.rn != r || !t->owe_cbwd) return 0;
+    if (!t->bound || t->req.rn != r || !t->owe_cbwd || (t->cbwd_beats & (1 << data_id)))
+      return unexpected_dat(src, txn, opcode);
     uint32_t b32 = be[0];
-    if (t->cbwd_beats & (1 << data_id)) return fail("copyback beat %d repeated on ID %d", data_id, txn);
     t->cbwd_beats |= 1 << data_id;
     t->cbwd_resp = resp;
     for (int b = 0; b < 32; b++)
@@ -2013,9 +2069,9 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
     return try_complete(t);
   }
   if (opcode == DAT_NON_COPY_BACK_WR_DATA) {
-    if (!t->bound || t->req.rn != r || !t->owe_wdata) return 0;
+    if (!t->bound || t->req.rn != r || !t->owe_wdata || (t->wdata_beats & (1 << data_id)))
+      return unexpected_dat(src, txn, opcode);
     uint32_t b32 = be[0];
-    if (t->wdata_beats & (1 << data_id)) return fail("write data beat %d repeated on ID %d", data_id, txn);
     t->wdata_beats |= 1 << data_id;
     if (resp_err != RESPERR_OK) t->wdata_err = 1;
     for (int b = 0; b < 32; b++)
@@ -2034,8 +2090,64 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
   }
   if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_PTL || opcode == DAT_SNP_RESP_DATA_FWDED)
     return handle_dat(t, r, opcode, resp, fwd_state, resp_err, data_id, be[0], d);
+  return unexpected_dat(src, txn, opcode);
+}
+
+/* The testbench flipped two bits of a filter way. The entry of the line it held, if any, is
+   gone at once, and the next lookup in the set finds the error. */
+int cm_sf_poison(int set, int way, long long line) {
+  if (set < 0 || set >= SF_SETS || way < 0 || way > 15) return fail("filter error injected into set %d way %d", set, way);
+  if (g_set_err_way[set]) return fail("second filter error injected into set %d before a lookup found the first", set);
+  g_set_err_way[set] = (uint8_t)(way + 1);
+  if (line >= 0) {
+    line_rec *L = get_line((uint64_t)line);
+    if (line_set(L->line) != set) return fail("line 0x%llx is not in filter set %d", line, set);
+    L->sf_state = SF_I; L->sf_owner = 0; L->sf_pres = 0; L->lookup_pres = 0;
+    L->unrecorded = 1;
+  }
+  g_checks++;
   return 0;
 }
+
+/* Software cleared the poisoned way of a set after flushing every cache */
+int cm_sf_poison_clear(int set) {
+  if (set < 0 || set >= SF_SETS || !g_set_poisoned[set]) return fail("poison clear of set %d, which has no poisoned way", set);
+  for (int h = 0; h < (1 << 16); h++)
+    for (line_rec *L = g_hash[h]; L; L = L->next) {
+      if (line_set(L->line) != set) continue;
+      for (int r = 0; r < NUM_RN; r++)
+        if (L->unrecorded && L->rn_state[r] != ST_I)
+          return fail("poison clear of set %d while requester %d still holds unrecorded line 0x%llx", set, r,
+                      (unsigned long long)L->line);
+      L->unrecorded = 0;
+    }
+  g_set_poisoned[set] = 0;
+  return 0;
+}
+
+/* Whether the model predicts the outcome of an error in requester r's answer to the snoop on
+   ID id. The requester gives its state before the snoop and its answer (0 SnpResp,
+   1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded). A snoop of a transaction
+   not yet tied to its request is a ReadUnique's or a read's, so it is left out. Two cases are
+   left out until their outcome is specified: CleanShared to a dirty owner that keeps a clean
+   copy, and CleanUnique beside another SD holder. */
+int cm_snoop_error_ok(int id, int r, int state, int kind) {
+  if (id < 0 || id >= NUM_ID || r < 0 || r >= NUM_RN) return 0;
+  txn_rec *t = &g_txn[id];
+  int op = t->req.opcode;
+  if (!t->active || t->bcast || t->stash_read) return 0;
+  if (t->binv) return 1;
+  if (!t->bound) return 0;
+  if (t->flow == FLOW_CLEAN_SHARED && (state == ST_UD || state == ST_SD)) return 0;
+  if (t->flow == FLOW_CLEAN_UNIQUE && t->e_state == SF_O && t->e_owner != t->req.rn) return 0;
+  if (t->flow == FLOW_CLEAN_UNIQUE && state == ST_SD) return 0;
+  if (t->flow == FLOW_STASH_SNOOP) return r == t->stash_t;
+  if (t->flow && t->flow != FLOW_STASH_ONCE) return 1;
+  return !t->flow && op != REQ_READ_UNIQUE && (kind + 1 == 2 || kind + 1 == 4);
+}
+
+/* Data beats dropped as unexpected so far */
+long long cm_unexpected_dat(void) { return g_unexpected_dat; }
 
 /* ------------------------------------------------------------------ */
 /* AXI memory port. The AXI ID is the home ID modulo 64 or 32, so events are matched to their
@@ -2252,7 +2364,7 @@ int cm_checkpoint(void) {
         if (s == ST_I) continue;
         valid++;
         if (rn_unique(s)) unique = r;
-        if (!((L->sf_pres >> r) & 1))
+        if (!L->unrecorded && !((L->sf_pres >> r) & 1))
           return fail("checkpoint: requester %d holds line 0x%llx in %s outside the presence set 0x%08x",
                       r, (unsigned long long)L->line, st_name[s], L->sf_pres);
       }
@@ -2288,7 +2400,7 @@ int cm_sf_line(int i, long long *line, int *holders, int *sf_state, int *sf_owne
   if (i < 0 || i >= g_sf_count) return fail("filter checkpoint asked for line %d of %d", i, g_sf_count);
   line_rec *L = g_sf_list[i];
   uint32_t mask = 0;
-  for (int r = 0; r < NUM_RN; r++) if (L->rn_state[r] != ST_I) mask |= 1u << r;
+  for (int r = 0; r < NUM_RN; r++) if (L->rn_state[r] != ST_I && !L->unrecorded) mask |= 1u << r;
   *line = (long long)L->line;
   *holders = (int)mask;
   *sf_state = L->sf_state;

@@ -1,8 +1,13 @@
-// Clock, reset, interrupt and the filter checkpoint handshake seen by the test sequences
+// Clock, reset, interrupt and the filter checkpoint and error injection handshakes seen by the test sequences
 interface tb_if;
   logic clk;
   logic rst_n = 1'b0;
   logic irq;
   int sf_check_req = 0;
   int sf_check_done = 0;
+  int sf_flip_req = 0;
+  int sf_flip_done = 0;
+  int sf_flip_set = 0;
+  longint sf_flip_line = -1;
+  int sf_flip_way = -1;
 endinterface

@@ -3,6 +3,7 @@
 localparam req_op_e STASH_OP[3] = '{REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE, REQ_WRITE_UNIQUE_FULL_STASH};
 // The requester tells the reference model the SnoopMe bit of each atomic it sends
 import "DPI-C" function int cm_rn_snoop_me(int rn, int txn, int snoop_me);
+import "DPI-C" function int cm_snoop_error_ok(int id, int rn, int state, int kind);
 
 class tb_rn;
   int idx;
@@ -98,6 +99,23 @@ class tb_rn;
   // SnoopMe on the next atomic even without a copy of the line
   bit snoop_me_next = 0;
 
+  // A stray beat beside the next atomic's operand: from another node, a second DataID 0, or
+  // DataID 2 or 3. It carries random data and the given RespErr.
+  localparam int EXTRA_NONE = 0;
+  localparam int EXTRA_OTHER_NODE = 1;
+  localparam int EXTRA_REPEAT = 2;
+  localparam int EXTRA_DATAID_2 = 3;
+  localparam int EXTRA_DATAID_3 = 4;
+  int operand_extra = EXTRA_NONE;
+  node_t operand_extra_src;
+  resperr_e operand_extra_err = RESPERR_OK;
+
+  // Random errors in snoop answers and in write data, where the reference model predicts them
+  int snoop_err_percent = 0;
+  int wr_err_percent = 0;
+  longint snoop_errs;
+  longint wr_errs;
+
   // Atomic results: the old value of every load, swap and compare (target bytes from bit 0)
   // and the RespErr of the last completion
   logic [127:0] atomic_old[$];
@@ -190,6 +208,9 @@ class tb_rn;
     excl_out = 0;
     operand_err_beats = '0;
     snoop_me_next = 0;
+    operand_extra = EXTRA_NONE;
+    snoop_errs = 0;
+    wr_errs = 0;
     atomic_old.delete();
     atomics_done = 0;
     excl_pass = 0;
@@ -290,6 +311,11 @@ class tb_rn;
       o.operand_err = operand_err_beats;
       o.operand_code = operand_err_code;
       operand_err_beats = '0;
+      if (o.operand_err == 0 && wr_err_percent > 0 && tb_rng::chance(wr_err_percent)) begin
+        o.operand_err = 2'(tb_rng::range(1, 3));
+        o.operand_code = tb_rng::chance(50) ? RESPERR_DERR : RESPERR_NDERR;
+        wr_errs++;
+      end
       tb_ctx::model(cm_rn_snoop_me(idx, int'(o.req.txn_id), int'(o.req.snoop_me)));
     end
     if (op inside {REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
@@ -302,6 +328,13 @@ class tb_rn;
     if (op == REQ_CLEAN_SHARED)
       `TB_ASSERT($sformatf("requester %0d sends CleanShared for line %h without a dirty copy", idx, line),
                  !(state(line) inside {ST_UD, ST_SD, ST_UDP}))
+    // An exclusive store keeps good data, because its monitor outcome is decided apart from it
+    if ((req_kind(op) == KIND_WRITE || op == REQ_WRITE_UNIQUE_FULL_STASH) && !excl && wr_err_percent > 0 &&
+        tb_rng::chance(wr_err_percent)) begin
+      o.operand_err = 2'(tb_rng::range(1, 3));
+      o.operand_code = RESPERR_DERR;
+      wr_errs++;
+    end
     ot[int'(o.req.txn_id)] = o;
     busy[line] = int'(o.req.txn_id);
     out_per_class[cls]++;
@@ -914,6 +947,15 @@ class tb_rn;
     d.src_id = nid;
     d.txn_id = f.dbid;
     d.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    if (operand_extra inside {EXTRA_OTHER_NODE, EXTRA_DATAID_2, EXTRA_DATAID_3}) begin
+      dat_flit_t x = d;
+      x.src_id = operand_extra == EXTRA_OTHER_NODE ? operand_extra_src : nid;
+      x.data_id = operand_extra == EXTRA_DATAID_2 ? 2'd2 : operand_extra == EXTRA_DATAID_3 ? 2'd3 : 2'd0;
+      x.be = ot[txn].wmask[31:0] | ot[txn].wmask[63:32];
+      x.data = tb_rng::data256();
+      x.resp_err = operand_extra_err;
+      mesh.send_dat(x);
+    end
     for (int b = 0; b < 2; b++) begin
       d.data_id = dataid_t'(b);
       d.be = ot[txn].wmask[b*32+:32];
@@ -921,7 +963,15 @@ class tb_rn;
       d.resp_err = (wr_data_err && b == 0) ? RESPERR_DERR : RESPERR_OK;
       if (ot[txn].operand_err[b]) d.resp_err = ot[txn].operand_code;
       send_later(1, d, none, wr_data_delay);
+      if (b == 0 && operand_extra == EXTRA_REPEAT) begin
+        dat_flit_t x = d;
+        x.be = ot[txn].wmask[31:0] | ot[txn].wmask[63:32];
+        x.data = tb_rng::data256();
+        x.resp_err = operand_extra_err;
+        send_later(1, x, none, wr_data_delay);
+      end
     end
+    operand_extra = EXTRA_NONE;
     wr_data_err = 0;
     ot[txn].data_sent = 1;
   endfunction
@@ -1196,6 +1246,7 @@ class tb_rn;
     int kind = 0;   // 0 SnpResp, 1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded
     bit pull = 0;
     logic [1:0] bad = '0;
+    bit random_bad = 0;
 
     // A copyback outstanding changes nothing in the answer; it is only counted
     if (busy.exists(line)) begin
@@ -1207,6 +1258,10 @@ class tb_rn;
     if (snoop_err_beats.exists(line)) begin
       bad = snoop_err_beats[line];
       snoop_err_beats.delete(line);
+    end
+    if (bad == 0 && snoop_err_percent > 0 && tb_rng::chance(snoop_err_percent)) begin
+      bad = 2'(tb_rng::range(1, 3));
+      random_bad = 1;
     end
 
     case (f.opcode)
@@ -1260,6 +1315,12 @@ class tb_rn;
       end
       default: tb_ctx::fail($sformatf("requester %0d got snoop opcode 0x%02h", idx, f.opcode));
     endcase
+
+    // A random error goes only where the reference model predicts its outcome
+    if (random_bad) begin
+      if (cm_snoop_error_ok(int'(f.txn_id), idx, st, kind) != 0) snoop_errs++;
+      else bad = '0;
+    end
 
     if (next != st) begin
       if (next == ST_I) set_state(line, ST_I, '0, '0);

@@ -22,6 +22,10 @@ class tb_sub;
   logic [1:0] read_err_beats[line_t];
   bit write_err_lines[line_t];
 
+  // Memory data from another node on the next home read of a line, sent ahead of ours
+  node_t stray_src[line_t];
+  longint strays;
+
   // Requests seen per line, for the monitor tests
   int reads_of[line_t];
   int writes_of[line_t];
@@ -59,6 +63,8 @@ class tb_sub;
     wbuf.delete();
     read_err_beats.delete();
     write_err_lines.delete();
+    stray_src.delete();
+    strays = 0;
     reads_of.delete();
     writes_of.delete();
     reads = 0;
@@ -110,6 +116,23 @@ class tb_sub;
                    f.return_nid == HOME_NID || is_rn(f.return_nid))
         reads_of[pa_line(f.addr)] = reads_of.exists(pa_line(f.addr)) ? reads_of[pa_line(f.addr)] + 1 : 1;
         reads++;
+        if (f.return_nid == HOME_NID && stray_src.exists(pa_line(f.addr))) begin
+          dat_flit_t d = '0;
+          d.qos = f.qos;
+          d.tgt_id = HOME_NID;
+          d.src_id = stray_src[pa_line(f.addr)];
+          d.txn_id = f.return_txn_id;
+          d.home_nid = HOME_NID;
+          d.opcode = DAT_COMP_DATA;
+          d.resp = f.return_resp;
+          d.dbid = f.txn_id;
+          d.be = '1;
+          d.data_id = dataid_t'(strays % 2);
+          d.data = tb_rng::data256();
+          mesh.send_dat(d);
+          stray_src.delete(pa_line(f.addr));
+          strays++;
+        end
         o.kind = OP_DATA;
         o.t = slot() + tb_rng::range(read_lat_min, read_lat_max);
         schedule(o);

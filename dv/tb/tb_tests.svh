@@ -889,6 +889,7 @@ class tb_tests;
   endtask
 
   task t_random();
+    random_errors(1);
     mem_latency(20, 250, 5, 200);
     traffic_random(384, 60);
     mix_all_classes();
@@ -908,6 +909,7 @@ class tb_tests;
     env.traffic(0);
     print_mix();
     print_stash();
+    print_random_errors();
   endtask
 
   // A read must not overtake a writeback's memory write held back by TXDAT credits
@@ -1316,6 +1318,7 @@ class tb_tests;
   `include "tb_tests_mem.svh"
   `include "tb_tests_stash.svh"
   `include "tb_tests_atomic.svh"
+  `include "tb_tests_errors.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1379,6 +1382,10 @@ class tb_tests;
       "atomic_vs_owner_same_cycle": t_atomic_vs_owner_same_cycle();
       "atomic_fields": t_atomic_fields();
       "atomic_errors": t_atomic_errors();
+      "atomic_operand_beat_checks": t_atomic_operand_beat_checks();
+      "mem_data_wrong_source": t_mem_data_wrong_source();
+      "broadcast_atomic_stash": t_broadcast_atomic_stash();
+      "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

@@ -378,6 +378,85 @@ module tb_top
     endcase
   end
 
+  // ------------------------------------------------------------------
+  // Filter RAM error injection
+
+  // Two bits of one way flip: tag bit 29 (word bit 68) and presence bit 5. The entry no longer
+  // hits, the codeword keeps even parity for the checkpoint, and the next lookup in the set
+  // finds a double error. The top tag bit is clear in every line the tests use, so the damaged
+  // tag never aliases another line of the set.
+  localparam int FLIP_TAG_BIT = 68;
+  localparam int FLIP_PRESENCE_BIT = 5;
+
+  int sf_flip_phase = 0;
+  bit sf_flip_peek = 1'b0;
+  bit sf_flip_go = 1'b0;
+  int sf_flip_target = -1;
+  logic [SF_COLUMN_W-1:0] sf_flip_word[SF_WAYS][SF_COLUMNS];
+
+  for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_flip_bank
+    for (genvar way = 0; way < SF_WAYS; way++) begin : g_flip_way
+      for (genvar column = 0; column < SF_COLUMNS; column++) begin : g_flip_column
+        always @(posedge clk) begin
+          sf_row_t row;
+          row = sf_row_t'(tif.sf_flip_set >> 1);
+          if (tif.sf_flip_set % SF_BANKS == bank) begin
+            if (sf_flip_peek)
+              sf_flip_word[way][column] =
+                  dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage[row];
+            if (sf_flip_go && sf_flip_target == way) begin
+              if (column == FLIP_TAG_BIT / SF_COLUMN_W)
+                dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.sim_flip_bit(
+                    row, 6'(FLIP_TAG_BIT % SF_COLUMN_W));
+              if (column == FLIP_PRESENCE_BIT / SF_COLUMN_W)
+                dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.sim_flip_bit(
+                    row, 6'(FLIP_PRESENCE_BIT % SF_COLUMN_W));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // The way that holds the line, or the first free way when no line is given
+  function automatic int sf_flip_choose(longint line);
+    for (int way = 0; way < SF_WAYS; way++) begin
+      sf_view_t word;
+      for (int column = 0; column < SF_COLUMNS; column++)
+        word[column*SF_COLUMN_W+:SF_COLUMN_W] = sf_flip_word[way][column];
+      if (line >= 0 && word.state != 2'(SF_I) && word.tag == line_sf_tag(line)) return way;
+      if (line < 0 && word.state == 2'(SF_I)) return way;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    case (sf_flip_phase)
+      0: if (tif.sf_flip_req != tif.sf_flip_done) begin
+        sf_flip_peek <= 1'b1;
+        sf_flip_phase <= 1;
+      end
+      1: begin
+        sf_flip_peek <= 1'b0;
+        sf_flip_phase <= 2;
+      end
+      2: begin
+        sf_flip_target = sf_flip_choose(tif.sf_flip_line);
+        tif.sf_flip_way <= sf_flip_target;
+        sf_flip_go <= sf_flip_target >= 0;
+        sf_flip_phase <= 3;
+      end
+      3: begin
+        sf_flip_go <= 1'b0;
+        sf_flip_phase <= 4;
+      end
+      default: begin
+        tif.sf_flip_done <= tif.sf_flip_req;
+        sf_flip_phase <= 0;
+      end
+    endcase
+  end
+
   initial begin
     string name;
     int unsigned seed = 1;
