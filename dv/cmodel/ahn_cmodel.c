@@ -225,6 +225,11 @@ static int g_err_resperr_read = RESPERR_NDERR;
 static int g_err_resperr_other = RESPERR_NDERR;
 static long g_unexpected_dat;
 
+/* Errors met per request opcode: snoop answers, requester write data and home reads (index 128
+   counts back-invalidations) */
+enum { ERRS_SNOOP, ERRS_WRITE, ERRS_READ };
+static long g_errs[3][129];
+
 /* Filter sets with a poisoned way, and a double error that no lookup has found yet (way + 1) */
 #define SF_SETS 4096
 static uint8_t g_set_poisoned[SF_SETS];
@@ -450,6 +455,7 @@ void cm_reset(void) {
   memset(g_grants, 0, sizeof(g_grants));
   memset(g_set_poisoned, 0, sizeof(g_set_poisoned));
   memset(g_set_err_way, 0, sizeof(g_set_err_way));
+  memset(g_errs, 0, sizeof(g_errs));
   g_seq = 0;
   cm_log_clear();
 }
@@ -1932,6 +1938,7 @@ static int sub_data(txn_rec *t, int data_id, int resp_err) {
   if (resp_err != RESPERR_OK) {
     /* whether a second bad beat of one read counts as a second error is left open */
     if (!t->hread_err) log_error(ERR_MEM_READ, -1, -1, t->line << 6, -1);
+    if (!t->hread_err) g_errs[ERRS_READ][t->req.opcode & 127]++;
     else if (g_log_valid && g_log_overflow == 0) g_log_overflow = -1;
     t->hread_err = 1;
   }
@@ -2073,6 +2080,7 @@ int cm_rxdat(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
       return unexpected_dat(src, txn, opcode);
     uint32_t b32 = be[0];
     t->wdata_beats |= 1 << data_id;
+    if (resp_err != RESPERR_OK && !t->wdata_err) g_errs[ERRS_WRITE][t->req.opcode & 127]++;
     if (resp_err != RESPERR_OK) t->wdata_err = 1;
     for (int b = 0; b < 32; b++)
       if ((b32 >> b) & 1) {
@@ -2131,10 +2139,7 @@ int cm_sf_poison_clear(int set) {
    not yet tied to its request is a ReadUnique's or a read's, so it is left out. Two cases are
    left out until their outcome is specified: CleanShared to a dirty owner that keeps a clean
    copy, and CleanUnique beside another SD holder. */
-int cm_snoop_error_ok(int id, int r, int state, int kind) {
-  if (id < 0 || id >= NUM_ID || r < 0 || r >= NUM_RN) return 0;
-  txn_rec *t = &g_txn[id];
-  int op = t->req.opcode;
+static int snoop_error_predicted(txn_rec *t, int r, int state, int kind) {
   if (!t->active || t->bcast || t->stash_read) return 0;
   if (t->binv) return 1;
   if (!t->bound) return 0;
@@ -2143,7 +2148,22 @@ int cm_snoop_error_ok(int id, int r, int state, int kind) {
   if (t->flow == FLOW_CLEAN_UNIQUE && state == ST_SD) return 0;
   if (t->flow == FLOW_STASH_SNOOP) return r == t->stash_t;
   if (t->flow && t->flow != FLOW_STASH_ONCE) return 1;
-  return !t->flow && op != REQ_READ_UNIQUE && (kind + 1 == 2 || kind + 1 == 4);
+  return !t->flow && t->req.opcode != REQ_READ_UNIQUE && (kind + 1 == 2 || kind + 1 == 4);
+}
+
+int cm_snoop_error_ok(int id, int r, int state, int kind) {
+  if (id < 0 || id >= NUM_ID || r < 0 || r >= NUM_RN) return 0;
+  txn_rec *t = &g_txn[id];
+  if (!snoop_error_predicted(t, r, state, kind)) return 0;
+  g_errs[ERRS_SNOOP][t->binv ? 128 : t->req.opcode & 127]++;
+  return 1;
+}
+
+/* Errors of one kind (0 snoop answers, 1 write data, 2 home reads) met by requests of one
+   opcode, or by back-invalidations for opcode 128 */
+long long cm_error_count(int kind, int op) {
+  if (kind < 0 || kind > 2 || op < 0 || op > 128) return 0;
+  return g_errs[kind][op];
 }
 
 /* Data beats dropped as unexpected so far */

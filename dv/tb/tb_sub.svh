@@ -130,6 +130,9 @@ class tb_sub;
           d.data_id = dataid_t'(strays % 2);
           d.data = tb_rng::data256();
           mesh.send_dat(d);
+          if (tb_ctx::trace)
+            $display("%0d stray CompData from node 0x%02h on ID 0x%03h beat %0d: %h", tb_ctx::cycle, d.src_id,
+                     d.txn_id, d.data_id, d.data);
           stray_src.delete(pa_line(f.addr));
           strays++;
         end

@@ -273,6 +273,7 @@
   endfunction
 
   task print_random_errors();
+    string kinds[3] = '{"snoop answer", "write data", "home read"};
     longint snoop_errs = 0, wr_errs = 0;
     for (int r = 0; r < NUM_RN; r++) begin
       snoop_errs += env.rn[r].snoop_errs;
@@ -280,6 +281,15 @@
     end
     $display("%s: injected %0d snoop answer errors and %0d write data errors, error status 0x%04h", tb_ctx::test,
              snoop_errs, wr_errs, cm_log_status());
+    foreach (kinds[kind]) begin
+      string line = "";
+      for (int op = 0; op <= 128; op++) begin
+        longint count = cm_error_count(kind, op);
+        if (count == 0) continue;
+        line = {line, $sformatf(" %s %0d", op == 128 ? "back-invalidation" : req_op_e'(op).name(), count)};
+      end
+      $display("%s: %s errors by request:%s", tb_ctx::test, kinds[kind], line == "" ? " none" : line);
+    end
     `TB_ASSERT("the random mix injected snoop answer errors", snoop_errs > 0)
     `TB_ASSERT("the random mix injected write data errors", wr_errs > 0)
     check_log_counts();

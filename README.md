@@ -133,9 +133,10 @@ The credit arbiter's restructure (offers registered in the arbiter, each class's
 | A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid | found by reasoning about the debt hold of the lookups; the wait is bounded by the debt (at most 256 lines) at the debtor's maximum rate, which at 1/1024 lines per cycle is up to about 262,000 cycles, and no test measures it |
 | A holder that keeps its copy and returns dirty data with an error leaves memory stale | CleanShared to a UD owner (which keeps UC) or CleanUnique beside an SD owner: the errored data is not written, so the holder keeps a clean copy that differs from memory; found while writing the snoop-error phases, which leave these two cases out |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
-| Memory CompData in MESH is not checked for its source node | the data buffer checks only write data for its source |
-| Operand beat checks (wrong source, repeated beat, DataID 2 or 3) are tested in the data buffer unit test only | the reference model logs no unexpected data, so the top-level atomic tests do not inject them |
-| Atomics and stashes on a broadcast lookup, and a snoop error from a holder other than the target of a WriteUniqueFullStash, have no test | no top-level test poisons a filter way while atomics or stashes run, and the model stops on the second case rather than predict it; an atomic against a back-invalidation happens only in the set-overflow phase of `random` |
+| `mem_data_wrong_source` fails on MESH: memory CompData from a node other than the subordinate is merged into the buffer line | the data buffer checks only write data for its source, so the first case (an atomic's home read met by a beat from node 0x70) returns a wrong old value instead of dropping the beat and logging ERR_UNEXPECTED_DAT; the test does not run on AXI, where memory data never comes on the fabric |
+| `random` injects snoop answer errors only where the reference model predicts their outcome | left out are the snoops of ReadUnique and of a pulled StashOnce, a read's snoop answered without data or with a full line, broadcast lookups, and the two cases of a holder that keeps its copy (above); copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` only |
+| Broadcast lookups of reads and dataless requests have no top-level test | `broadcast_atomic_stash` covers the atomics, the stashes, and the copybacks that flush its poisoned set; the reference model stops the run on any other class that meets a broadcast |
+| An atomic against a back-invalidation happens only in the set-overflow phase of `random` | no directed test |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | Mutants M37 and M45 survive | M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
 | Mutants M13, M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M13 and M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun |
