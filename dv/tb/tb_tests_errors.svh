@@ -285,8 +285,9 @@
       string line = "";
       for (int op = 0; op <= 128; op++) begin
         longint count = cm_error_count(kind, op);
+        req_op_e request = req_op_e'(op);
         if (count == 0) continue;
-        line = {line, $sformatf(" %s %0d", op == 128 ? "back-invalidation" : req_op_e'(op).name(), count)};
+        line = {line, $sformatf(" %s %0d", op == 128 ? "back-invalidation" : request.name(), count)};
       end
       $display("%s: %s errors by request:%s", tb_ctx::test, kinds[kind], line == "" ? " none" : line);
     end
