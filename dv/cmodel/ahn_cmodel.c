@@ -230,6 +230,9 @@ static long g_unexpected_dat;
 enum { ERRS_SNOOP, ERRS_WRITE, ERRS_READ };
 static long g_errs[3][129];
 
+/* Exclusive stores whose monitor check passed and failed at their lookup */
+static long g_excl_count[2];
+
 /* Filter sets with a poisoned way, and a double error that no lookup has found yet (way + 1) */
 #define SF_SETS 4096
 static uint8_t g_set_poisoned[SF_SETS];
@@ -456,6 +459,7 @@ void cm_reset(void) {
   memset(g_set_poisoned, 0, sizeof(g_set_poisoned));
   memset(g_set_err_way, 0, sizeof(g_set_err_way));
   memset(g_errs, 0, sizeof(g_errs));
+  memset(g_excl_count, 0, sizeof(g_excl_count));
   g_seq = 0;
   cm_log_clear();
 }
@@ -772,6 +776,7 @@ static void serialize(txn_rec *t) {
   /* Dataless requests and non-copyback writes */
   int excl_ok = t->stash_read ? 1 : monitor_event(t);
   int excl_form = t->req.excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL);
+  if (excl_form) g_excl_count[excl_ok ? 0 : 1]++;
   t->excl_result = excl_form ? (excl_ok ? RESPERR_EXOK : RESPERR_OK) : RESPERR_OK;
   t->comp_err = t->excl_result;
   t->comp_resp = RESP_I;
@@ -2165,6 +2170,9 @@ long long cm_error_count(int kind, int op) {
   if (kind < 0 || kind > 2 || op < 0 || op > 128) return 0;
   return g_errs[kind][op];
 }
+
+/* Exclusive stores that passed (0) or failed (1) their monitor check */
+long long cm_excl_count(int failed) { return g_excl_count[failed != 0]; }
 
 /* Data beats dropped as unexpected so far */
 long long cm_unexpected_dat(void) { return g_unexpected_dat; }

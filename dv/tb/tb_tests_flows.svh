@@ -435,7 +435,9 @@
     end
   endtask
 
-  // Exclusive counters against the EXOK and OK responses that the requesters counted
+  // Exclusive counters against the monitor outcomes of the reference model. Without errors they
+  // also match the EXOK and OK responses that the requesters counted, but an exclusive that
+  // passes and then meets an error counts as a pass while its Comp carries NDERR.
   task check_excl_counts();
     longint excl_pass = 0, excl_fail = 0;
     logic [31:0] pass_count, fail_count;
@@ -447,8 +449,12 @@
     apb_read(REG_EXCL_FAIL_COUNT, fail_count);
     $display("exclusive counters: %0d passed, %0d failed, requesters saw %0d EXOK and %0d OK",
              pass_count, fail_count, excl_pass, excl_fail);
-    `TB_CHECK("EXCL_PASS_COUNT", excl_pass, longint'(pass_count))
-    `TB_CHECK("EXCL_FAIL_COUNT", excl_fail, longint'(fail_count))
+    `TB_CHECK("EXCL_PASS_COUNT", cm_excl_count(0), longint'(pass_count))
+    `TB_CHECK("EXCL_FAIL_COUNT", cm_excl_count(1), longint'(fail_count))
+    if (cm_log_status() == 0) begin
+      `TB_CHECK("exclusive stores answered EXOK", cm_excl_count(0), excl_pass)
+      `TB_CHECK("exclusive stores answered OK", cm_excl_count(1), excl_fail)
+    end
   endtask
 
   task t_excl_livelock();
