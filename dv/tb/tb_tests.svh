@@ -890,6 +890,7 @@ class tb_tests;
   endtask
 
   task t_random();
+    random_errors(1);
     mem_latency(20, 250, 5, 200);
     traffic_random(384, 60);
     mix_all_classes();
@@ -909,6 +910,7 @@ class tb_tests;
     env.traffic(0);
     print_mix();
     print_stash();
+    print_random_errors();
   endtask
 
   // A read must not overtake a writeback's memory write held back by TXDAT credits
@@ -1330,6 +1332,7 @@ class tb_tests;
   `include "tb_tests_stash.svh"
   `include "tb_tests_atomic.svh"
   `include "tb_tests_retry.svh"
+  `include "tb_tests_errors.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1396,6 +1399,10 @@ class tb_tests;
       "retry_rr_eight_vs_one": t_retry_rr_eight_vs_one();
       "retry_class_regs_mid_flood": t_retry_class_regs_mid_flood();
       "debt_hold_same_line": t_debt_hold_same_line();
+      "atomic_operand_beat_checks": t_atomic_operand_beat_checks();
+      "mem_data_wrong_source": t_mem_data_wrong_source();
+      "broadcast_atomic_stash": t_broadcast_atomic_stash();
+      "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
