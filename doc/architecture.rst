@@ -653,7 +653,7 @@ RAMs
 
 Everything else is in flops: the RXREQ queue (16 by 136 bits), the byte
 masks, the tracker entries, the CAM, the retry queues (32 requesters by 4
-classes by 8 entries of partition and 16-bit stamp, 20,480 bits) and the
+classes by 8 entries of a 4-bit partition, 4,096 bits) and the
 back-invalidation slots.
 
 Budgets
@@ -725,11 +725,14 @@ partition's requesters keep 16 requests outstanding, matching its 16
 reserved trackers, which at a lifetime of about 178 cycles carry 0.09 lines
 per cycle, 30% of memory.
 
-Within one partition and class retries are served oldest first, so a
-retried request waits at most for the retries of its class already waiting.
-In the saturation test (32 requesters with 4 requests outstanding each and
-84 usable IDs) that is at most 128 minus 84, which is 44 grants, against the
-limit of 64.
+The credit arbiter serves the requesters of a class in round robin, so
+in the saturation test (32 requesters with 4 requests outstanding each, one
+partition and 84 usable IDs) every requester gets a grant once per round of
+at most 32 grants. A requester therefore waits at most 33 grants for its
+next credit, counting the two grants decided before its offer reaches the
+arbiter, against the limit of 64. A single retry behind older retries of
+its own requester waits a round for each of them, which is the per-retry
+figure that the tests print with no target.
 
 Timing
 ------
@@ -738,8 +741,8 @@ These paths need care at 450 MHz (2,222 ps): the 96-entry CAM search with
 its insert bypass, the 16-way tag compare with bypass and victim choice (2.7
 to 3.5 ns if done serially in S3, which is why the counts move to S2 and
 the minimum is an all-pairs comparison), the one-cycle accept or retry
-decision, the 96-way schedulers in the tracker, the credit arbiter's oldest
-first search over 32 requesters (two cycles allowed), the 64-bit add and
+decision, the 96-way schedulers in the tracker, the credit arbiter's
+two-level round robin over 32 requesters (two cycles allowed), the 64-bit add and
 compare in the ALU, and the data buffer read path. Each is split across
 stages where synthesis shows it short.
 
@@ -759,32 +762,40 @@ the resizer's design repair and keep the unrepaired figure beside it.
 port budgets. The run stops with an error when Yosys, OpenROAD, a library
 or a line of its summary is missing.
 
-The credit arbiter keeps the admission masks off its age compare. The masks
-depend on the accept decision of the ingress head in the same cycle (its
-checks, its credit lookup and its partition), and the compare over 32
+The credit arbiter keeps the admission masks off its requester search. The
+masks depend on the accept decision of the ingress head in the same cycle
+(its checks, its credit lookup and its partition), and the search over 32
 requesters would otherwise start only after it. The retry queues therefore
 offer their first two retries whose partition is within its quota (minimum,
-maximum and shared pool, but not the free-ID check), the arbiter finds the
-oldest one of the picked class from registered offers, and only the
-winner's partition is checked against the masks of the cycle. When a head
-allocation has just made that partition inadmissible, nothing is granted in
-that cycle and the queue offers by the new masks in the next. Because the
-free-ID check stays out of the queues, a retry is still granted two cycles
-after the retire that frees an ID, as in the latency table.
+maximum and shared pool, but not the free-ID check), the arbiter searches
+registered offers, and only the winner's partition is checked against the
+masks of the cycle. When a head allocation has just made that partition
+inadmissible, nothing is granted in that cycle and the queue offers by the
+new masks in the next. Because the free-ID check stays out of the queues, a
+retry is still granted two cycles after the retire that frees an ID, as in
+the latency table.
 
 The register between the queues and the arbiter sits in the arbiter, so
 that the arbiter's whole cycle starts from its own flops and the queues
-compute their offers in the cycle before. The class pick must not wait for
-the patch of last cycle's grant and a 32-way OR of the patched offers, so
-the arbiter registers, per class, whether any queue offers and whether the
-grant of this cycle takes the only retry offered in that class. A class
-then has an offer in the next cycle unless that flag is set. The granted
-queue is kept decoded in a register, and the class weights and age limit
-are registered too, so a new weight takes effect one cycle later. Apart
-from that cycle, none of this changes which retry is granted. The winner's
-requester, index and partition are read from the one-hot winner by OR, and
-the grant checks the admission mask of every offer in the picked class
-beside the compare rather than after it.
+compute their offers in the cycle before. The arbiter patches the offers of
+the queue it granted in the previous cycle, whose second offer then stands
+in for the first. That keeps back-to-back grants to a lone requester with
+two admissible retries. The class pick must not wait for the patch and a
+32-way OR of the patched offers, so the arbiter registers, per class,
+whether any queue offers and whether the grant of this cycle takes the only
+retry offered in that class. A class then has an offer in the next cycle
+unless that flag is set. The class weights and age limit are registered
+too, so a new weight takes effect one cycle later than a new quota.
+
+The requester search runs for all four classes at once, beside the class
+pick, and the pick then selects one of four winners. In each class every
+partition finds its exposed requester with a round robin search from its
+own pointer over the requesters whose offer is in that partition, and a
+second round robin search from the class pointer picks among the exposed
+requesters. Each search is a masked prefix OR of log depth, and the
+winner's requester and partition are read out of the one-hot result by OR.
+The pointers move only on a grant, so the thermometer masks that start each
+search are decoded from registers.
 
 Admission finds the lowest free ID, the highest free ID and the lowest
 matching credit with a prefix OR of log depth and reads the ID and the

@@ -9,8 +9,10 @@ was shown with a failing case. A second review of the protocol decisions
 found six more (rows S1 to S6). Rows L1 to L5 were found later, by tests and
 by reading the Interface chapter against the RTL. Rows R1 to R8 come from
 the same kind of review of the new request flows, the bandwidth regulator
-and the AXI memory port, held while they were built. The architecture and
-the Interface chapter carry every fix.
+and the AXI memory port, held while they were built. Rows C1 to C6 come
+from a review of the change of the credit arbiter to round robin over
+requesters within a class. The architecture and the Interface chapter carry
+every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -359,3 +361,69 @@ fails is marked "fails", and the README lists it as a known issue.
        AW is accepted.
      - the AXI port unit test, whose memory holds AWREADY until WVALID, and
        the top-level AXI memory model, which does so at random
+   * - C1
+     - One pointer per class, moved by the grants of every partition.
+       Partition 1 has a maximum of 2 and requesters 0 to 3 retry into it,
+       while grants of partition 2 move the pointer. Whenever a partition 1
+       tracker frees, the search reaches requester 0 or 1 first, and
+       requesters 2 and 3 never get a grant (the fault of row 6 again).
+     - starvation
+     - A pointer per class and partition. Each partition exposes the first
+       requester at or after its own pointer whose offer is in it, and the
+       class pointer picks among the exposed requesters. A grant moves the
+       class pointer and the pointers of the partitions that had an offer
+       in that cycle, so a partition without an offer keeps its turn.
+     - ``ingress_capped_rotation`` in the ingress unit test
+   * - C2
+     - Partition 0 is below its minimum and partition 1 waits for a full
+       shared pool. Grants to partition 0 counted against the wait of a
+       partition 1 retry, although they could never have gone to it.
+     - missed target
+     - The checked wait counts only grants sent in cycles in which the
+       retry's partition is admissible for its class. Tests name the
+       partitions they hold back on purpose where the testbench cannot
+       derive admissibility.
+     - the top-level starvation check, not built to this measure yet
+   * - C3
+     - Under round robin over requesters, a retry behind older retries of
+       its own requester waits far more than 64 grants until the grant
+       spent on it (89 to 115 in the saturation set-up, 127 in a worked
+       case), where oldest first gave 43.
+     - missed target, accepted
+     - Accepted. The requirements ask for round robin among requesters
+       within a class, and a PCrdGrant is a credit for a requester, class
+       and partition that the requester spends as it chooses, so the
+       guarantee is given to the requester. When N retries of one class
+       wait at once the last one served waits at least N - 1 grants in any
+       order, so no order bounds the per-retry wait by 64. The tests print
+       it with no target, and this row replaces the fix of row 9.
+     - none, a decision. The per-retry figure is printed by the top-level
+       starvation check and listed in the README's known issues
+   * - C4
+     - A wait ended at any grant of the class to the requester, including
+       one of another partition, and a retry still waiting at the end of a
+       run was never counted.
+     - missed target hidden by the metric
+     - A wait ends only at a grant of the retry's class and partition to
+       its requester. A retry still waiting at the end of a run or before
+       a reset is an open wait, checked with its count so far.
+     - the top-level starvation check, not built to this measure yet
+   * - C5
+     - With one offer per queue, a lone requester with two admissible
+       retries loses a cycle after each grant while its queue offers again,
+       and a freed ID misses the 2-cycle budget to its PCrdGrant.
+     - lost throughput
+     - Each queue keeps two offers, and the arbiter keeps the per-class
+       flag of a grant that takes the only offer.
+     - ``ingress_lone_requester`` in the ingress unit test
+   * - C6
+     - The pointers' reset value and the cycle in which a written class
+       weight or age limit takes effect were not stated, so neither the
+       first grant after reset nor the order around a write could be
+       checked.
+     - unverifiable order
+     - Every pointer resets to 0. A written weight or age limit is first
+       used in the second cycle after its access phase, and the current
+       class hands over once its run of grants reaches its weight, so a
+       lowered weight applies at once.
+     - ``ingress_reset_first_grant`` in the ingress unit test

@@ -1738,11 +1738,8 @@ Retry queues
 ------------
 
 The home keeps one retry queue per requester and class, 8 entries deep, in
-age order. An entry holds the partition of the retried request and the
-class grant count at the time of the retry (its stamp). The class grant
-count counts the PCrdGrants of that class, modulo 2\ :sup:`16`, and the age
-of an entry is the count now minus its stamp. A retry is waiting from its
-RetryAck until a grant is charged to it.
+arrival order. An entry holds only the partition of the retried request. A
+retry is waiting from its RetryAck until a grant is charged to it.
 
 The depth is a rule for the requester. A requester keeps at most 8 retried
 requests of one class waiting at the home. Because it learns that a request
@@ -1768,44 +1765,132 @@ after eight PCrdGrants one of its nine reads is still waiting.
 Credit arbiter
 --------------
 
-The arbiter issues at most one PCrdGrant per cycle.
+The arbiter issues at most one PCrdGrant per cycle. It picks a class, then
+a requester within the class, and grants if the partition that requester
+offers is admissible.
 
-1. A class is picked by weighted round robin. The current class keeps
-   the grant until it has had ``class_weight`` grants in a row (a weight of
-   0 counts as 1) or has no admissible waiting retry. Then the next class
-   up (wrapping from 3 to 0) that has an admissible waiting retry takes
-   over. Each class also has an age counter of the
-   grants given to other classes while it had an admissible waiting retry.
-   A class whose counter has reached ``class_age_limit`` is granted next,
-   the higher class first if several have, and its counter clears when it
-   is granted. A limit of 0 disables aging.
-2. Within the class, each requester offers its oldest waiting retry whose
-   partition can be admitted now. The oldest of these offers wins, so the
-   age order holds across partitions.
-3. Offers of equal age are taken round robin over requesters.
+In every class, each requester offers its oldest waiting retry whose
+partition passes quota rules 2 and 3 of Admission. A partition held at its
+maximum quota, or refused by the shared pool, is skipped, so a capped
+partition's retry never blocks a later retry of another partition from the
+same requester. A partition has an offer in class c when the offer of some
+requester in class c is in that partition.
+
+1. A class is picked by weighted round robin among the classes with an
+   offer. The current class keeps the grant until it has had at least
+   ``class_weight`` grants in a row (a weight of 0 counts as 1) or has no
+   offer. Then the next class up (wrapping from 3 to 0) that has an offer
+   takes over. Each class also has an age counter of the grants given to
+   other classes while it had an offer. A class whose counter has reached
+   ``class_age_limit`` is granted next, the higher class first if several
+   have, and its counter clears when it is granted. A limit of 0 disables
+   aging.
+2. Each class keeps a class pointer and one pointer per partition, each
+   holding a requester number. In the picked class, every partition with
+   an offer exposes one requester, the first at or after the partition's
+   own pointer (wrapping from 31 to 0) whose offer is in that partition.
+   The winner is the first exposed requester at or after the class
+   pointer. Ages are never compared.
+3. The winner is granted if its offered partition is admissible for the
+   class in this cycle by all three rules, after the head request of the
+   same cycle. Otherwise no grant is sent in this cycle.
+4. On a grant of class c to requester G, the class pointer of c and the
+   pointer of every partition that had an offer in class c in this cycle
+   are set to G + 1, wrapping from 31 to 0. The pointers of partitions
+   without an offer keep their value, and grants of other classes move no
+   pointer of class c.
+
+While the same partitions keep their offers, their pointers move with the
+class pointer, and the order is plain round robin over requesters. A
+partition that had no offer keeps its pointer, so it serves its own
+requesters in turn when it is offered again. For example, partition 1 has a
+maximum of 2 and requesters 0 to 3 retry into it, while requesters 8 to 31
+retry into partition 2. Partition 1 has no offer while it sits at its
+maximum, so the grants of partition 2 leave its pointer alone. Each time a
+partition 1 tracker retires, partition 1 exposes the requester after the
+one it served last, and requesters 0, 1, 2 and 3 take its freed IDs in
+turn. In a cycle in which both partitions have offers they share the class
+round robin, and partition 1's pointer follows the grant.
 
 The grant takes a free ID for its partition and class, charged as admission
 would charge a request. The ID stays held until the credited request arrives
 or the credit is returned. The PCrdGrant carries TxnID 0, PCrdType = the
 class, PartID = the retry's partition and QoS = the class in QoS[3:2]. The
 requester spends it on its oldest retried request of that class and
-partition, which is the retry the home charged. Because of that a capped
-partition's retry never blocks a later retry of another partition from the
-same requester.
+partition. That is exactly the retry the home charged and removed from its
+queue, because the home offered the requester's oldest retry whose
+partition was admissible, and no older retry of the same partition can
+exist.
 
 When a freed ID and a new arrival could both take the last free ID in one
 cycle, the arrival takes it and the grant waits (see Admission).
 
+Offers are registered, so the arbiter works one cycle behind the queues.
+The offers used in cycle t are taken from the retry queues as they were in
+cycle t-1, with the quota rules of cycle t-1, and without the retry granted
+in cycle t-1. The offer of a requester in cycle t is therefore its oldest
+retry of the class that was waiting in cycle t-1 and was not granted in
+that cycle, among those whose partition passed rules 2 and 3 in cycle t-1.
+The class pick, the exposure and the pointer update all use these offers.
+A retry answered with RetryAck in cycle t can be granted from cycle t+2. An
+ID freed by a retire in cycle t can carry a grant in cycle t+1 when the
+offered partition already passed rules 2 and 3, and in cycle t+2 when the
+retire brought the partition below its maximum. A winner
+whose partition has stopped being admissible in cycle t costs that cycle
+without a grant, and the queues offer by the new quota masks from the next
+cycle on.
+
+After reset every pointer is 0, the current class is 0 with no grants
+counted, and every age counter is 0. The first grant after reset therefore
+goes to the lowest class with an offer, and within it to the lowest
+numbered requester with an offer. A class weight or age limit written over
+APB is first used by the class pick in the second cycle after the access
+phase of the write, one cycle later than a written quota. Because the
+current class keeps the grant only while its run of grants is below its
+weight, lowering the weight of the current class hands the grant over at
+once.
+
 Starvation
 ----------
 
-The wait of a retried request is the number of PCrdGrants of its class, to
-any requester, sent on TXRSP after its RetryAck and before the grant that
-its requester spends on it. The requirement is a wait of at most 64 grants,
-and the tests print the worst case. A request whose partition is held at
-its maximum quota also waits for its own partition's trackers, so the tests
-print the waits of such partitions apart and apply the 64-grant target to
-the retries of the other partitions.
+A PCrdGrant is a credit for a requester, class and partition, not for one
+transaction, and the requester chooses the retry it spends it on. The
+home's guarantee is therefore to the requester. The wait of a retried
+request of requester R, class c and partition p is the number of PCrdGrants
+of class c, to any requester, sent on TXRSP after its RetryAck and before
+the next PCrdGrant of class c and partition p to R. Only grants sent in
+cycles in which p is admissible for class c count (rules 1 to 3 of
+Admission, and p not held back by memory debt), because grants made while
+p cannot take an ID are no competition for it. The requirement is a wait
+of at most 64 grants.
+
+The tests check 64 on every top-level run that has retries and print the
+worst wait of each class. A retry still waiting when a run ends, or when a
+reset starts, is an open wait, and its count so far is checked under the
+same rule. Where a testbench cannot derive a partition's admissibility, the
+test names the partitions it holds back on purpose (for example at their
+maximum quota), and the waits of their retries are printed apart and not
+checked against 64.
+
+While R's offer in class c is a retry of partition p and p stays
+admissible, every partition with an offer moves with the class pointer
+after the first grant, so every other requester gets at most one grant of
+the class before the pointer reaches R. Two grants (those of the RetryAck's
+cycle and the next) are decided before R's offer reaches the arbiter. The
+wait is therefore at most 31 + 2 = 33 grants.
+
+A requester with older waiting retries of the class in other admissible
+partitions offers those first, one per round of the class pointer, and its
+retry of p waits for them. A retry behind k such older retries can wait
+about k + 1 rounds of up to 33 grants, so the bound of 64 is not given for
+it. The same effect shows in the per-retry figure below.
+
+The tests also print, with no target, the wait until the grant charged to
+that very retry (the grant the requester spends on it). That figure also
+counts the requester's own older retries of the class and cannot be bounded
+by 64. When N retries of one class wait at once, the last one served waits
+at least N - 1 grants of the class whatever the order, and the requester
+rule lets up to 32 x 8 = 256 retries of one class wait.
 
 Partitions
 ==========
