@@ -1,9 +1,9 @@
 // Credit arbiter. The retry queues offer the first two retries of every
 // requester and class whose partition is within its quota, and we register
 // the offers. In the next cycle we patch the queue granted last cycle, pick a
-// class by weighted round robin with aging, find the oldest retry of that
-// class, ties going round robin over requesters, and grant it if its
-// partition is admissible now.
+// class by weighted round robin with aging, and take the class winner of a
+// two-level round robin: each partition exposes one requester from its own
+// pointer, and the class pointer picks among the exposed ones.
 module ahn_credit_arb
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -31,7 +31,8 @@ module ahn_credit_arb
   class_t current_r;
   logic [TURN_W-1:0] turn_r;
   logic [NUM_CLASS-1:0][AGE_W-1:0] age_r;
-  rn_t [NUM_CLASS-1:0] next_rn_r;
+  rn_t [NUM_CLASS-1:0] class_next_r;
+  rn_t [NUM_CLASS-1:0][NUM_PART-1:0] part_next_r;
   retry_cand_t first_r[NUM_CLASS][NUM_RN];
   retry_cand_t second_r[NUM_CLASS][NUM_RN];
   logic [NUM_CLASS-1:0] offered_r;
@@ -51,11 +52,19 @@ module ahn_credit_arb
   logic [NUM_CLASS-1:0] aged;
   class_t pick;
   logic pick_valid;
-  retry_cand_t row[NUM_RN];
-  logic [NUM_RN-1:0] upper;
-  logic [NUM_RN-1:0][NUM_RN-1:0] beats;
+
+  logic [NUM_CLASS-1:0][NUM_PART-1:0][NUM_RN-1:0] part_offer;
+  logic [NUM_CLASS-1:0][NUM_PART-1:0][NUM_RN-1:0] part_exposed;
+  logic [NUM_CLASS-1:0][NUM_PART-1:0] part_offered;
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] exposed;
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] class_winner;
+  logic [NUM_CLASS-1:0][NUM_PART-1:0] class_winner_part;
+  rn_t [NUM_CLASS-1:0] class_winner_rn;
+  retry_idx_t [NUM_CLASS-1:0] class_winner_idx;
+  part_t [NUM_CLASS-1:0] class_winner_part_id;
+  logic [NUM_CLASS-1:0] class_admissible;
+
   logic [NUM_RN-1:0] winner;
-  logic [NUM_RN-1:0] row_admissible;
   rn_t winner_rn;
   retry_idx_t winner_idx;
   part_t winner_part;
@@ -74,6 +83,25 @@ module ahn_credit_arb
     weight = (value == '0) ? TURN_W'(1) : value;
   endfunction
 
+  function automatic logic [NUM_RN-1:0] lowest(input logic [NUM_RN-1:0] bits);
+    logic [NUM_RN-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < NUM_RN; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    lowest = bits & ~below;
+  endfunction
+
+  // First request at or after the pointer, wrapping, as a one-hot vector
+  function automatic logic [NUM_RN-1:0] round_robin(input logic [NUM_RN-1:0] request,
+                                                    input rn_t next);
+    logic [NUM_RN-1:0] upper;
+    for (int r = 0; r < NUM_RN; r++) begin
+      upper[r] = request[r] && (rn_t'(r) >= next);
+    end
+    round_robin = (upper != '0) ? lowest(upper) : lowest(request);
+  endfunction
+
   // Offers of the retry queues
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASS; c++) begin
@@ -87,10 +115,8 @@ module ahn_credit_arb
         end
         first_r[c][r].idx      <= i_first[c][r].idx;
         first_r[c][r].part_id  <= i_first[c][r].part_id;
-        first_r[c][r].age      <= i_first[c][r].age;
         second_r[c][r].idx     <= i_second[c][r].idx;
         second_r[c][r].part_id <= i_second[c][r].part_id;
-        second_r[c][r].age     <= i_second[c][r].age;
       end
     end
   end
@@ -143,10 +169,6 @@ module ahn_credit_arb
   end
 
   // Patch the queue granted last cycle
-  // Admission is checked on the winner only, so that the late admission masks
-  // stay off the age compare. A winner whose partition stopped being
-  // admissible this cycle costs one cycle, after which its queue offers by
-  // the new masks.
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int r = 0; r < NUM_RN; r++) begin
@@ -187,40 +209,53 @@ module ahn_credit_arb
     end
   end
 
-  // Oldest retry of the class, ties from the round robin pointer on
-  always_comb begin
-    for (int r = 0; r < NUM_RN; r++) begin
-      row[r]   = cand[pick][r];
-      upper[r] = rn_t'(r) >= next_rn_r[pick];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NUM_RN; i++) begin
-      for (int j = 0; j < NUM_RN; j++) begin
-        beats[i][j] = (i == j) || !row[j].valid || (row[i].age > row[j].age) ||
-                      ((row[i].age == row[j].age) &&
-                       ((upper[i] == upper[j]) ? (i < j) : upper[i]));
+  // Exposed requester of every partition, from the partition's own pointer
+  // The search runs for all four classes beside the class pick, so that the
+  // pick only selects a finished winner.
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_search
+    for (genvar p = 0; p < NUM_PART; p++) begin : g_part
+      always_comb begin
+        for (int r = 0; r < NUM_RN; r++) begin
+          part_offer[c][p][r] = cand[c][r].valid && (cand[c][r].part_id == part_t'(p));
+        end
+        part_offered[c][p] = |part_offer[c][p];
+        part_exposed[c][p] = round_robin(part_offer[c][p], part_next_r[c][p]);
       end
-      winner[i] = row[i].valid && (&beats[i]);
+    end
+
+    // Class winner among the exposed requesters, from the class pointer
+    // Fields are read from the one-hot winner by OR, so that no 32-step
+    // priority chain follows the search.
+    always_comb begin
+      exposed[c] = '0;
+      for (int p = 0; p < NUM_PART; p++) begin
+        exposed[c] = exposed[c] | part_exposed[c][p];
+      end
+      class_winner[c] = round_robin(exposed[c], class_next_r[c]);
+      class_winner_rn[c] = '0;
+      class_winner_idx[c] = '0;
+      class_winner_part_id[c] = '0;
+      for (int r = 0; r < NUM_RN; r++) begin
+        class_winner_rn[c] = class_winner_rn[c] | (class_winner[c][r] ? rn_t'(r) : '0);
+        class_winner_idx[c] = class_winner_idx[c] | (class_winner[c][r] ? cand[c][r].idx : '0);
+        class_winner_part_id[c] = class_winner_part_id[c] |
+                                  (class_winner[c][r] ? cand[c][r].part_id : '0);
+      end
+      for (int p = 0; p < NUM_PART; p++) begin
+        class_winner_part[c][p] = |(class_winner[c] & part_exposed[c][p]);
+      end
+      class_admissible[c] = |(class_winner_part[c] & i_admissible[c]);
     end
   end
 
-  // Winner fields by OR over the one-hot winner, so that no 32-step
-  // priority chain follows the compare
-  always_comb begin
-    winner_rn   = '0;
-    winner_idx  = '0;
-    winner_part = '0;
-    for (int i = 0; i < NUM_RN; i++) begin
-      row_admissible[i] = i_admissible[pick][row[i].part_id];
-      winner_rn   = winner_rn | (winner[i] ? rn_t'(i) : '0);
-      winner_idx  = winner_idx | (winner[i] ? row[i].idx : '0);
-      winner_part = winner_part | (winner[i] ? row[i].part_id : '0);
-    end
-  end
-
-  assign grant = i_enable && |(winner & row_admissible);
+  // Admission is checked on the winner only, so that the late admission masks
+  // stay off the search. A winner whose partition stopped being admissible
+  // this cycle costs one cycle, after which its queue offers by the new masks.
+  assign winner = class_winner[pick];
+  assign winner_rn = class_winner_rn[pick];
+  assign winner_idx = class_winner_idx[pick];
+  assign winner_part = class_winner_part_id[pick];
+  assign grant = i_enable && pick_valid && class_admissible[pick];
 
   assign o_grant_valid = grant;
   assign o_grant_class = pick;
@@ -236,14 +271,20 @@ module ahn_credit_arb
       current_r    <= '0;
       turn_r       <= '0;
       age_r        <= '0;
-      next_rn_r    <= '0;
+      class_next_r <= '0;
+      part_next_r  <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASS; c++) begin
         last_queue_r[c] <= (grant && (pick == class_t'(c))) ? winner : '0;
       end
       if (grant) begin
-        last_idx_r      <= o_grant_idx;
-        next_rn_r[pick] <= winner_rn + 1'b1;
+        last_idx_r <= winner_idx;
+        class_next_r[pick] <= winner_rn + 1'b1;
+        for (int p = 0; p < NUM_PART; p++) begin
+          if (part_offered[pick][p]) begin
+            part_next_r[pick][p] <= winner_rn + 1'b1;
+          end
+        end
         if (pick == current_r) begin
           if (turn_r != '1) begin
             turn_r <= turn_r + 1'b1;
@@ -264,14 +305,21 @@ module ahn_credit_arb
   end
 
 `ifndef SYNTHESIS
-  a_one_winner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner));
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant |-> pick_valid && row[winner_rn].valid && i_admissible[pick][winner_part]);
+    grant |-> pick_valid && cand[pick][winner_rn].valid && i_admissible[pick][winner_part]);
   for (genvar c = 0; c < NUM_CLASS; c++) begin : g_class_check
+    a_one_winner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(class_winner[c]));
+    a_winner_when_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (class_winner[c] != '0) == (present[c] != '0));
     a_has_matches_offers :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) has[c] == |present[c]);
+    for (genvar p = 0; p < NUM_PART; p++) begin : g_part_check
+      a_one_exposed :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(part_exposed[c][p]));
+    end
   end
 `endif
 

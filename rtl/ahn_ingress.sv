@@ -99,7 +99,6 @@ module ahn_ingress
   retry_cand_t queue_first[NUM_CLASS][NUM_RN];
   retry_cand_t queue_second[NUM_CLASS][NUM_RN];
   logic [WAIT_COUNT_W-1:0] waiting_r[NUM_CLASS][NUM_PART];
-  stamp_t [NUM_CLASS-1:0] grant_count_r;
   logic grant_enable;
   logic grant;
   class_t grant_class;
@@ -302,18 +301,16 @@ module ahn_ingress
   for (genvar c = 0; c < NUM_CLASS; c++) begin : g_class
     for (genvar r = 0; r < NUM_RN; r++) begin : g_rn
       ahn_retry_queue u_queue (
-          .i_clk        (i_clk),
-          .i_rst_n      (i_rst_n),
-          .i_push       (retry_push && (head_class == class_t'(c)) && (head_rn == rn_t'(r))),
-          .i_push_part  (head_part),
-          .i_push_stamp (grant_count_r[c]),
-          .i_remove     (grant && (grant_class == class_t'(c)) && (grant_rn == rn_t'(r))),
-          .i_remove_idx (grant_idx),
-          .i_admissible (quota_ok[c]),
-          .i_grant_count(grant_count_r[c]),
-          .o_count      (queue_count[c][r]),
-          .o_first      (queue_first[c][r]),
-          .o_second     (queue_second[c][r])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_push      (retry_push && (head_class == class_t'(c)) && (head_rn == rn_t'(r))),
+          .i_push_part (head_part),
+          .i_remove    (grant && (grant_class == class_t'(c)) && (grant_rn == rn_t'(r))),
+          .i_remove_idx(grant_idx),
+          .i_admissible(quota_ok[c]),
+          .o_count     (queue_count[c][r]),
+          .o_first     (queue_first[c][r]),
+          .o_second    (queue_second[c][r])
       );
     end
   end
@@ -356,7 +353,7 @@ module ahn_ingress
     grant_rsp.part_id = grant_part;
   end
 
-  // Waiting retries per class and partition, grant counts per class
+  // Waiting retries per class and partition
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CLASS; c++) begin
@@ -364,7 +361,6 @@ module ahn_ingress
           waiting_r[c][p] <= '0;
         end
       end
-      grant_count_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASS; c++) begin
         for (int p = 0; p < NUM_PART; p++) begin
@@ -372,9 +368,6 @@ module ahn_ingress
               WAIT_COUNT_W'(retry_push && (head_class == class_t'(c)) && (head_part == part_t'(p))) -
               WAIT_COUNT_W'(grant && (grant_class == class_t'(c)) && (grant_part == part_t'(p)));
         end
-      end
-      if (grant) begin
-        grant_count_r[grant_class] <= grant_count_r[grant_class] + 1'b1;
       end
     end
   end

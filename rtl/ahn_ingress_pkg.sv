@@ -15,7 +15,6 @@ package ahn_ingress_pkg;
     logic       valid;
     retry_idx_t idx;
     part_t      part_id;
-    stamp_t     age;
   } retry_cand_t;
 
 endpackage

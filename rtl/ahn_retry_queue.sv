@@ -7,22 +7,18 @@ module ahn_retry_queue
     input  logic         i_rst_n,
     input  logic         i_push,
     input  part_t        i_push_part,
-    input  stamp_t       i_push_stamp,
     input  logic         i_remove,
     input  retry_idx_t   i_remove_idx,
     input  part_mask_t   i_admissible,
-    input  stamp_t       i_grant_count,
     output retry_count_t o_count,
     output retry_cand_t  o_first,
     output retry_cand_t  o_second
 );
 
   part_t [RETRY_DEPTH-1:0] part_r;
-  stamp_t [RETRY_DEPTH-1:0] stamp_r;
   retry_count_t count_r;
 
   part_t [RETRY_DEPTH-1:0] part_nxt;
-  stamp_t [RETRY_DEPTH-1:0] stamp_nxt;
   retry_idx_t push_slot;
   logic [RETRY_DEPTH-1:0] eligible;
   logic [RETRY_DEPTH-1:0] eligible_rest;
@@ -31,27 +27,23 @@ module ahn_retry_queue
 
   // Remove closes the gap, push appends behind the survivors
   always_comb begin
-    part_nxt  = part_r;
-    stamp_nxt = stamp_r;
+    part_nxt = part_r;
     if (i_remove) begin
       for (int i = 0; i < RETRY_DEPTH - 1; i++) begin
         if (RETRY_IDX_W'(i) >= i_remove_idx) begin
-          part_nxt[i]  = part_r[i+1];
-          stamp_nxt[i] = stamp_r[i+1];
+          part_nxt[i] = part_r[i+1];
         end
       end
     end
     push_slot = retry_idx_t'(count_r - retry_count_t'(i_remove));
     if (i_push) begin
-      part_nxt[push_slot]  = i_push_part;
-      stamp_nxt[push_slot] = i_push_stamp;
+      part_nxt[push_slot] = i_push_part;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_push || i_remove) begin
-      part_r  <= part_nxt;
-      stamp_r <= stamp_nxt;
+      part_r <= part_nxt;
     end
   end
 
@@ -79,7 +71,6 @@ module ahn_retry_queue
       end
     end
     first.part_id            = part_r[first.idx];
-    first.age                = i_grant_count - stamp_r[first.idx];
 
     eligible_rest            = eligible;
     eligible_rest[first.idx] = 1'b0;
@@ -91,7 +82,6 @@ module ahn_retry_queue
       end
     end
     second.part_id = part_r[second.idx];
-    second.age     = i_grant_count - stamp_r[second.idx];
   end
 
   // The credit arbiter registers the candidates
