@@ -23,9 +23,15 @@ package ingress_model_pkg;
     err_code_e err_code;
   } expect_t;
 
+  // A waiting retry. The wait counts are those of the Starvation section:
+  // `shared` for the wait up to the requester's next grant of the class and
+  // partition, `class_stamp` for the wait until the grant spent on it.
   typedef struct {
     int part;
-    int stamp;
+    int uid;
+    int shared;
+    bit served;
+    int class_stamp;
   } retry_t;
 
   class ingress_model;
@@ -53,17 +59,25 @@ package ingress_model_pkg;
 
     // Retries and credit arbitration
     retry_t queue[NUM_RN][NUM_CLASS][$];
-    int grant_count[NUM_CLASS];
+    int next_uid;
     int current_class;
     int turn;
     int skipped[NUM_CLASS];
-    int next_rn[NUM_CLASS];
-    bit class_order_known;
-    int last_change;
+    int class_next[NUM_CLASS];
+    int part_next[NUM_CLASS][NUM_PART];
+
+    // Retries each queue could offer, in queue order, as seen in the previous
+    // cycle and in this one
+    int offer_list[NUM_CLASS][NUM_RN][$];
+    int offer_list_now[NUM_CLASS][NUM_RN][$];
+    bit offers_known;
     int now;
 
     // Measurements
+    int class_grants[NUM_CLASS];
+    int counted_grants[NUM_CLASS][NUM_PART];
     int worst_wait;
+    int worst_retry_wait;
     int strict_grants;
     int grants;
     int hits[string];
@@ -92,25 +106,29 @@ package ingress_model_pkg;
         end
       end
       for (int c = 0; c < NUM_CLASS; c++) begin
-        grant_count[c] = 0;
+        class_grants[c] = 0;
         skipped[c] = 0;
-        next_rn[c] = 0;
+        class_next[c] = 0;
         weight[c] = 1;
+        for (int p = 0; p < NUM_PART; p++) begin
+          part_next[c][p] = 0;
+          counted_grants[c][p] = 0;
+        end
+        for (int r = 0; r < NUM_RN; r++) begin
+          offer_list[c][r].delete();
+          offer_list_now[c][r].delete();
+        end
       end
+      offers_known = 0;
+      next_uid = 0;
       age_limit = 0;
       current_class = 0;
       turn = 0;
-      class_order_known = 1;
-      last_change = -100;
       worst_wait = 0;
+      worst_retry_wait = 0;
       strict_grants = 0;
       grants = 0;
       hits.delete();
-    endfunction
-
-    // Latest cycle whose change the arbiter may not have seen yet
-    function void touch(int at);
-      if (at > last_change) last_change = at;
     endfunction
 
     function void note(string what);
@@ -137,14 +155,25 @@ package ingress_model_pkg;
         pause_from = cycle + 1;
         pause_until = cycle + 2;
       end
-      touch(cycle + 2);
     endfunction
 
+    // Offers are registered: the arbiter of the next cycle sees the queues
+    // and quota rules 2 and 3 as they are at the start of this cycle.
     function void begin_cycle(int cycle);
+      offers_known = (cycle == now + 1);
       now = cycle;
       if (min_due >= 0 && cycle >= min_due) begin
         for (int p = 0; p < NUM_PART; p++) min_quota[p] = next_min[p];
         min_due = -1;
+      end
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        for (int r = 0; r < NUM_RN; r++) begin
+          offer_list[c][r] = offer_list_now[c][r];
+          offer_list_now[c][r].delete();
+          foreach (queue[r][c][i]) begin
+            if (quota_ok(c, queue[r][c][i].part)) offer_list_now[c][r].push_back(queue[r][c][i].uid);
+          end
+        end
       end
     endfunction
 
@@ -179,10 +208,13 @@ package ingress_model_pkg;
       return shared_in_use() < limit;
     endfunction
 
-    function bit admissible(int c, int p);
-      if (free_count() == 0) return 0;
+    function bit quota_ok(int c, int p);
       if (used[p] >= max_quota[p]) return 0;
       return (used[p] < min_quota[p]) || shared_room(c);
+    endfunction
+
+    function bit admissible(int c, int p);
+      return (free_count() != 0) && quota_ok(c, p);
     endfunction
 
     // Label of the admission case for coverage
@@ -313,7 +345,6 @@ package ingress_model_pkg;
         e.below_min = used[p] < min_quota[p];
         free_id[e.id] = 0;
         used[p]++;
-        touch(now);
         return e;
       end
 
@@ -329,8 +360,9 @@ package ingress_model_pkg;
       e.rsp.pcrd_type = class_t'(c);
       e.rsp.part_id = f.part_id;
       if (queue[rn][c].size() < RETRY_DEPTH) begin
-        queue[rn][c].push_back('{part: p, stamp: grant_count[c]});
-        touch(now);
+        queue[rn][c].push_back('{part: p, uid: next_uid, shared: counted_grants[c][p], served: 0,
+                                 class_stamp: class_grants[c]});
+        next_uid++;
       end else begin
         e.has_err  = 1;
         e.err_code = ERR_RETRY_OVERFLOW;
@@ -374,7 +406,6 @@ package ingress_model_pkg;
     function void release_credit(int id);
       held[id] = 0;
       released.push_back(id);
-      touch(now);
     endfunction
 
     function void end_cycle();
@@ -406,35 +437,61 @@ package ingress_model_pkg;
       for (int p = 0; p < NUM_PART; p++) adm[c][p] = admissible(c, p);
     endfunction
 
-    // Oldest admissible retry of a class, ties by round robin from next_rn
+    function int find_uid(int r, int c, int uid);
+      foreach (queue[r][c][i]) if (queue[r][c][i].uid == uid) return i;
+      return -1;
+    endfunction
+
+    // Offer of a requester: its oldest retry of the previous cycle's list
+    // that is still waiting, which leaves out the retry granted then. Returns
+    // the queue index or -1.
+    function int offer(int c, int r);
+      foreach (offer_list[c][r][k]) begin
+        int index = find_uid(r, c, offer_list[c][r][k]);
+        if (index >= 0) return index;
+      end
+      return -1;
+    endfunction
+
+    // Requester pick within a class: every partition exposes its first
+    // offering requester from its own pointer, the class pointer picks among
+    // the exposed ones
     function int pick_requester(int c, output int part);
-      int best = -1;
-      int best_age = -1;
-      part = -1;
-      for (int k = 0; k < NUM_RN; k++) begin
-        int r = (next_rn[c] + k) % NUM_RN;
-        foreach (queue[r][c][i]) begin
-          if (adm[c][queue[r][c][i].part]) begin
-            int age = grant_count[c] - queue[r][c][i].stamp;
-            if (age > best_age) begin
-              best = r;
-              best_age = age;
-              part = queue[r][c][i].part;
-            end
+      bit exposed[NUM_RN];
+      int offer_part[NUM_RN];
+      for (int r = 0; r < NUM_RN; r++) begin
+        int index = offer(c, r);
+        exposed[r] = 0;
+        offer_part[r] = (index >= 0) ? queue[r][c][index].part : -1;
+      end
+      for (int p = 0; p < NUM_PART; p++) begin
+        for (int k = 0; k < NUM_RN; k++) begin
+          int r = (part_next[c][p] + k) % NUM_RN;
+          if (offer_part[r] == p) begin
+            exposed[r] = 1;
             break;
           end
         end
       end
-      return best;
+      part = -1;
+      for (int k = 0; k < NUM_RN; k++) begin
+        int r = (class_next[c] + k) % NUM_RN;
+        if (exposed[r]) begin
+          part = offer_part[r];
+          return r;
+        end
+      end
+      return -1;
     endfunction
 
     // A PCrdGrant made in the current cycle. Returns an empty string when legal.
     function string grant(int c, int rn, int p);
       bit has[NUM_CLASS];
-      bit settled = (now - last_change) >= 2;
+      bit offered[NUM_PART];
       int index = -1;
+      int expect_part;
+      int expect_rn;
       int id;
-      int w;
 
       if (c < 0 || c >= NUM_CLASS || rn < 0 || rn >= NUM_RN || p < 0 || p >= NUM_PART)
         return $sformatf("grant fields out of range: class %0d rn %0d part %0d", c, rn, p);
@@ -449,34 +506,46 @@ package ingress_model_pkg;
       end
       if (index < 0)
         return $sformatf("grant to rn %0d class %0d partition %0d with no waiting retry", rn, c, p);
+      if (!offers_known) return $sformatf("grant in cycle %0d without the offers of the cycle before", now);
 
+      // Order
       for (int k = 0; k < NUM_CLASS; k++) begin
         int part;
         has[k] = pick_requester(k, part) >= 0;
       end
-      if (settled) begin
-        int expect_part;
-        int expect_rn;
-        strict_grants++;
-        if (class_order_known && pick_class(has) != c)
-          return $sformatf("grant to class %0d, expected class %0d", c, pick_class(has));
-        expect_rn = pick_requester(c, expect_part);
-        if (expect_rn != rn || expect_part != p)
-          return $sformatf(
-              "grant in class %0d to rn %0d partition %0d, expected rn %0d partition %0d",
-              c,
-              rn,
-              p,
-              expect_rn,
-              expect_part
-          );
-      end else if (age_limit != 0) begin
-        class_order_known = 0;
+      for (int q = 0; q < NUM_PART; q++) offered[q] = 0;
+      for (int r = 0; r < NUM_RN; r++) begin
+        int offered_index = offer(c, r);
+        if (offered_index >= 0) offered[queue[r][c][offered_index].part] = 1;
       end
+      strict_grants++;
+      if (pick_class(has) != c)
+        return $sformatf("grant to class %0d, expected class %0d", c, pick_class(has));
+      expect_rn = pick_requester(c, expect_part);
+      if (expect_rn != rn || expect_part != p)
+        return $sformatf(
+            "grant in class %0d to rn %0d partition %0d, expected rn %0d partition %0d",
+            c,
+            rn,
+            p,
+            expect_rn,
+            expect_part
+        );
 
-      // Spend the requester's oldest retry of that class and partition
-      worst_wait = (grant_count[c] - queue[rn][c][index].stamp > worst_wait) ?
-                   grant_count[c] - queue[rn][c][index].stamp : worst_wait;
+      // Waits: every retry of the requester, class and partition is served,
+      // and the oldest one is spent
+      for (int q = 0; q < NUM_PART; q++) begin
+        if (adm[c][q]) counted_grants[c][q]++;
+      end
+      foreach (queue[rn][c][i]) begin
+        if (queue[rn][c][i].part == p && !queue[rn][c][i].served) begin
+          int waited = counted_grants[c][p] - 1 - queue[rn][c][i].shared;
+          if (waited > worst_wait) worst_wait = waited;
+          queue[rn][c][i].served = 1;
+        end
+      end
+      if (class_grants[c] - queue[rn][c][index].class_stamp > worst_retry_wait)
+        worst_retry_wait = class_grants[c] - queue[rn][c][index].class_stamp;
       queue[rn][c].delete(index);
 
       id = highest_free();
@@ -488,7 +557,7 @@ package ingress_model_pkg;
       held_below_min[id] = used[p] < min_quota[p];
       used[p]++;
 
-      w = (weight[current_class] == 0) ? 1 : weight[current_class];
+      // Class turn, aging and pointers
       if (c == current_class) turn = (turn < 15) ? turn + 1 : 15;
       else begin
         current_class = c;
@@ -498,10 +567,12 @@ package ingress_model_pkg;
         if (k == c || !has[k]) skipped[k] = 0;
         else if (skipped[k] < 255) skipped[k]++;
       end
-      next_rn[c] = (rn + 1) % NUM_RN;
-      grant_count[c] = (grant_count[c] + 1) % (1 << GRANT_STAMP_W);
+      class_next[c] = (rn + 1) % NUM_RN;
+      for (int q = 0; q < NUM_PART; q++) begin
+        if (offered[q]) part_next[c][q] = (rn + 1) % NUM_RN;
+      end
+      class_grants[c]++;
       grants++;
-      touch(now);
       return "";
     endfunction
 
@@ -510,26 +581,31 @@ package ingress_model_pkg;
         return $sformatf("retire of ID %0d which is not in use", id);
       free_id[id] = 1;
       used[p]--;
-      touch(now);
       return "";
     endfunction
 
     function void dump(int c);
-      $display("model at %0d: last change %0d, shared %0d pool %0d free %0d pause %0d..%0d", now,
-               last_change, shared_in_use(), pool(), free_count(), pause_from, pause_until);
+      $display("model at %0d: shared %0d pool %0d free %0d pause %0d..%0d, class pointer %0d", now,
+               shared_in_use(), pool(), free_count(), pause_from, pause_until, class_next[c]);
       for (int p = 0; p < NUM_PART; p++)
       $display(
-          "  part %0d used %0d min %0d max %0d adm %0d",
+          "  part %0d used %0d min %0d max %0d adm %0d pointer %0d",
           p,
           used[p],
           min_quota[p],
           max_quota[p],
-          adm[c][p]
+          adm[c][p],
+          part_next[c][p]
       );
       for (int r = 0; r < NUM_RN; r++)
       foreach (queue[r][c][i])
       $display(
-          "  rn %0d entry %0d part %0d stamp %0d", r, i, queue[r][c][i].part, queue[r][c][i].stamp
+          "  rn %0d entry %0d part %0d uid %0d offered %0d",
+          r,
+          i,
+          queue[r][c][i].part,
+          queue[r][c][i].uid,
+          offer(c, r) == i
       );
     endfunction
 

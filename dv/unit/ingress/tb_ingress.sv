@@ -202,6 +202,9 @@ module tb_ingress;
   int rsp_opcodes[int];
   int grant_log_rn[$];
   int grant_log_part[$];
+  int grant_log_class[$];
+  int grant_cycles[$];
+  int retire_cycles[$];
   int class_grants[NUM_CLASS];
   int credits_seen;
   int last_retire_seen;
@@ -559,9 +562,10 @@ module tb_ingress;
           fail(message);
         end
         if (enforce_wait_limit && model.worst_wait > WAIT_LIMIT)
-          fail($sformatf("retried request waited %0d grants in its class", model.worst_wait));
+          fail($sformatf("requester waited %0d grants of its class for a credit", model.worst_wait));
         grant_log_rn.push_back(rn);
         grant_log_part.push_back(int'(a.part_id));
+        grant_log_class.push_back(e.grant_class);
         class_grants[e.grant_class]++;
       end
     end
@@ -583,6 +587,7 @@ module tb_ingress;
         check_head(pending[0]);
         if (pending[0].stat.grant) begin
           grants_seen++;
+          grant_cycles.push_back(pending[0].cycle);
           if (pending[0].cycle - last_retire_seen == 2) grants_two_after_retire++;
         end
         if (pending[0].stat.grant)
@@ -592,7 +597,10 @@ module tb_ingress;
       end
       match_rsp();
       if (expect_rsp.size() > 0 && expect_rsp[$].grant) break;
-      if (pending[0].retire) last_retire_seen = pending[0].cycle;
+      if (pending[0].retire) begin
+        last_retire_seen = pending[0].cycle;
+        retire_cycles.push_back(pending[0].cycle);
+      end
       if (pending[0].retire) begin
         string message = model.retire(
             int'(pending[0].retire_info.id), int'(pending[0].retire_info.part_id)
@@ -776,6 +784,9 @@ module tb_ingress;
     rsp_opcodes.delete();
     grant_log_rn.delete();
     grant_log_part.delete();
+    grant_log_class.delete();
+    grant_cycles.delete();
+    retire_cycles.delete();
     for (int c = 0; c < NUM_CLASS; c++) class_grants[c] = 0;
     credits_seen = 0;
     last_retire_seen = -100;
@@ -857,8 +868,9 @@ module tb_ingress;
 
   task automatic end_test(string detail);
     running = 0;
-    $display("%s: passed (%0d grants, %0d checked in order, worst wait %0d)%s", test_name,
-             model.grants, model.strict_grants, model.worst_wait, detail);
+    $display("%s: passed (%0d grants, %0d checked in order, worst wait %0d, worst per-retry wait %0d)%s",
+             test_name, model.grants, model.strict_grants, model.worst_wait, model.worst_retry_wait,
+             detail);
     passed++;
   endtask
 
@@ -890,6 +902,9 @@ module tb_ingress;
         "ingress_credit_order",
         "ingress_class_aging",
         "ingress_capped_partition",
+        "ingress_capped_rotation",
+        "ingress_lone_requester",
+        "ingress_reset_first_grant",
         "ingress_mixed_partition_retry",
         "ingress_starvation_partitions",
         "ingress_pcrd_return",

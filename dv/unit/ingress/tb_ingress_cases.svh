@@ -192,7 +192,7 @@ task automatic test_quota_rewrite();
   end_test("");
 endtask
 
-// Oldest retry first within and across partitions
+// Grant order within and across partitions
 task automatic test_credit_order();
   int mins [NUM_PART];
   int maxes[NUM_PART];
@@ -253,7 +253,6 @@ task automatic test_class_aging();
     retire_gate = 1;
     retire_gap  = 12;
     drain();
-    if (!model.class_order_known) fail("class order could not be checked");
   end
   if (model.strict_grants < 250)
     fail($sformatf("only %0d grants checked in order", model.strict_grants));
@@ -300,6 +299,185 @@ task automatic test_capped_partition();
   if (high * 100 > low * 115)
     fail($sformatf("capped partition completions range from %0d to %0d", low, high));
   end_test($sformatf(", capped partition completions %0d to %0d", low, high));
+endtask
+
+// A capped partition's freed IDs rotate over its requesters while another
+// partition's grants move the class pointer
+task automatic test_capped_rotation();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int count[4];
+  int capped_grants;
+  int low;
+  int high;
+  start_test("ingress_capped_rotation");
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[1] = 2;
+  maxes[2] = 20;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn]  = 0;
+    rn_part[rn]   = (rn < 4) ? 1 : 2;
+    rn_limit[rn]  = 4;
+    rn_active[rn] = (rn < 4) || (rn >= 8);
+  end
+  retire_mode   = RETIRE_GATED;
+  retire_gate   = 1;
+  retire_gap    = 12;
+  issue_budget  = 1200;
+  issue_percent = 50;
+  while (issued < issue_budget) @(negedge clk);
+
+  // Each retire frees one partition's ID alone, so partition 1 has an offer
+  // only while partition 2 has none
+  capped_grants = 0;
+  for (int k = 0; k < 4; k++) count[k] = 0;
+  foreach (grant_log_part[i]) begin
+    if (grant_log_part[i] == 1) begin
+      if (grant_log_rn[i] > 3) fail("partition 1 grant to a requester outside 0 to 3");
+      capped_grants++;
+      if (capped_grants > 4) count[grant_log_rn[i]]++;
+    end
+  end
+  low  = count[0];
+  high = count[0];
+  for (int k = 1; k < 4; k++) begin
+    if (count[k] < low) low = count[k];
+    if (count[k] > high) high = count[k];
+  end
+  if (capped_grants < 40) fail($sformatf("only %0d grants in partition 1", capped_grants));
+  if (high - low > 1)
+    fail($sformatf("partition 1 grants by requester %0d %0d %0d %0d, not in turn", count[0],
+                   count[1], count[2], count[3]));
+  drain();
+  end_test($sformatf(
+           ", partition 1 grants by requester %0d %0d %0d %0d", count[0], count[1], count[2], count[3]
+           ));
+endtask
+
+// A lone requester with two admissible retries gets back-to-back grants
+task automatic test_lone_requester();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int first_grant;
+  start_test("ingress_lone_requester");
+  quiet_requesters();
+  retire_mode = RETIRE_GATED;
+  retire_gate = 0;
+  wait_cycles(20);
+  for (int k = 0; k < NUM_REQ_ID; k++) begin
+    issue_new(k % NUM_RN, 0, (k < MIN_QUOTA_SUM_MAX) ? 0 : TOP_CLASS);
+  end
+  wait_answered();
+  if (model.free_count() != 0) fail("IDs left free after the fill");
+
+  // A minimum raised after the fill makes partition 4 pass its quota with
+  // no ID free
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = (p == 4) ? 2 : 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  next_cycle();
+  set_quotas(mins, maxes);
+  wait_cycles(8);
+  issue_new(5, 4, 1);
+  issue_new(5, 4, 1);
+  wait_answered();
+  if (retried[5][1][4].size() != 2) fail("expected two retries from requester 5");
+  wait_cycles(10);
+
+  // Two retires in consecutive cycles
+  first_grant = grant_cycles.size();
+  retire_cycles.delete();
+  next_cycle();
+  retire_part_request = 0;
+  next_cycle();
+  retire_part_request = 0;
+  wait_answered();
+  wait_cycles(10);
+  if (grant_cycles.size() != first_grant + 2 || retire_cycles.size() != 2)
+    fail($sformatf("%0d grants after %0d retires", grant_cycles.size() - first_grant,
+                   retire_cycles.size()));
+  if (grant_cycles[first_grant+1] != grant_cycles[first_grant] + 1)
+    fail($sformatf("grants in cycles %0d and %0d, not back to back", grant_cycles[first_grant],
+                   grant_cycles[first_grant+1]));
+  // Partition 4 already passes its quota, so the freed ID is granted in the
+  // cycle after the retire
+  if (grant_cycles[first_grant] - retire_cycles[0] != 1)
+    fail($sformatf("first grant %0d cycles after its retire", grant_cycles[first_grant] -
+                                                              retire_cycles[0]));
+  if (grant_log_rn[$] != 5 || grant_log_rn[$-1] != 5) fail("grants not to requester 5");
+  retire_gate = 1;
+  retire_gap  = 2;
+  drain();
+  end_test("");
+endtask
+
+// Grant order from the pointers' reset value, after a reset in mid-traffic
+task automatic test_reset_first_grant();
+  int want_class[4] = '{1, 2, 1, 1};
+  int want_rn[4] = '{9, 3, 13, 20};
+  int want_part[4] = '{7, 5, 6, 6};
+  int mins[NUM_PART];
+  int maxes[NUM_PART];
+  start_test("ingress_reset_first_grant");
+  for (int rn = 0; rn < NUM_RN; rn++) rn_limit[rn] = 8;
+  issue_budget  = 3000;
+  issue_percent = 60;
+  latency_min   = 40;
+  latency_max   = 200;
+  while (issued < 2000) @(negedge clk);
+  if (model.grants < 20) fail($sformatf("only %0d grants before the reset", model.grants));
+  $display("ingress_reset_first_grant: reset after %0d grants", model.grants);
+
+  start_test("ingress_reset_first_grant");
+  quiet_requesters();
+  retire_mode = RETIRE_GATED;
+  retire_gate = 0;
+  wait_cycles(20);
+  for (int k = 0; k < NUM_REQ_ID; k++) begin
+    issue_new(k % NUM_RN, 0, (k < MIN_QUOTA_SUM_MAX) ? 0 : TOP_CLASS);
+  end
+  wait_answered();
+  if (model.free_count() != 0) fail("IDs left free after the fill");
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = (p >= 5 && p <= 7) ? 2 : 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  next_cycle();
+  set_quotas(mins, maxes);
+  wait_cycles(8);
+  issue_new(20, 6, 1);
+  issue_new(3, 5, 2);
+  issue_new(13, 6, 1);
+  issue_new(9, 7, 1);
+  wait_answered();
+  for (int k = 0; k < 4; k++) begin
+    retire_part_request = 0;
+    wait_answered();
+    wait_cycles(6);
+    if (grant_log_rn.size() != k + 1) fail($sformatf("%0d grants after %0d retires",
+                                                     grant_log_rn.size(), k + 1));
+    if (grant_log_class[k] != want_class[k] || grant_log_rn[k] != want_rn[k] ||
+        grant_log_part[k] != want_part[k])
+      fail($sformatf(
+           "grant %0d to class %0d requester %0d partition %0d, expected class %0d requester %0d partition %0d",
+           k,
+           grant_log_class[k],
+           grant_log_rn[k],
+           grant_log_part[k],
+           want_class[k],
+           want_rn[k],
+           want_part[k]
+           ));
+  end
+  retire_gate = 1;
+  retire_gap  = 2;
+  drain();
+  end_test("");
 endtask
 
 // Retries of one requester in two partitions
@@ -364,8 +542,9 @@ task automatic test_starvation_partitions();
   latency_max   = 120;
   drain();
   if (model.grants < 1000) fail($sformatf("only %0d grants", model.grants));
-  $display("ingress_starvation_partitions: worst wait %0d grants in class (limit %0d)",
-           model.worst_wait, WAIT_LIMIT);
+  $display(
+      "ingress_starvation_partitions: worst wait %0d grants in class (limit %0d), worst per-retry wait %0d (no limit)",
+      model.worst_wait, WAIT_LIMIT, model.worst_retry_wait);
   end_test("");
 endtask
 
@@ -570,6 +749,9 @@ task automatic run_case(string name);
     "ingress_credit_order": test_credit_order();
     "ingress_class_aging": test_class_aging();
     "ingress_capped_partition": test_capped_partition();
+    "ingress_capped_rotation": test_capped_rotation();
+    "ingress_lone_requester": test_lone_requester();
+    "ingress_reset_first_grant": test_reset_first_grant();
     "ingress_mixed_partition_retry": test_mixed_partition_retry();
     "ingress_starvation_partitions": test_starvation_partitions();
     "ingress_pcrd_return": test_pcrd_return();
