@@ -1879,6 +1879,14 @@ the class before the pointer reaches R. Two grants (those of the RetryAck's
 cycle and the next) are decided before R's offer reaches the arbiter. The
 wait is therefore at most 31 + 2 = 33 grants.
 
+The bound needs the partition to stay admissible. A partition whose
+admissibility comes and goes, such as one held at its maximum quota, loses
+R's turn whenever the class pointer passes R while the partition has no
+offer, and its freed room can be taken first by a retry of another class or
+by a new arrival. Its retries can then wait more than 64 counted grants, so
+the bound of 64 is not given for them, and a test that holds a partition at
+its maximum quota names it as one held back on purpose.
+
 A requester with older waiting retries of the class in other admissible
 partitions offers those first, one per round of the class pointer, and its
 retry of p waits for them. A retry behind k such older retries can wait
