@@ -372,7 +372,8 @@ fails is marked "fails", and the README lists it as a known issue.
        requester at or after its own pointer whose offer is in it, and the
        class pointer picks among the exposed requesters. A grant moves the
        class pointer and the pointers of the partitions that had an offer
-       in that cycle, so a partition without an offer keeps its turn.
+       in that cycle, so a partition without an offer keeps its turn. This
+       replaces the fix of row 6.
      - ``ingress_capped_rotation`` in the ingress unit test
    * - C2
      - Partition 0 is below its minimum and partition 1 waits for a full
@@ -396,7 +397,8 @@ fails is marked "fails", and the README lists it as a known issue.
        guarantee is given to the requester. When N retries of one class
        wait at once the last one served waits at least N - 1 grants in any
        order, so no order bounds the per-retry wait by 64. The tests print
-       it with no target, and this row replaces the fix of row 9.
+       it with no target, and this row replaces the fixes of rows 9 and
+       S4.
      - none, a decision. The per-retry figure is printed by the top-level
        starvation check and listed in the README's known issues
    * - C4
