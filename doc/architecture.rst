@@ -802,10 +802,14 @@ matching credit with a prefix OR of log depth and reads the ID and the
 below-minimum flag out of the one-hot result by OR. Written as loops over
 the IDs, these were 88-step priority chains.
 
-As a unit, the arbiter now meets the period with a small margin. Its worst
-path runs from the round robin state through the class pick, the 32-way
-select of the picked class and the all-pairs compare to the grant at the
-output. Admission still fails as a unit. Its worst path is the credit lookup from the head's node, class and partition
+As a unit (``make synth UNITS=ahn_credit_arb``), the arbiter with round
+robin over requesters fails the period by 101 ps, with 51,302 cells and
+2,589 flops. Its worst path runs from the register of the index granted
+last cycle through the patch, the partition search, the class search and
+the admission check to the grant at the output, which carries the output
+port budget. Comparing the granted index with the queue's offers in the
+cycle of the grant, and registering the result, would take the patch off
+that path. Admission still fails as a unit. Its worst path is the credit lookup from the head's node, class and partition
 to the credit's ID. It runs from input to output, so it carries both port
 budgets, and synthesis feeds each of these inputs to the 88 compares
 through a chain of five buffers. The figures are in the README.
