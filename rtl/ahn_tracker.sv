@@ -1,8 +1,9 @@
 // Transaction tracker. Each request ID owns an entry that is created at
 // admission, starts its flow when its lookup result arrives, and retires once
 // nothing more is owed on the ID. The rules that turn results into work are
-// computed once here for the lookup and the snoop summary, and per entry for
-// later steps. Schedulers then pick one entry per output per cycle.
+// computed once here for the lookup and the snoop summary, and by one shared
+// decision unit per group of entries for later steps. Schedulers then pick one
+// entry per output per cycle.
 module ahn_tracker
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
@@ -89,13 +90,16 @@ module ahn_tracker
 
   localparam int unsigned ENTRIES = TRK_ENTRIES;
   localparam int unsigned CLIENT_W = $clog2(DB_CLIENTS);
+  localparam int unsigned GROUPS = (ENTRIES + TRK_GROUP - 1) / TRK_GROUP;
 
   // Per-entry state
   logic [ENTRIES-1:0] entry_active;
   logic [ENTRIES-1:0] entry_idle;
   logic [ENTRIES-1:0] entry_ack_last;
   trk_req_t entry_req[ENTRIES];
+  trk_flags_t entry_flags[ENTRIES];
   trk_view_t entry_view[ENTRIES];
+  trk_result_t entry_result[ENTRIES];
   trk_action_t entry_action[ENTRIES];
   trk_todo_t entry_todo[ENTRIES];
   trk_owed_t entry_owed[ENTRIES];
@@ -112,6 +116,11 @@ module ahn_tracker
   logic [ENTRIES-1:0] sent_hit;
   trk_todo_t taken[ENTRIES];
 
+  // Next steps
+  logic [ENTRIES-1:0] decide_request;
+  logic [ENTRIES-1:0] decide_hit;
+  trk_step_t decide_step[GROUPS];
+
   // Atomics
   logic [ENTRIES-1:0] entry_atomic;
   logic [ENTRIES-1:0] alu_request;
@@ -122,6 +131,7 @@ module ahn_tracker
 
   // Central rules
   trk_req_t alloc_req;
+  trk_flags_t alloc_flags;
   trk_req_t lookup_req;
   trk_view_t lookup_result_view;
   trk_view_t start_view;
@@ -141,6 +151,8 @@ module ahn_tracker
   logic [ENTRIES-1:0] ack_ready;
   logic rsp_unexpected;
   logic dat_is_write;
+  logic dat_copyback;
+  logic dat_non_copyback;
   logic dat_sink;
   logic [ENTRIES-1:0] dat_onehot;
   logic [ENTRIES-1:0] beat_ready;
@@ -223,6 +235,8 @@ module ahn_tracker
     alloc_req.stash_nid = i_alloc.stash_nid;
     alloc_req.snoop_me = i_alloc.snoop_me && (req_kind(i_alloc.opcode) == KIND_ATOMIC);
   end
+
+  assign alloc_flags = trk_flags(alloc_req);
 
   // Lookup results
   assign start_hit = id_onehot(
@@ -311,7 +325,8 @@ module ahn_tracker
   always_comb begin
     for (int n = 0; n < ENTRIES; n++) begin
       ack_ready[n] = entry_active[n] && entry_owed[n].ack && !entry_owed[n].lookup &&
-          (ack_source(entry_req[n]) == i_rxrsp.src_id);
+          ((entry_flags[n].stash_ack ? entry_req[n].stash_nid : entry_req[n].src_id) ==
+           i_rxrsp.src_id);
     end
   end
 
@@ -330,11 +345,13 @@ module ahn_tracker
   assign beat_dirty = i_rxdat.resp[2];
   assign beat_full = (i_rxdat.be == '1);
   assign beat_err = (i_rxdat.resp_err == RESPERR_DERR) || (i_rxdat.resp_err == RESPERR_NDERR);
+  assign dat_copyback = (i_rxdat.opcode == DAT_COPY_BACK_WR_DATA);
+  assign dat_non_copyback = (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA);
 
   always_comb begin
     for (int n = 0; n < ENTRIES; n++) begin
       beat_ready[n] = entry_owed[n].wdata && !entry_beats[n][beat_index] &&
-          (wdata_opcode(entry_req[n].opcode) == i_rxdat.opcode) &&
+          (entry_flags[n].copyback ? dat_copyback : dat_non_copyback) &&
           (entry_req[n].src_id == i_rxdat.src_id);
     end
   end
@@ -358,9 +375,12 @@ module ahn_tracker
         .i_rst_n       (i_rst_n),
         .i_alloc       (alloc_hit[n]),
         .i_alloc_req   (alloc_req),
+        .i_alloc_flags (alloc_flags),
         .i_start       (start_hit[n]),
         .i_start_view  (start_view),
         .i_start_step  (start_step),
+        .i_decide      (decide_hit[n]),
+        .i_decide_step (decide_step[n/TRK_GROUP]),
         .i_snooped     (snooped_hit[n]),
         .i_snooped_info(snooped_info),
         .i_mem_done    (mem_done_hit[n]),
@@ -379,8 +399,11 @@ module ahn_tracker
         .i_retire      (retire_grant[n]),
         .o_active      (entry_active[n]),
         .o_req         (entry_req[n]),
+        .o_flags       (entry_flags[n]),
         .o_view        (entry_view[n]),
+        .o_result      (entry_result[n]),
         .o_action      (entry_action[n]),
+        .o_decide_request(decide_request[n]),
         .o_todo        (entry_todo[n]),
         .o_owed        (entry_owed[n]),
         .o_beats       (entry_beats[n]),
@@ -393,9 +416,41 @@ module ahn_tracker
     assign snp_request[n] = entry_todo[n].snp;
     assign mem_request[n] = entry_todo[n].mem;
     assign upd_request[n] = entry_todo[n].upd;
-    assign entry_atomic[n] = (req_kind(entry_req[n].opcode) == KIND_ATOMIC);
+    assign entry_atomic[n] = entry_flags[n].atomic;
     assign alu_request[n] = entry_todo[n].alu;
     assign alu_line_bad[n] = entry_action[n].alu_bad;
+  end
+
+  // Decision units, one per scheduler group
+  for (genvar g = 0; g < GROUPS; g++) begin : g_decide
+    localparam int unsigned FIRST = g * TRK_GROUP;
+    localparam int unsigned SIZE = ((ENTRIES - FIRST) < TRK_GROUP) ? (ENTRIES - FIRST) : TRK_GROUP;
+
+    trk_req_t [SIZE-1:0] group_req;
+    trk_view_t [SIZE-1:0] group_view;
+    trk_result_t [SIZE-1:0] group_result;
+    trk_action_t [SIZE-1:0] group_action;
+
+    for (genvar i = 0; i < SIZE; i++) begin : g_member
+      assign group_req[i] = entry_req[FIRST+i];
+      assign group_view[i] = entry_view[FIRST+i];
+      assign group_result[i] = entry_result[FIRST+i];
+      assign group_action[i] = entry_action[FIRST+i];
+    end
+
+    ahn_trk_decide #(
+        .SIZE(SIZE)
+    ) u_decide (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_request(decide_request[FIRST+:SIZE]),
+        .i_req    (group_req),
+        .i_view   (group_view),
+        .i_result (group_result),
+        .i_action (group_action),
+        .o_decide (decide_hit[FIRST+:SIZE]),
+        .o_step   (decide_step[g])
+    );
   end
 
   ahn_trk_atomic #(

@@ -1,8 +1,9 @@
 // One tracker entry. It keeps its request, the filter view of the line, the
 // results that came back, and two bit sets, one for work still to issue and
-// one for messages still owed. The lookup result loads the first step. We take
-// each later step here from the results once no snoop, memory access or write
-// data is outstanding, and the entry is idle when both sets are empty.
+// one for messages still owed. The lookup result loads the first step. Once
+// no snoop, memory access or write data is outstanding, we ask the decision
+// unit of our group for the next step, and the entry is idle when both sets
+// are empty.
 module ahn_trk_entry
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
@@ -10,12 +11,16 @@ module ahn_trk_entry
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic     i_alloc,
-    input trk_req_t i_alloc_req,
+    input logic       i_alloc,
+    input trk_req_t   i_alloc_req,
+    input trk_flags_t i_alloc_flags,
 
     input logic      i_start,
     input trk_view_t i_start_view,
     input trk_step_t i_start_step,
+
+    input logic      i_decide,
+    input trk_step_t i_decide_step,
 
     input logic         i_snooped,
     input trk_snooped_t i_snooped_info,
@@ -39,8 +44,11 @@ module ahn_trk_entry
 
     output logic                    o_active,
     output trk_req_t                o_req,
+    output trk_flags_t              o_flags,
     output trk_view_t               o_view,
+    output trk_result_t             o_result,
     output trk_action_t             o_action,
+    output logic                    o_decide_request,
     output trk_todo_t               o_todo,
     output trk_owed_t               o_owed,
     output logic        [BEATS-1:0] o_beats,
@@ -64,15 +72,15 @@ module ahn_trk_entry
   trk_result_t result_r;
   trk_result_t result_nxt;
   trk_req_t req_r;
+  trk_flags_t flags_r;
   trk_view_t view_r;
   trk_view_t view_nxt;
   trk_action_t action_r;
   trk_action_t action_nxt;
 
-  logic decide_now;
+  logic decide_ready;
   logic line_early;
   logic step_valid;
-  trk_step_t next_step;
   trk_step_t step;
   logic wdata_complete;
   trk_todo_t todo_set;
@@ -80,14 +88,13 @@ module ahn_trk_entry
   trk_owed_t owed_clear;
 
   // Next step from the results. An atomic fetches its line while its operand
-  // is still on the way.
-  assign line_early = owed_r.wdata && (req_kind(req_r.opcode) == KIND_ATOMIC);
-  assign decide_now = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem &&
+  // is still on the way. The decision unit answers a cycle after it picks us,
+  // and results that arrive meanwhile ask again.
+  assign line_early = owed_r.wdata && flags_r.atomic;
+  assign decide_ready = decide_r && !owed_r.lookup && !owed_r.snp && !owed_r.mem &&
       (!owed_r.wdata || line_early) && !owed_r.alu;
-  assign next_step = (req_kind(req_r.opcode) == KIND_STASH) ?
-      flow_next_stash(req_r, view_r, result_r, action_r) : flow_next(req_r, view_r, result_r, action_r);
-  assign step_valid = i_start || decide_now;
-  assign step = i_start ? i_start_step : next_step;
+  assign step_valid = i_start || i_decide;
+  assign step = i_start ? i_start_step : i_decide_step;
 
   // Write data beats
   assign beats_nxt = beats_r | (i_beat ? (BEATS'(1) << i_beat_index) : '0);
@@ -114,8 +121,8 @@ module ahn_trk_entry
 
     todo_nxt = (todo_r & ~i_taken) | todo_set;
     owed_nxt = (owed_r & ~owed_clear) | owed_set;
-    decide_nxt = (decide_r && !decide_now) || i_snooped || i_mem_done || wdata_complete ||
-        (i_ack && comp_after_ack(req_r)) || i_alu_done;
+    decide_nxt = (decide_r && !i_decide) || i_snooped || i_mem_done || wdata_complete ||
+        (i_ack && flags_r.comp_after_ack) || i_alu_done;
     active_nxt = active_r && !i_retire;
   end
 
@@ -223,7 +230,8 @@ module ahn_trk_entry
   // Request and message contents
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      req_r <= i_alloc_req;
+      req_r   <= i_alloc_req;
+      flags_r <= i_alloc_flags;
     end
     view_r   <= view_nxt;
     action_r <= action_nxt;
@@ -231,14 +239,17 @@ module ahn_trk_entry
 
   assign o_active = active_r;
   assign o_req = req_r;
+  assign o_flags = flags_r;
   assign o_view = view_r;
+  assign o_result = result_r;
   assign o_action = action_r;
+  assign o_decide_request = decide_ready;
   assign o_todo = todo_r;
   assign o_owed = owed_r;
   assign o_beats = beats_r;
   assign o_idle = active_r && !decide_r && (todo_r == '0) && (owed_r == '0);
   assign o_ack_last = active_r && !decide_r && (todo_r == '0) && (owed_r == OWED_ACK) &&
-      !comp_after_ack(req_r);
+      !flags_r.comp_after_ack;
 
 `ifndef SYNTHESIS
   a_alloc_idle :
@@ -264,6 +275,8 @@ module ahn_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alu_done |-> owed_r.alu);
   a_taken_todo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_taken & ~todo_r) == '0);
+  a_decide_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decide |-> decide_ready);
   a_set_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (todo_set & todo_r & ~i_taken) == '0);
 `endif

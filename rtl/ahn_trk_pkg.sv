@@ -97,6 +97,14 @@ package ahn_trk_pkg;
     trk_action_t action;
   } trk_step_t;
 
+  // Request bits decoded once at allocation
+  typedef struct packed {
+    logic atomic;
+    logic copyback;
+    logic stash_ack;
+    logic comp_after_ack;
+  } trk_flags_t;
+
   // What a snoop done message leaves in the entry
   typedef struct packed {
     logic      update;
@@ -631,6 +639,14 @@ package ahn_trk_pkg;
   // CompAck is a decision point and never the last thing owed.
   function automatic logic comp_after_ack(input trk_req_t req);
     comp_after_ack = (req.opcode == REQ_WRITE_UNIQUE_FULL_STASH);
+  endfunction
+
+  // Opcode classes an entry keeps from allocation
+  function automatic trk_flags_t trk_flags(input trk_req_t req);
+    trk_flags.atomic = (req_kind(req.opcode) == KIND_ATOMIC);
+    trk_flags.copyback = (wdata_opcode(req.opcode) == DAT_COPY_BACK_WR_DATA);
+    trk_flags.stash_ack = (req_kind(req.opcode) == KIND_STASH) && req.stash_valid;
+    trk_flags.comp_after_ack = comp_after_ack(req);
   endfunction
 
   function automatic trk_step_t flow_start_stash(input trk_req_t req, input trk_view_t view,

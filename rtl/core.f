@@ -2,5 +2,6 @@ ahn_trk_pkg.sv
 ahn_trk_sched.sv
 ahn_trk_monitor.sv
 ahn_trk_entry.sv
+ahn_trk_decide.sv
 ahn_trk_atomic.sv
 ahn_tracker.sv
