@@ -119,8 +119,12 @@ package ahn_trk_pkg;
     logic      pulled;
   } trk_snooped_t;
 
+  // A compare per bit rather than a shift, because Yosys's SHARE pass stalls
+  // on the shifts that every flow rule would otherwise carry.
   function automatic rn_mask_t rn_bit(input rn_t rn);
-    rn_bit = rn_mask_t'(1) << rn;
+    for (int i = 0; i < NUM_RN; i++) begin
+      rn_bit[i] = (rn == rn_t'(i));
+    end
   endfunction
 
   function automatic rn_t rn_encode(input rn_mask_t mask);
