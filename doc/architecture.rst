@@ -356,7 +356,22 @@ memory request, buffer send, TXRSP response, filter update) and messages
 still owed. The lookup result loads the first step of the flow, and the
 entry takes each later step from its results once no snoop, memory access
 or write data is outstanding. The entry is the same for every request
-class, and only the step rules in ``ahn_trk_pkg`` know the classes.
+class, and only the step rules in ``ahn_trk_pkg`` know the classes. The
+few opcode classes the entry itself needs (atomic, CopyBack write data,
+CompAck from the stash target, Comp after CompAck) are decoded once at
+allocation and kept as flags.
+
+The later steps are not computed in the entries. Each group of 11 entries,
+the same groups the schedulers use, shares one decision unit
+(``ahn_trk_decide``). An entry with new results and nothing outstanding
+raises a request, the unit picks one request per cycle round robin and
+registers the pick, and in the next cycle it runs the step rules on that
+entry's state and writes the step back. A step therefore lands one cycle
+after the entry is ready, or later when other entries of its group are
+ready at the same time. Results that arrive while the entry waits are
+folded into the same decision, which the rules allow because results only
+accumulate. The first step at lookup and the snoop summary are computed
+once in the tracker.
 
 As an example, a WriteUniquePtl whose line has two other holders starts
 with a SnpUnique job and a DBIDResp and then owes the snoop summary and
