@@ -16,3 +16,8 @@ if { $::env(DESIGN_NAME) == "ahn_top" } {
   }
 }
 
+
+# The tracker synthesized on its own keeps its entries for the same reason.
+if { $::env(DESIGN_NAME) == "ahn_tracker" } {
+  setattr -mod -set keep_hierarchy 1 ahn_trk_entry$*
+}
