@@ -378,6 +378,25 @@ module ahn_snoop
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Folded summaries
+  // A response and a data beat each fold into the summary of their own ID
+  // only, so we fold each once on the selected summary and write the result
+  // back, rather than build a fold per ID. Both can hit one ID in a cycle,
+  // and the data beat then folds over the response's result.
+  snp_done_t rsp_summary;
+  snp_done_t dat_base;
+  snp_done_t dat_summary;
+
+  always_comb begin
+    rsp_summary = fold(summary_r[rsp_r.id], rsp_folded, 1'b1);
+    dat_base = (rsp_match && (rsp_r.id == dat_r.id)) ? rsp_summary : summary_r[dat_r.id];
+    dat_summary = fold(dat_base, dat_r, dat_first);
+    if (has_data_r[dat_r.id]) begin
+      dat_summary.data_valid = 1'b1;
+      dat_summary.data_dirty |= dat_r.resp[2];
+    end
+  end
+
   // Job open, responses folded in, done closes
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
@@ -394,7 +413,7 @@ module ahn_snoop
 
       if (rsp_match && (rsp_r.id == id_t'(id))) begin
         pending_nxt[id][rsp_r.rn] = 1'b0;
-        summary_nxt[id] = fold(summary_nxt[id], rsp_folded, 1'b1);
+        summary_nxt[id] = rsp_summary;
       end
 
       if (dat_match && (dat_r.id == id_t'(id))) begin
@@ -404,10 +423,8 @@ module ahn_snoop
         end else begin
           owing_nxt[id][dat_r.rn] = 1'b0;
         end
-        summary_nxt[id] = fold(summary_nxt[id], dat_r, dat_first);
+        summary_nxt[id] = dat_summary;
         if (has_data_r[id]) begin
-          summary_nxt[id].data_valid = 1'b1;
-          summary_nxt[id].data_dirty |= dat_r.resp[2];
           beat_full_nxt[id][dat_r.beat] |= dat_r.beat_full;
         end
       end
