@@ -180,6 +180,9 @@ typedef struct txn_rec {
   uint32_t pull_mask;     /* DataPull of each snoop response */
   int stash_err;          /* the target's answer carried an error */
   int bcast;              /* the lookup returned broadcast */
+  int followup;           /* lost dirty line: 1 while its SnpCleanInvalid round runs, 2 once done */
+  int fu_err;             /* the follow-up round carried an error */
+  int fu_keep;            /* a read's R keeps the copy the home sent it with DERR */
 } txn_rec;
 
 /* Model state */
@@ -833,7 +836,13 @@ static void final_update(txn_rec *t) {
   int op = t->req.opcode;
   int r = t->req.rn;
   if (t->binv || !t->bound) return;
-  if (t->flow == FLOW_STASH_SNOOP) {
+  if (t->followup == 2 && (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE)) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (t->followup == 2 && t->fu_keep) {
+    L->sf_state = SF_S; L->sf_pres = 1u << r;
+  } else if (t->followup == 2) {
+    L->sf_state = SF_I;
+  } else if (t->flow == FLOW_STASH_SNOOP) {
     /* a decline narrows the lookup write back to the old entry */
     L->sf_state = t->old_state; L->sf_owner = t->old_owner; L->sf_pres = t->old_pres;
   } else if (t->flow == FLOW_STASH_WRITE && t->wdata_err) {
@@ -869,6 +878,8 @@ static void final_update(txn_rec *t) {
   if (L->sf_state == SF_I) { L->sf_pres = 0; L->sf_owner = 0; }
 }
 
+static int read_followup(txn_rec *t);
+
 static int try_complete(txn_rec *t) {
   if (!t->active || !t->bound) return 0;
   if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread ||
@@ -880,6 +891,7 @@ static int try_complete(txn_rec *t) {
     return 0;
   }
   if (!t->decided) return 0;
+  if (!t->binv && !t->flow && !t->followup && t->snp_err && t->snp_dirty && read_followup(t)) return 0;
   final_update(t);
   t->L->active = -1;
   t->active = 0;
@@ -1048,6 +1060,71 @@ static int bind_txn(txn_rec *t, int src, int txn) {
   return 0;
 }
 
+/* Lost dirty line. Dirty data passed in a round with an error is thrown away, so the home
+   takes SnpCleanInvalid to the holders that may keep a good copy of it. The coherent value stays
+   theirs until they answer, because a holder left UC may store in the meantime. */
+static void start_followup(txn_rec *t, uint32_t targets) {
+  t->followup = 1;
+  t->decided = 0;
+  t->snp_fwd = 0;
+  t->snp_sent = t->snp_resp = 0;
+  memset(t->resp_state, 0, sizeof(t->resp_state));
+  memset(t->resp_fwd_state, 0, sizeof(t->resp_fwd_state));
+  memset(t->resp_beats, 0, sizeof(t->resp_beats));
+  memset(t->resp_kind, 0, sizeof(t->resp_kind));
+  t->snp_mask = 0;
+  t->snp_dirty = 0;
+  t->sent_valid = 0;
+  snoop_set(t, targets, SNP_CLEAN_INVALID);
+}
+
+/* Every follow-up answer is in: dirty data returned without an error goes to memory, and the
+   line otherwise falls back to memory. A dataless request then gets its Comp with NDERR. */
+static void followup_step(txn_rec *t) {
+  line_rec *L = t->L;
+  if (t->decided || t->snp_resp != t->snp_targets) return;
+  for (int i = 0; i < NUM_RN; i++)
+    if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
+  t->decided = 1;
+  t->followup = 2;
+
+  int write = t->snp_dirty && !t->fu_err && t->snp_mask;
+  if (write) {
+    for (int b = 0; b < 64; b++) t->wr_data[b] = ((t->snp_mask >> b) & 1) ? t->snp_data[b] : L->mem[b];
+    t->wr_mask = t->snp_mask;
+    t->wr_ptl = 0;
+    memcpy(L->gold, t->wr_data, 64);
+    add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+  } else {
+    memcpy(L->gold, L->mem, 64);
+  }
+  if (!t->flow) return;
+  t->comp_err = RESPERR_NDERR;
+  if (write) t->comp_after_write = 1;
+  else add_exp(t, X_RSP, t->req.rn, RSP_COMP, t->comp_resp, RESPERR_NDERR, 0, 0);
+}
+
+/* A read that lost a dirty line, once R's CompAck and every snoop response are in. The targets
+   are the holders the update would record other than R, and R when a forwarder sent it SC. */
+static int read_followup(txn_rec *t) {
+  line_rec *L = t->L;
+  int r = t->req.rn;
+  uint32_t rb = 1u << r;
+  int q = t->q;
+  int fwd_sc = q >= 0 && (t->resp_kind[q] == 2 || t->resp_kind[q] == 5) && t->resp_fwd_state[q] == RESP_SC;
+  int st = L->sf_state, owner = L->sf_owner;
+  uint32_t pres = L->sf_pres;
+
+  final_update(t);
+  uint32_t targets = L->sf_state == SF_I ? 0 : L->sf_pres & ~rb;
+  if (fwd_sc) targets |= rb;
+  L->sf_state = st; L->sf_owner = owner; L->sf_pres = pres;
+  if (!targets) return 0;
+  t->fu_keep = !fwd_sc && t->r_resp != RESP_I && !t->r_from_mem;
+  start_followup(t, targets);
+  return 1;
+}
+
 /* Decide the rest of a read once every snoop response is in */
 static void decide_read(txn_rec *t) {
   int op = t->req.opcode;
@@ -1147,6 +1224,11 @@ static void decide_flow(txn_rec *t) {
   /* After a snoop error no snooped data reaches memory and R's Comp carries NDERR with its
      usual state. A WriteUnique writes nothing, so the line falls back to memory, as it does
      wherever returned dirty data is lost. */
+  if (t->snp_err && t->snp_dirty && !t->followup &&
+      (t->flow == FLOW_CLEAN_SHARED || t->flow == FLOW_CLEAN_UNIQUE)) {
+    start_followup(t, t->flow == FLOW_CLEAN_SHARED ? t->e_pres : 1u << r);
+    return;
+  }
   if (t->snp_err) {
     int wu = t->flow == FLOW_WRITE_UNIQUE_FULL || t->flow == FLOW_WRITE_UNIQUE_PTL;
     if (wu || t->snp_dirty || t->flow == FLOW_MAKE_INVALID) memcpy(L->gold, L->mem, 64);
@@ -1476,6 +1558,13 @@ static void atomic_step(txn_rec *t) {
    response open where a read would be served by DMT or from a full snooped line, so those
    cases stop the run rather than pass unpredicted. */
 static int snoop_error(txn_rec *t, int r, int kind) {
+  /* An error in the follow-up is a snoop error of its own round and keeps that round's data out
+     of memory */
+  if (t->followup == 1) {
+    if (!t->fu_err) log_error(ERR_SNOOP, -1, -1, t->line << 6, -1);
+    t->fu_err = 1;
+    return 0;
+  }
   /* The target's answer to a stash snoop: logged, its DataPull honoured, and R's response NDERR */
   if (!t->binv && t->flow >= FLOW_STASH_SNOOP && r == t->stash_t && !t->stash_err) {
     log_error(ERR_SNOOP, 2, g_base + r, t->line << 6, t->id);
@@ -1490,7 +1579,7 @@ static int snoop_error(txn_rec *t, int r, int kind) {
     t->snp_err = 1;
     return 0;
   }
-  if (!t->binv && (!t->flow || t->flow >= FLOW_STASH_ONCE) && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3 || kind == 5))
+  if (!t->binv && (!t->flow || t->flow >= FLOW_STASH_ONCE) && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3))
     return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
                 r, t->id, op_name(t->req.opcode), kind);
   if (!t->snp_err) log_error(ERR_SNOOP, -1, -1, t->line << 6, -1);
@@ -1572,7 +1661,8 @@ static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == RSP_SNP_RESP_FWDED ? 2 : 1;
   if (resp_err != RESPERR_OK && snoop_error(t, r, t->resp_kind[r])) return 1;
-  if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
+  if (t->followup == 1) followup_step(t);
+  else if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
   return try_complete(t);
 }
 
@@ -1605,7 +1695,8 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   if (resp_dirty(resp)) t->snp_dirty = 1;
   if (t->resp_beats[r] == 3) {
     t->snp_resp |= rb;
-    if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
+    if (t->followup == 1) followup_step(t);
+    else if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
   }
   return try_complete(t);
 }
@@ -2141,16 +2232,12 @@ int cm_sf_poison_clear(int set) {
 /* Whether the model predicts the outcome of an error in requester r's answer to the snoop on
    ID id. The requester gives its state before the snoop and its answer (0 SnpResp,
    1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded). A snoop of a transaction
-   not yet tied to its request is a ReadUnique's or a read's, so it is left out. Two cases are
-   left out until their outcome is specified: CleanShared to a dirty owner that keeps a clean
-   copy, and CleanUnique beside another SD holder. */
+   not yet tied to its request is a ReadUnique's or a read's, so it is left out. */
 static int snoop_error_predicted(txn_rec *t, int r, int state, int kind) {
   if (!t->active || t->bcast || t->stash_read) return 0;
   if (t->binv) return 1;
   if (!t->bound) return 0;
-  if (t->flow == FLOW_CLEAN_SHARED && (state == ST_UD || state == ST_SD)) return 0;
-  if (t->flow == FLOW_CLEAN_UNIQUE && t->e_state == SF_O && t->e_owner != t->req.rn) return 0;
-  if (t->flow == FLOW_CLEAN_UNIQUE && state == ST_SD) return 0;
+  if (t->followup == 1) return 1;
   if (t->flow == FLOW_STASH_SNOOP) return r == t->stash_t;
   if (t->flow && t->flow != FLOW_STASH_ONCE) return 1;
   return !t->flow && t->req.opcode != REQ_READ_UNIQUE && (kind + 1 == 2 || kind + 1 == 4);

@@ -85,6 +85,13 @@ class tb_rn;
   // Errors on the next snoop answer for a line: DERR on the marked data beats, NDERR on a response
   logic [1:0] snoop_err_beats[line_t];
 
+  // A dirty holder forwards SC on the next forwarding snoop of a line and also passes its dirty
+  // line to the home (SnpRespDataFwded SC_PD), keeping SC
+  bit fwd_pass_dirty[line_t];
+
+  // A full-line store right after the next snoop answer of a line that leaves a UC copy
+  bit store_after_snoop[line_t];
+
   // Cycles that write data and snoop answers are held back, so either can reach the home first
   int wr_data_delay = 0;
   int snp_resp_delay = 0;
@@ -195,6 +202,8 @@ class tb_rn;
     cmds.delete();
     hijack.delete();
     snoop_err_beats.delete();
+    fwd_pass_dirty.delete();
+    store_after_snoop.delete();
     held.delete();
     issued.delete();
     pulls.delete();
@@ -1285,6 +1294,11 @@ class tb_rn;
           if (f.opcode == SNP_ONCE_FWD) begin
             kind = 1;
             resp = (st == ST_SD) ? RESP_SD : (st == ST_SC) ? RESP_SC : RESP_UC;
+          end else if (dirty && fwd_pass_dirty.exists(line)) begin
+            fwd_pass_dirty.delete(line);
+            kind = 4;
+            next = ST_SC;
+            resp = RESP_SC_PD;
           end else begin
             kind = 1;
             next = dirty ? ST_SD : ST_SC;
@@ -1376,6 +1390,12 @@ class tb_rn;
         d.resp_err = bad[b] ? RESPERR_DERR : RESPERR_OK;
         send_later(1, d, '0, snp_resp_delay);
       end
+    end
+
+    // Store after the answer is built, so the answer carries the old line
+    if (store_after_snoop.exists(line) && state(line) == ST_UC) begin
+      store_after_snoop.delete(line);
+      store(line, '1);
     end
   endfunction
 endclass

@@ -1319,6 +1319,7 @@ class tb_tests;
   `include "tb_tests_stash.svh"
   `include "tb_tests_atomic.svh"
   `include "tb_tests_errors.svh"
+  `include "tb_tests_lost.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1386,6 +1387,7 @@ class tb_tests;
       "mem_data_wrong_source": t_mem_data_wrong_source();
       "broadcast_atomic_stash": t_broadcast_atomic_stash();
       "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
+      "lost_dirty_line": t_lost_dirty_line();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
