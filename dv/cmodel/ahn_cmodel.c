@@ -236,6 +236,9 @@ static long g_errs[3][129];
 /* Exclusive stores whose monitor check passed and failed at their lookup */
 static long g_excl_count[2];
 
+/* Follow-up rounds after a lost dirty line */
+static long g_followups;
+
 /* Filter sets with a poisoned way, and a double error that no lookup has found yet (way + 1) */
 #define SF_SETS 4096
 static uint8_t g_set_poisoned[SF_SETS];
@@ -463,6 +466,7 @@ void cm_reset(void) {
   memset(g_set_err_way, 0, sizeof(g_set_err_way));
   memset(g_errs, 0, sizeof(g_errs));
   memset(g_excl_count, 0, sizeof(g_excl_count));
+  g_followups = 0;
   g_seq = 0;
   cm_log_clear();
 }
@@ -1064,6 +1068,7 @@ static int bind_txn(txn_rec *t, int src, int txn) {
    takes SnpCleanInvalid to the holders that may keep a good copy of it. The coherent value stays
    theirs until they answer, because a holder left UC may store in the meantime. */
 static void start_followup(txn_rec *t, uint32_t targets) {
+  g_followups++;
   t->followup = 1;
   t->decided = 0;
   t->snp_fwd = 0;
@@ -2260,6 +2265,8 @@ long long cm_error_count(int kind, int op) {
 
 /* Exclusive stores that passed (0) or failed (1) their monitor check */
 long long cm_excl_count(int failed) { return g_excl_count[failed != 0]; }
+
+long long cm_followups(void) { return g_followups; }
 
 /* Data beats dropped as unexpected so far */
 long long cm_unexpected_dat(void) { return g_unexpected_dat; }

@@ -281,6 +281,7 @@
     end
     $display("%s: injected %0d snoop answer errors and %0d write data errors, error status 0x%04h", tb_ctx::test,
              snoop_errs, wr_errs, cm_log_status());
+    $display("%s: %0d lost dirty lines followed up", tb_ctx::test, cm_followups());
     foreach (kinds[kind]) begin
       string line = "";
       for (int op = 0; op <= 128; op++) begin

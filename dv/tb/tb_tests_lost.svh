@@ -4,8 +4,10 @@
   // read back by two other requesters against the model
   task lost_case(string what, req_op_e op, longint unsigned k, int r, int q, int other, int after_q,
                  int after_r);
+    longint followups = cm_followups();
     env.rn[r].cmd_req(op, k);
     wait_idle();
+    `TB_CHECK({what, ": follow-up rounds"}, followups + 1, cm_followups())
     `TB_CHECK({what, ": armed snoop error used"}, 0, env.rn[q].snoop_err_beats.size())
     `TB_CHECK({what, ": armed forward of dirty data used"}, 0, env.rn[q].fwd_pass_dirty.size())
     `TB_CHECK({what, ": armed store after the answer used"}, 0, env.rn[q].store_after_snoop.size())

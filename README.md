@@ -131,10 +131,9 @@ The credit arbiter's restructure (offers registered in the arbiter, each class's
 | The filter's macro row address fails before repair (-103 ps) | one driver feeds 32 macros; the resizer's repair gives +400 ps, as placement will |
 | `stash_decline_all_classes_retrying` fails its 64-grant check on both builds: worst waits of 65 grants (MESH, class 0) and 71 (AXI, class 1), and the run stops at the first class over 64 | its flood keeps up to 240 reads waiting, and a credit goes to the oldest retry of its class, so a retry waits behind every older one; the starvation target holds in `fairness_saturate` and `retry_flood`, but the design has no bound of 64 grants once more than 64 retries of one class wait |
 | A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid | found by reasoning about the debt hold of the lookups; the wait is bounded by the debt (at most 256 lines) at the debtor's maximum rate, which at 1/1024 lines per cycle is up to about 262,000 cycles, and no test measures it |
-| A holder that keeps its copy and returns dirty data with an error leaves memory stale | CleanShared to a UD owner (which keeps UC) or CleanUnique beside an SD owner: the errored data is not written, so the holder keeps a clean copy that differs from memory; found while writing the snoop-error phases, which leave these two cases out |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | `mem_data_wrong_source` fails on MESH: memory CompData from a node other than the subordinate is merged into the buffer line | the data buffer checks only write data for its source, so the first case (an atomic's home read met by a beat from node 0x70) returns a wrong old value instead of dropping the beat and logging ERR_UNEXPECTED_DAT; the test does not run on AXI, where memory data never comes on the fabric |
-| `random` injects snoop answer errors only where the reference model predicts their outcome | left out are the snoops of ReadUnique and of a pulled StashOnce, a read's snoop answered without data or with a full line, broadcast lookups, and the two cases of a holder that keeps its copy (above); copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` only |
+| `random` injects snoop answer errors only where the reference model predicts their outcome | left out are the snoops of ReadUnique and of a pulled StashOnce, a read's snoop answered without data or with a full line, and broadcast lookups. A random forwarder never passes its dirty line along with the forward, so the follow-up of a read after a lost dirty line is reached only by `lost_dirty_line`, and seeds 1 to 3 meet a lost dirty line of CleanShared or CleanUnique at most once each (0, 1 and 0 on MESH, one on each seed on AXI, as the run prints); copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` only |
 | Broadcast lookups of reads and dataless requests have no top-level test | `broadcast_atomic_stash` covers the atomics, the stashes, and the copybacks that flush its poisoned set; the reference model stops the run on any other class that meets a broadcast |
 | An atomic against a back-invalidation happens only in the set-overflow phase of `random` | no directed test |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
