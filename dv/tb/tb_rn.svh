@@ -85,6 +85,9 @@ class tb_rn;
   // Errors on the next snoop answer for a line: DERR on the marked data beats, NDERR on a response
   logic [1:0] snoop_err_beats[line_t];
 
+  // Errors armed for the snoop answer after that one
+  logic [1:0] second_snoop_err_beats[line_t];
+
   // A dirty holder forwards SC on the next forwarding snoop of a line and also passes its dirty
   // line to the home (SnpRespDataFwded SC_PD), keeping SC
   bit fwd_pass_dirty[line_t];
@@ -202,6 +205,7 @@ class tb_rn;
     cmds.delete();
     hijack.delete();
     snoop_err_beats.delete();
+    second_snoop_err_beats.delete();
     fwd_pass_dirty.delete();
     store_after_snoop.delete();
     held.delete();
@@ -1267,6 +1271,10 @@ class tb_rn;
     if (snoop_err_beats.exists(line)) begin
       bad = snoop_err_beats[line];
       snoop_err_beats.delete(line);
+      if (second_snoop_err_beats.exists(line)) begin
+        snoop_err_beats[line] = second_snoop_err_beats[line];
+        second_snoop_err_beats.delete(line);
+      end
     end
     if (bad == 0 && snoop_err_percent > 0 && tb_rng::chance(snoop_err_percent)) begin
       bad = 2'(tb_rng::range(1, 3));

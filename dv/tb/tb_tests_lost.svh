@@ -3,12 +3,13 @@
   // One case: the request under test, then every copy's state, the error log and the line
   // read back by two other requesters against the model
   task lost_case(string what, req_op_e op, longint unsigned k, int r, int q, int other, int after_q,
-                 int after_r);
+                 int after_r, bit excl = 0);
     longint followups = cm_followups();
-    env.rn[r].cmd_req(op, k);
+    env.rn[r].cmd_req(op, k, 0, 0, 6, 0, excl);
     wait_idle();
     `TB_CHECK({what, ": follow-up rounds"}, followups + 1, cm_followups())
     `TB_CHECK({what, ": armed snoop error used"}, 0, env.rn[q].snoop_err_beats.size())
+    `TB_CHECK({what, ": second armed snoop error used"}, 0, env.rn[q].second_snoop_err_beats.size())
     `TB_CHECK({what, ": armed forward of dirty data used"}, 0, env.rn[q].fwd_pass_dirty.size())
     `TB_CHECK({what, ": armed store after the answer used"}, 0, env.rn[q].store_after_snoop.size())
     expect_state(q, k, after_q);
@@ -62,6 +63,15 @@
               ST_I, ST_UCE);
     k++;
 
+    // An exclusive CleanUnique, with the monitor set by an exclusive read served by DCT
+    make_holder(q, q, k, ST_UD);
+    env.rn[r].cmd_req(REQ_READ_SHARED, k, 0, 0, 6, 0, 1);
+    wait_idle();
+    expect_state(r, k, ST_SC);
+    env.rn[q].snoop_err_beats[k_line(k)] = 2'b10;
+    lost_case("exclusive CleanUnique from SC beside an SD owner", REQ_CLEAN_UNIQUE, k, r, q, -1, ST_I, ST_UCE, 1);
+    k++;
+
     // A read served by DCT from a dirty owner that also passes its line with an error. The
     // follow-up goes to the owner, now SC, and to R, which the forwarder sent SC.
     foreach (reads[i])
@@ -91,4 +101,14 @@
                 REQ_CLEAN_SHARED, k, r, q, -1, ST_I, ST_I);
       k++;
     end
+
+    // The follow-up answer carries an error as well: the stored line is lost too, memory keeps
+    // its value from before the CleanShared, and the second error is logged
+    make_holder(q, q, k, ST_UD);
+    env.rn[q].snoop_err_beats[k_line(k)] = 2'b01;
+    env.rn[q].second_snoop_err_beats[k_line(k)] = 2'b10;
+    env.rn[q].store_after_snoop[k_line(k)] = 1;
+    lost_case("CleanShared, UD owner stores before a follow-up answered with an error", REQ_CLEAN_SHARED, k, r, q,
+              -1, ST_I, ST_I);
+    k++;
   endtask
