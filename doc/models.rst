@@ -43,7 +43,12 @@ current state, and a stash target always declines.
 The home accepts a request on a free tracker or retries it. A retried
 requester waits in an age-ordered retry queue. When a tracker frees, the
 oldest retried requester gets a PCrdGrant and either resends on it or gives
-it back with PCrdReturn. Requests to one line wait in a chain in arrival
+it back with PCrdReturn. The RTL's credit arbiter now rotates over
+requesters within a class instead of taking the oldest retry first. The
+model keeps the oldest-first order and was not rerun with the rotation; with
+three requesters and two trackers the two orders differ only in which
+waiting requester is credited first, which the ownership, data and
+deadlock checks do not depend on. Requests to one line wait in a chain in arrival
 order, and only the head looks up the filter. The lookup writes the entry as
 the flow table says, and the update after the snoop responses replaces it
 only while its tag still hits. The flows are:

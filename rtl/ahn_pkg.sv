@@ -23,7 +23,6 @@ package ahn_pkg;
   localparam int unsigned MIN_QUOTA_SUM_MAX = NUM_REQ_ID - TOP_CLASS_HELD;
   localparam int unsigned REQ_QUEUE_DEPTH = 16;
   localparam int unsigned RETRY_DEPTH = 8;
-  localparam int unsigned GRANT_STAMP_W = 16;
 
   // Field widths
   localparam int unsigned PA_W = 52;
@@ -108,7 +107,6 @@ package ahn_pkg;
   typedef logic [BE_W-1:0] be_t;
   typedef logic [BEATS*BE_W-1:0] line_mask_t;
   typedef logic [DATAID_W-1:0] dataid_t;
-  typedef logic [GRANT_STAMP_W-1:0] stamp_t;
   typedef logic [SF_TAG_W-1:0] sf_tag_t;
   typedef logic [SF_SET_W-1:0] sf_set_t;
   typedef logic [SF_ROW_W-1:0] sf_row_t;
