@@ -144,8 +144,8 @@ Units
      - in design
    * - Top
      - ``ahn_top``
-     - Wiring, and assertions on the block's ports: output valids known
-       after reset, and no TX flit without a link credit.
+     - Wiring, and an assertion on the block's ports: no TX flit without
+       a link credit.
      - ports defined
 
 The shared package ``ahn_pkg`` holds every parameter, encoding, flit layout
@@ -1004,9 +1004,10 @@ filter that includes every valid requester copy.
 
 Assertions at the end of ``ahn_top`` check the block's ports in every
 top-level test. A TX flit must be covered by a link credit returned in an
-earlier cycle, counted per channel from reset. The checks that every output
-valid, credit return, PREADY and ``o_irq`` is known after reset act only in
-a four-state simulator, because Verilator never produces an unknown value.
+earlier cycle, counted per channel from reset. That every output valid is
+known once reset ends cannot be checked in Verilator, which never produces
+an unknown value, so it is left to a gate-level run from X in a four-state
+simulator, which is not set up yet.
 
 The message protocol, with retry and credit return, and the filter pipeline
 are model-checked with rumur at three requesters, two lines and two

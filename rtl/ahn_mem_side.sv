@@ -260,10 +260,14 @@ module ahn_mem_side
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Write data leaves the data buffer as it is
-  assign o_axi_wvalid = i_w_valid;
-  assign o_axi_wdata = i_w_data;
-  assign o_axi_wstrb = i_w_strb;
-  assign o_axi_wlast = i_w_last;
+  // Write data leaves the data buffer as it is. The buffer's W queue is
+  // never written in MESH, but its head is not reset, so the MESH build
+  // drives zero as it does on every other unused port.
+  localparam logic AXI_BUILD = (MEM_PORT == MEM_PORT_AXI);
+
+  assign o_axi_wvalid = AXI_BUILD && i_w_valid;
+  assign o_axi_wdata = AXI_BUILD ? i_w_data : '0;
+  assign o_axi_wstrb = AXI_BUILD ? i_w_strb : '0;
+  assign o_axi_wlast = AXI_BUILD && i_w_last;
 
 endmodule

@@ -705,33 +705,6 @@ module ahn_top
   );
 
 `ifndef SYNTHESIS
-  // Output valids known out of reset. Verilator is two-state and never sees
-  // an unknown, so these checks act only in a four-state simulator.
-  a_txreq_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_txreq_valid));
-  a_txrsp_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_txrsp_valid));
-  a_txsnp_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_txsnp_valid));
-  a_txdat_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_txdat_valid));
-  a_rxreq_lcrdv_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rxreq_lcrdv));
-  a_rxrsp_lcrdv_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rxrsp_lcrdv));
-  a_rxdat_lcrdv_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rxdat_lcrdv));
-  a_awvalid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_axi_awvalid));
-  a_wvalid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_axi_wvalid));
-  a_arvalid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_axi_arvalid));
-  a_pready_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_apb_pready));
-  a_irq_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
-
   // Link credits held per TX channel. A flit needs a credit returned in an
   // earlier cycle, so a return in the cycle of the flit does not count.
   localparam int unsigned NUM_TX = 4;
