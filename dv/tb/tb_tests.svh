@@ -1307,6 +1307,9 @@ class tb_tests;
   task t_partition_flood();
     real solo_part[NUM_PART], solo_rn[NUM_RN], flood_part[NUM_PART], flood_rn[NUM_RN];
     real kept;
+    // The flood partitions share a pool that the test keeps full, so they are
+    // admissible only now and then and are held back on purpose.
+    for (int p = 1; p < NUM_PART; p++) tb_retry_check::capped[p] = 1;
     apb_write(REG_QUOTA_MIN + 4 * 0, 16);
     apb_write(REG_MEM_SLOTS, 45);
     apb_write(REG_BUCKET_MIN_RATE + 4 * 0, 5898);
