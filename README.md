@@ -42,7 +42,7 @@ Angler-HN is one home node slice of a coherent mesh: the point of coherence and 
 Built and tested at the top level, in both builds (MESH: memory is a subordinate on the fabric with DMT; AXI: an AXI4 manager, every memory read returns through the home):
 
 - Seven credited flit channels with link credits. RXREQ credits are released only after the 2,048-cycle filter initialization.
-- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class (a requester rule in the specification, checked by the testbench), and a credit arbiter (class by weighted round robin with aging, then the oldest admissible retry across partitions). PCrdReturn is supported.
+- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class (a requester rule in the specification, checked by the testbench), and a credit arbiter: class by weighted round robin with aging, then round robin over requesters within the class, each requester offering its oldest retry whose partition can be admitted, with a pointer per partition so that a partition held at its maximum quota serves its requesters in turn. PCrdReturn is supported.
 - Partition admission with minimum and maximum quotas, the shared pool and four IDs held for the top class.
 - Hazard CAM with per-line wait chains in arrival order and insert bypass.
 - Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
@@ -54,9 +54,9 @@ Built and tested at the top level, in both builds (MESH: memory is a subordinate
 - Bandwidth regulator with a minimum and a maximum token bucket per partition and one memory scheduler for both ports, under the memory slot limit. Back-invalidation work bypasses the buckets.
 - AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses.
 - Partition monitors (trackers held and their peak, memory lines read and written), read over APB from a snapshot.
-- A partition whose buckets are both in debt holds its new filter lookups until the debt is repaid, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on.
+- A partition whose buckets are both in debt is refused IDs above its minimum quota (new requests are retried and its credits withheld) until a refill ends the debt, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on. A request that a request of another partition waits behind on its line is sent at the best token level of its waiters, so inside the home no request waits for another partition's tokens.
 - APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, event counters (retries, grants, filter ECC, exclusive passes and failures, atomics, stashes pulled and declined), error log and interrupt, and the C header `sw/ahn_regs.h`.
-- Error responses with the reserved sink DBID for malformed requests.
+- Error responses with the reserved sink DBID for malformed requests. Memory CompData is taken only from the subordinate node. A snoop error that loses dirty data is followed by SnpCleanInvalid to every requester that kept a clean copy of that data, so no clean copy differs from memory.
 
 ## Building and testing
 
@@ -100,42 +100,61 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle (MESH) | 0.470 | 0.448 | `throughput_four_class` |
 | Throughput, one class | at least 0.45 lines per cycle (MESH) | 0.451 | 0.438 | `throughput_one_class` |
 | Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | 1367 / 1366 = 1.001 | `fairness_saturate` |
-| Starvation, worst wait of a retried request in grants of its class until a grant of that class reaches its requester | at most 64 | 45 | 45 | `fairness_saturate` |
-| Starvation with partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 31, 11 grants (classes 0 to 2; class 3 had none) | 22, 29, 27, 19 grants | `retry_flood` |
-| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% (seed 11) | `partition_flood` |
-| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 99.6% (tenant at 0.0009 lines per cycle) | 99.7% (tenant at 0.0008) | `binv_throttle` |
+| Starvation, worst wait of a retried request in counted grants of its class until a grant of its class and partition reaches its requester (Starvation section of the Interface chapter) | at most 64 | 13 | 13 | `fairness_saturate` |
+| The same, one requester with 8 retries of class 0 waiting beside 31 with one each | at most 64 | 31 | 31 | `retry_rr_eight_vs_one` |
+| The same, retries in all four classes while class weights and the age limit are rewritten | at most 64 | 31 in every class | 31 in every class | `retry_class_regs_mid_flood` |
+| The same, a declined stash while retries of all four classes wait | at most 64 | 29, 28, 29, 29 (classes 0 to 3) | 27, 29, 28, 24 | `stash_decline_all_classes_retrying` |
+| The same, partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 17, 10 (classes 0 to 2; class 3 had none) | 20, 22, 22, 17 | `retry_flood` |
+| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% | `partition_flood` |
+| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 98.2% | 97.8% | `binv_throttle` |
+| Protected reads on lines that a tenant in memory debt also targets, worst latency against the bound the test derives from the Bandwidth regulation section | within the bound | 634 cycles, 0.08 of the bound | fails, see known issues | `debt_hold_same_line` |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | | `top_smoke` |
 
-`retry_flood` also prints the worst waits of retries of the two capped partitions (up to 133 grants on MESH and 102 on AXI), which include the time their own partition stays at its maximum quota. The 64-grant target is not applied to them. Every top-level run with retries checks the 64-grant target and prints its worst waits, and beside them, with no target, the wait until the grant charged to that very retry (up to 164 grants in `retry_flood` on MESH and 158 on AXI, and 255 in `retry_class_regs_mid_flood`, where 256 retries of one class wait at once).
+Every top-level run with retries checks the 64-grant target and prints its worst wait per class. Retries of partitions that a test holds back on purpose (at their maximum quota, in memory debt, or the flood partitions of `partition_flood`, which share a pool the test keeps full) are printed apart without a target: up to 110 grants in `retry_flood` on MESH and 103 on AXI, and up to 356 in `partition_flood`. Beside them each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 194 grants in `retry_flood`, 255 in `retry_class_regs_mid_flood`, where 256 retries of one class wait at once, and 1,417 for a flood partition in `partition_flood`).
 
-Synthesis of single units at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% of the period outside each unit's ports (`make synth UNITS=<unit>`). The repaired slack is taken after the resizer's design repair.
+Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, one unit at a time with 30% of the period outside its ports (`make synth UNITS=<unit>`, MESH build, each with a 30-minute limit). Slack is taken after the resizer's design repair. Runs marked as not finished hit the limit while several syntheses and test builds shared the machine.
 
-| Unit | Cells | Flops | Macros | Worst slack | Repaired slack | Worst path after repair |
-| --- | --- | --- | --- | --- | --- | --- |
-| `ahn_hazard` | 43,258 | 6,690 | 0 | +677 ps | +677 ps | alloc input to the lookup output register |
-| `ahn_sf` (run before S3 moved to `ahn_sf_s3`, with the same logic) | 63,551 | 5,032 | 64 | -103 ps | +400 ps | write queue head to a macro row address |
-| `ahn_credit_arb` | 56,694 | 6,365 | 0 | +17 ps | +17 ps | class pick register through the select and age compare to the grant |
-| `ahn_admission` | 16,343 | 1,798 | 0 | -337 ps | -337 ps | credit class input through the 88 compares and the prefix OR to the credit ID output |
-| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | +93 ps | send ID input to the CompData byte enables |
-| `ahn_retry_queue` (one of the 128 in the ingress, run while it still registered its offers, which the arbiter now does) | 2,069 | 212 | 0 | +606 ps | +606 ps | quota mask input to the second candidate register |
+| Unit | Cells | Flops | Macros | Worst slack | Worst path |
+| --- | --- | --- | --- | --- | --- |
+| `ahn_link` | 47,599 | 9,605 | 0 | +714 ps | TX source valid input to its ready output |
+| `ahn_admission` | 16,676 | 1,798 | 0 | -190 ps | credited request's node input through the 88 compares and the pair tree to the minimum-quota output |
+| `ahn_credit_arb` | 51,302 | 2,589 | 0 | -101 ps | last grant's index through the patch and both round-robin searches to the grant output |
+| `ahn_ingress` as a whole | | | | not finished | the 128 retry queues were flattened into it |
+| `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
+| `ahn_sf` | | | 64 | not finished | an earlier run of the same S3 logic gave 63,551 cells and +400 ps |
+| `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
+| `ahn_tracker` (before the output stage moved to `ahn_trk_issue` and the lost-line follow-up was added) | 158,378 | 20,925 | 0 | -284 ps (raw -1,312 ps) | lookup result input through the central first step to an entry's work bits |
+| `ahn_snoop` | | | 0 | not finished | in ABC after 30 minutes, before and after its fold was shared |
+| `ahn_databuf` | 151,216 | 21,746 | 8 | +64 ps | RXDAT input to the memory-data ready output |
+| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
+| `ahn_memport_mesh` | 117,817 | 17,757 | 0 | -133 ps | tracker request valid input through the direct send to the issue output |
+| `ahn_memport_axi` | | | 0 | not finished | in ABC after 30 minutes |
+| `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR |
+| `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
+| `ahn_top`, MESH and AXI | | | | not run | see known issues |
 
-The credit arbiter's restructure (offers registered in the arbiter, each class's single offer found a cycle ahead, the winner read out by OR) took it from -1,228 ps to +17 ps for about 6,300 more flops. A class weight or age limit written over APB now takes effect one cycle later, and the grant order and the figures above are unchanged.
+Every failing path starts at an input port, and those of admission, the credit arbiter and the memory port also end at an output port, so each carries 667 ps or 1,333 ps of port budget. In the whole design the budgets give way to the neighbouring units' own paths, which is not measured until `ahn_top` is timed.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design | the hierarchical `make synth` of the whole design (every unit, retry queue and tracker entry mapped on its own) had mapped 7 of about 235 modules after 2 hours 13 minutes on a shared machine, with the RTL as it was before the arbiter and admission changes, and was stopped; the back-invalidation unit, tracker with the atomic and stash rules, snoop engine, data buffer, memory ports, regulator, registers and the ingress as a whole were not timed; `make pnr`, coverage and formal are not set up yet |
-| Admission fails as a unit: -337 ps with 1,333 ps of the path in the port budgets | the credit lookup runs from input to output, so it carries both budgets, and about 300 ps of it is a chain of five input buffers that synthesis built and the repair did not rebuild; both ends are registers inside the ingress, so it may pass in the whole design, which is not measured |
-| The filter's macro row address fails before repair (-103 ps) | one driver feeds 32 macros; the resizer's repair gives +400 ps, as placement will |
-| `stash_decline_all_classes_retrying` fails its 64-grant check on both builds: starvation waits of 69 grants (MESH, class 2) and 70 (AXI, class 1) | the wait of a retry ends at the next grant of its class to its requester, and the arbiter gives each grant to the oldest offer of the class, so a requester whose oldest retry is young waits behind every older retry of the other requesters while its flood keeps up to 240 reads waiting; a round robin over requesters within the class bounds the wait at 31 grants and the arbiter pipeline |
-| A request behind a head of a partition in memory debt, on the same line, waits until that debt is repaid, and `debt_hold_same_line` fails on both builds | the debt holds the lookups of the debtor's heads instead of retrying its new requests at admission; the test measures protected reads of up to 18,420 cycles (MESH) and 19,097 (AXI) behind the tenant against a bound of 7,704, and finds 22 (MESH) and 24 (AXI) new tenant requests accepted while it is in debt |
+| 450 MHz is not shown for the whole design, and five units fail or were not timed | `ahn_top` was not synthesized in either build: the hierarchical run maps the kept units one after another in one process, and the units alone take up to 30 minutes each, so it did not fit the session. `ahn_snoop`, `ahn_memport_axi`, `ahn_sf` and the ingress as a whole did not finish mapping within 30 minutes (a shared fold per ID in the snoop engine was removed, and it still did not finish); the tracker was timed before its last two changes. Admission (-190 ps), the credit arbiter (-101 ps), the MESH memory port (-133 ps) and the tracker (-284 ps, its lookup result broadcast to the entries) fail as units after two attempts each at admission and the tracker and one at the arbiter; `make pnr`, coverage and formal are not set up yet |
+| `debt_hold_same_line` fails on AXI | at the end of the run a back-invalidation (ID 91) still waits for the snoop response of requester 9 when the testbench checks that the home is idle; the MESH run passes. Not diagnosed, so a hang of the back-invalidation path under memory debt in the AXI build is not ruled out |
+| The per-retry wait is not bounded by 64 grants | the credit arbiter serves requesters round robin within a class, as the requirements ask, and its guarantee is to the requester (Starvation section). A retry behind its requester's own older retries of the class waits about one round of up to 33 grants per older retry, up to 255 grants in `retry_class_regs_mid_flood`; the oldest-first order it replaced gave 45 in `fairness_saturate` but failed the flood of `stash_decline_all_classes_retrying` |
+| Partitions whose admissibility comes and goes have no starvation bound | a partition held at its maximum quota, or the flood partitions of `partition_flood`, which only get IDs when the shared pool frees one, lose a requester's turn whenever the class pointer passes it while they cannot be admitted; their waits are printed apart (up to 110 grants in `retry_flood` and 356 in `partition_flood`) |
+| A tenant can exceed its maximum rate by the levels that waiters lend it | a request of another partition that waits behind a tenant's request on one line lends it its own token level, and the charge is taken from the tenant's buckets, which can then overdraw; in `binv_throttle` the tenant ran at 0.0012 lines per cycle against its 1/1024 maximum. A charge that would take a bucket below -256 lines is not taken |
+| The hold and release cycles of the memory debt are not measured by a test | the Bandwidth regulation section states them (admission held from the third cycle after the send that causes the debt, resumed one cycle after a refill, grants one cycle later); `debt_hold_same_line` infers the debt from the monitors with a 16-cycle margin |
+| The MESH memory port counts a repeated subordinate beat, or one with DataID 2 or 3, toward read completion | the data buffer drops such a beat, so the read can finish with half of the line stale and the real second beat is dropped later; found by reading the port, no test |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
-| `mem_data_wrong_source` fails on MESH: memory CompData from a node other than the subordinate is merged into the buffer line | the data buffer checks only write data for its source, so the first case (an atomic's home read met by a beat from node 0x70) returns a wrong old value instead of dropping the beat and logging ERR_UNEXPECTED_DAT; the test does not run on AXI, where memory data never comes on the fabric |
-| `random` injects snoop answer errors only where the reference model predicts their outcome | left out are the snoops of ReadUnique and of a pulled StashOnce, a read's snoop answered without data or with a full line, and broadcast lookups. A random forwarder never passes its dirty line along with the forward, so the follow-up of a read after a lost dirty line is reached only by `lost_dirty_line`, and seeds 1 to 3 meet a lost dirty line of CleanShared or CleanUnique at most once each (0, 1 and 0 on MESH, one on each seed on AXI, as the run prints); copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` only |
+| `random` injects snoop answer errors only where the reference model predicts their outcome | left out are the snoops of ReadUnique and of a pulled StashOnce, a read's snoop answered without data or with a full line, and broadcast lookups. A random forwarder never passes its dirty line along with the forward, so the follow-up of a read after a lost dirty line is reached only by `lost_dirty_line`, and seeds 1 to 3 meet a lost dirty line of CleanShared or CleanUnique at most once each; copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` only |
 | Broadcast lookups of reads and dataless requests have no top-level test | `broadcast_atomic_stash` covers the atomics, the stashes, and the copybacks that flush its poisoned set; the reference model stops the run on any other class that meets a broadcast |
+| The follow-up after a lost dirty line has no test for a pulled StashOnceShared, a crossing copyback or a memory write error during its write | `lost_dirty_line` covers CleanShared, CleanUnique (also exclusive), forwarded reads, a holder that writes between its answers and an error in the follow-up answer |
+| Later steps of a flow take one more cycle since the rules moved to shared decision units | one unit per group of 11 entries picks one entry per cycle; the budgeted read and CompAck paths do not use these steps and keep their figures, and no test measures the extra cycle on writebacks and snooping reads |
+| That every output valid is known after reset is not checked | Verilator is two-state, and the gate-level run from X in Icarus is not set up yet |
+| The protocol model keeps oldest-first credits | it was not rerun with the round robin over requesters (see `doc/models.rst`) |
 | An atomic against a back-invalidation happens only in the set-overflow phase of `random` | no directed test |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
-| Mutants M37 and M45 survive | M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Mutants M13, M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M13 and M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun |
+| Mutants M37 and M45 survive | M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M13, M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Mutants M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun. M61 and M62, drawn on the new retry queues, make the same kind of change |
