@@ -3,7 +3,9 @@
 // the offers. In the next cycle we patch the queue granted last cycle, pick a
 // class by weighted round robin with aging, and take the class winner of a
 // two-level round robin: each partition exposes one requester from its own
-// pointer, and the class pointer picks among the exposed ones.
+// pointer, and the class pointer picks among the exposed ones. Every queue's
+// candidate is registered twice, as offered and as patched for a grant of
+// that queue, so that the patch is a select on the queue's grant flag.
 module ahn_credit_arb
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -26,15 +28,14 @@ module ahn_credit_arb
   localparam int unsigned TURN_W = 4;
   localparam int unsigned AGE_W = 8;
 
-  retry_idx_t last_idx_r;
   logic [NUM_CLASS-1:0][NUM_RN-1:0] last_queue_r;
   class_t current_r;
   logic [TURN_W-1:0] turn_r;
   logic [NUM_CLASS-1:0][AGE_W-1:0] age_r;
   rn_t [NUM_CLASS-1:0] class_next_r;
   rn_t [NUM_CLASS-1:0][NUM_PART-1:0] part_next_r;
-  retry_cand_t first_r[NUM_CLASS][NUM_RN];
-  retry_cand_t second_r[NUM_CLASS][NUM_RN];
+  retry_cand_t kept_r[NUM_CLASS][NUM_RN];
+  retry_cand_t patched_r[NUM_CLASS][NUM_RN];
   logic [NUM_CLASS-1:0] offered_r;
   logic [NUM_CLASS-1:0] single_gone_r;
   logic [NUM_CLASS-1:0][3:0] weight_r;
@@ -46,7 +47,10 @@ module ahn_credit_arb
   rn_t [NUM_CLASS-1:0] single_rn_in;
   retry_idx_t [NUM_CLASS-1:0] single_idx_in;
 
+  retry_cand_t kept_in[NUM_CLASS][NUM_RN];
+  retry_cand_t patched_in[NUM_CLASS][NUM_RN];
   retry_cand_t cand[NUM_CLASS][NUM_RN];
+  logic [NUM_CLASS-1:0][NUM_RN-1:0] cand_admissible;
   logic [NUM_CLASS-1:0][NUM_RN-1:0] present;
   logic [NUM_CLASS-1:0] has;
   logic [NUM_CLASS-1:0] aged;
@@ -58,7 +62,6 @@ module ahn_credit_arb
   logic [NUM_CLASS-1:0][NUM_PART-1:0] part_offered;
   logic [NUM_CLASS-1:0][NUM_RN-1:0] exposed;
   logic [NUM_CLASS-1:0][NUM_RN-1:0] class_winner;
-  logic [NUM_CLASS-1:0][NUM_PART-1:0] class_winner_part;
   rn_t [NUM_CLASS-1:0] class_winner_rn;
   retry_idx_t [NUM_CLASS-1:0] class_winner_idx;
   part_t [NUM_CLASS-1:0] class_winner_part_id;
@@ -70,11 +73,12 @@ module ahn_credit_arb
   part_t winner_part;
   logic grant;
 
-  function automatic retry_cand_t patch(input retry_cand_t entry, input retry_idx_t removed);
+  function automatic retry_cand_t patch(input retry_cand_t entry, input logic taken,
+                                        input logic above);
     patch = entry;
-    if (entry.idx == removed) begin
+    if (taken) begin
       patch.valid = 1'b0;
-    end else if (entry.idx > removed) begin
+    end else if (above) begin
       patch.idx = entry.idx - 1'b1;
     end
   endfunction
@@ -102,21 +106,38 @@ module ahn_credit_arb
     round_robin = (upper != '0) ? lowest(upper) : lowest(request);
   endfunction
 
-  // Offers of the retry queues
+  // Candidates of the retry queues, as offered and as patched
+  // A granted queue loses exactly its own candidate, so every queue compares
+  // its offers with its candidate of this cycle, whichever queue is granted.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int r = 0; r < NUM_RN; r++) begin
+        retry_cand_t first;
+        retry_cand_t second;
+        kept_in[c][r] = i_first[c][r].valid ? i_first[c][r] : i_second[c][r];
+        first = patch(i_first[c][r], i_first[c][r].idx == cand[c][r].idx,
+                      i_first[c][r].idx > cand[c][r].idx);
+        second = patch(i_second[c][r], i_second[c][r].idx == cand[c][r].idx,
+                       i_second[c][r].idx > cand[c][r].idx);
+        patched_in[c][r] = first.valid ? first : second;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int r = 0; r < NUM_RN; r++) begin
         if (!i_rst_n) begin
-          first_r[c][r].valid  <= 1'b0;
-          second_r[c][r].valid <= 1'b0;
+          kept_r[c][r].valid    <= 1'b0;
+          patched_r[c][r].valid <= 1'b0;
         end else begin
-          first_r[c][r].valid  <= i_first[c][r].valid;
-          second_r[c][r].valid <= i_second[c][r].valid;
+          kept_r[c][r].valid    <= kept_in[c][r].valid;
+          patched_r[c][r].valid <= patched_in[c][r].valid;
         end
-        first_r[c][r].idx      <= i_first[c][r].idx;
-        first_r[c][r].part_id  <= i_first[c][r].part_id;
-        second_r[c][r].idx     <= i_second[c][r].idx;
-        second_r[c][r].part_id <= i_second[c][r].part_id;
+        kept_r[c][r].idx        <= kept_in[c][r].idx;
+        kept_r[c][r].part_id    <= kept_in[c][r].part_id;
+        patched_r[c][r].idx     <= patched_in[c][r].idx;
+        patched_r[c][r].part_id <= patched_in[c][r].part_id;
       end
     end
   end
@@ -169,19 +190,14 @@ module ahn_credit_arb
   end
 
   // Patch the queue granted last cycle
+  // The partition of a requester is checked against the admission masks here,
+  // beside the search, so that the winner only selects the result.
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int r = 0; r < NUM_RN; r++) begin
-        retry_cand_t first;
-        retry_cand_t second;
-        first  = first_r[c][r];
-        second = second_r[c][r];
-        if (last_queue_r[c][r]) begin
-          first  = patch(first, last_idx_r);
-          second = patch(second, last_idx_r);
-        end
-        present[c][r] = first.valid || second.valid;
-        cand[c][r] = first.valid ? first : second;
+        cand[c][r] = last_queue_r[c][r] ? patched_r[c][r] : kept_r[c][r];
+        present[c][r] = cand[c][r].valid;
+        cand_admissible[c][r] = i_admissible[c][cand[c][r].part_id];
       end
       has[c] = offered_r[c] && !single_gone_r[c];
     end
@@ -216,7 +232,9 @@ module ahn_credit_arb
     for (genvar p = 0; p < NUM_PART; p++) begin : g_part
       always_comb begin
         for (int r = 0; r < NUM_RN; r++) begin
-          part_offer[c][p][r] = cand[c][r].valid && (cand[c][r].part_id == part_t'(p));
+          part_offer[c][p][r] = last_queue_r[c][r] ?
+              patched_r[c][r].valid && (patched_r[c][r].part_id == part_t'(p)) :
+              kept_r[c][r].valid && (kept_r[c][r].part_id == part_t'(p));
         end
         part_offered[c][p] = |part_offer[c][p];
         part_exposed[c][p] = round_robin(part_offer[c][p], part_next_r[c][p]);
@@ -241,10 +259,7 @@ module ahn_credit_arb
         class_winner_part_id[c] = class_winner_part_id[c] |
                                   (class_winner[c][r] ? cand[c][r].part_id : '0);
       end
-      for (int p = 0; p < NUM_PART; p++) begin
-        class_winner_part[c][p] = |(class_winner[c] & part_exposed[c][p]);
-      end
-      class_admissible[c] = |(class_winner_part[c] & i_admissible[c]);
+      class_admissible[c] = |(class_winner[c] & cand_admissible[c]);
     end
   end
 
@@ -267,7 +282,6 @@ module ahn_credit_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_queue_r <= '0;
-      last_idx_r   <= '0;
       current_r    <= '0;
       turn_r       <= '0;
       age_r        <= '0;
@@ -278,7 +292,6 @@ module ahn_credit_arb
         last_queue_r[c] <= (grant && (pick == class_t'(c))) ? winner : '0;
       end
       if (grant) begin
-        last_idx_r <= winner_idx;
         class_next_r[pick] <= winner_rn + 1'b1;
         for (int p = 0; p < NUM_PART; p++) begin
           if (part_offered[pick][p]) begin
