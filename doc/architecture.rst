@@ -820,14 +820,18 @@ matching credit with a prefix OR of log depth and reads the ID and the
 below-minimum flag out of the one-hot result by OR. Written as loops over
 the IDs, these were 88-step priority chains.
 
-As a unit (``make synth UNITS=ahn_credit_arb``), the arbiter with round
-robin over requesters fails the period by 101 ps, with 51,302 cells and
-2,589 flops. Its worst path runs from the register of the index granted
-last cycle through the patch, the partition search, the class search and
-the admission check to the grant at the output, which carries the output
-port budget. Comparing the granted index with the queue's offers in the
-cycle of the grant, and registering the result, would take the patch off
-that path. Admission still fails as a unit. Its worst path is the credit lookup from the head's node, class and partition
+Every queue compares its two offers with its own candidate in the cycle
+they are registered, because a grant to that queue removes exactly that
+candidate. The arbiter registers each queue's candidate twice, as offered
+and as patched for a grant of the queue, and the patch in the next cycle is
+a select on the queue's grant flag. The partition of every candidate is
+checked against the admission masks beside the search, and the winner
+selects the result. As a unit (``make synth UNITS=ahn_credit_arb``), the
+arbiter meets the period with 49 ps of slack, with 49,631 cells and 2,586
+flops. Its worst path runs from the admission masks at the input through
+that check, the one-hot select of the class winner and the class pick to
+the grant at the output, so it carries both port budgets. Admission still
+fails as a unit. Its worst path is the credit lookup from the head's node, class and partition
 to the credit's ID. It runs from input to output, so it carries both port
 budgets, and synthesis feeds each of these inputs to the 88 compares
 through a chain of five buffers. The figures are in the README.
