@@ -119,7 +119,7 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, one unit a
 | --- | --- | --- | --- | --- | --- |
 | `ahn_link` | 47,599 | 9,605 | 0 | +714 ps | TX source valid input to its ready output |
 | `ahn_admission` | 16,676 | 1,798 | 0 | -190 ps | credited request's node input through the 88 compares and the pair tree to the minimum-quota output |
-| `ahn_credit_arb` | 51,302 | 2,589 | 0 | -101 ps | last grant's index through the patch and both round-robin searches to the grant output |
+| `ahn_credit_arb` | 49,631 | 2,586 | 0 | +49 ps | admission mask input through the round-robin searches to the grant output (second attempt; the first, with the patch of the last grant on the search path, gave -101 ps) |
 | `ahn_ingress` as a whole | | | | not finished | the 128 retry queues were flattened into it |
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
 | `ahn_sf` | | | 64 | not finished | an earlier run of the same S3 logic gave 63,551 cells and +400 ps |
@@ -134,13 +134,13 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, one unit a
 | `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
 | `ahn_top`, MESH and AXI | | | | not run | see known issues |
 
-Every failing path starts at an input port, and those of admission, the credit arbiter and the memory port also end at an output port, so each carries 667 ps or 1,333 ps of port budget. In the whole design the budgets give way to the neighbouring units' own paths, which is not measured until `ahn_top` is timed.
+Every failing path starts at an input port, and those of admission and the memory port also end at an output port, so each carries 667 ps or 1,333 ps of port budget. In the whole design the budgets give way to the neighbouring units' own paths, which is not measured until `ahn_top` is timed.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and five units fail or were not timed | `ahn_top` was not synthesized in either build: the hierarchical run maps the kept units one after another in one process, and the units alone take up to 30 minutes each, so it did not fit the session. `ahn_snoop`, `ahn_memport_axi`, `ahn_sf` and the ingress as a whole did not finish mapping within 30 minutes (a shared fold per ID in the snoop engine was removed, and it still did not finish); the tracker was timed before its last two changes. Admission (-190 ps), the credit arbiter (-101 ps), the MESH memory port (-133 ps) and the tracker (-284 ps, its lookup result broadcast to the entries) fail as units after two attempts each at admission and the tracker and one at the arbiter; `make pnr`, coverage and formal are not set up yet |
+| 450 MHz is not shown for the whole design, and five units fail or were not timed | `ahn_top` was not synthesized in either build: the hierarchical run maps the kept units one after another in one process, and the units alone take up to 30 minutes each, so it did not fit the session. `ahn_snoop`, `ahn_memport_axi`, `ahn_sf` and the ingress as a whole did not finish mapping within 30 minutes (a shared fold per ID in the snoop engine was removed, and it still did not finish); the tracker was timed before its last two changes. Admission (-190 ps), the MESH memory port (-133 ps) and the tracker (-284 ps, its lookup result broadcast to the entries) fail as units, after two attempts each at admission and the tracker and none yet at the memory port; `make pnr`, coverage and formal are not set up yet |
 | `debt_hold_same_line` fails on AXI | at the end of the run a back-invalidation (ID 91) still waits for the snoop response of requester 9 when the testbench checks that the home is idle; the MESH run passes. Not diagnosed, so a hang of the back-invalidation path under memory debt in the AXI build is not ruled out |
 | The per-retry wait is not bounded by 64 grants | the credit arbiter serves requesters round robin within a class, as the requirements ask, and its guarantee is to the requester (Starvation section). A retry behind its requester's own older retries of the class waits about one round of up to 33 grants per older retry, up to 255 grants in `retry_class_regs_mid_flood`; the oldest-first order it replaced gave 45 in `fairness_saturate` but failed the flood of `stash_decline_all_classes_retrying` |
 | Partitions whose admissibility comes and goes have no starvation bound | a partition held at its maximum quota, or the flood partitions of `partition_flood`, which only get IDs when the shared pool frees one, lose a requester's turn whenever the class pointer passes it while they cannot be admitted; their waits are printed apart (up to 110 grants in `retry_flood` and 356 in `partition_flood`) |
