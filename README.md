@@ -156,5 +156,5 @@ Every failing path starts at an input port, and those of admission and the memor
 | The protocol model keeps oldest-first credits | it was not rerun with the round robin over requesters (see `doc/models.rst`) |
 | An atomic against a back-invalidation happens only in the set-overflow phase of `random` | no directed test |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
-| Mutants M37 and M45 survive | M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M13, M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Mutants M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun. M61 and M62, drawn on the new retry queues, make the same kind of change |
+| Mutants M37, M45 and M62 survive | M62 makes the retry queue's remove shift run two steps further; the extra steps touch only the slot beyond the count of waiting retries and a write past the array, so it is believed equivalent, and it was not taken to eqy. M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M13, M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
+| Mutants M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun. M61, drawn on the new retry queues, makes the same kind of change and is killed by the ingress unit test |
