@@ -77,19 +77,17 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache of the unmutated build.
 
-CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants), while the 131 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits.
+CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies, while the 146 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits, except the rows on the tracker package, which every verilated module includes.
 
-The CI figures below come from `.ci/run` on fresh clones with an empty HOME, on one 8-core Xeon at 2.0 GHz. The 6-core run was confined with `taskset -c 2-7` and the 2-core run with `taskset -c 0,1`, and both ran at the same time, so neither had the whole machine. The CPU time is user plus sys, as printed by `.ci/run`.
+The figures below come from `.ci/run` on a fresh clone with an empty HOME on one 8-core Xeon at 2.0 GHz, for the commit before the README's last edits, with synthesis and other test builds running on the same machine for part of the time. That run stopped at the end of the mutants stage because M62 survived, and M62 was then listed as a known survivor, so the total is the sum of the stages. The 2-core run was not repeated for this change; on the previous landing it took 4,414 s (`taskset -c 0,1`), and this change adds 15 top-level runs and four mutant rows (one retired), so it is expected to take longer.
 
-| Stage | Wall time, 6 cores | Wall time, 2 cores | CPU time (6-core run) |
-| --- | --- | --- | --- |
-| lint (beside elab) | 71 s | 159 s | 145 s |
-| elab | 154 s | 168 s | 187 s |
-| test | 625 s | 1,847 s | 3,683 s |
-| mutants | 830 s | 2,397 s | 4,880 s |
-| total | 1,612 s | 4,414 s | about 8,900 s |
-
-The mutants stage grew with four rows drawn on the tracker package, because an edit there changes every verilated module and each of those copies is a full top-level build.
+| Stage | Wall time, 8 cores | CPU time |
+| --- | --- | --- |
+| lint (beside elab) | 97 s | 126 s |
+| elab | 229 s | 221 s |
+| test | 945 s | 5,065 s |
+| mutants | 949 s | 6,599 s |
+| total | about 2,130 s | |
 
 ## Measured results
 
