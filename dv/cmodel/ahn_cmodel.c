@@ -58,7 +58,7 @@ static const char *sf_name[] = {"I", "S", "O", "U"};
 #define SINK_DBID 0xfff
 #define FULL_MASK 0xffffffffffffffffULL
 #define MAX_EXP 48
-#define MAX_REC 80
+#define MAX_REC 128
 
 /* Line record: golden memory, coherent value, filter view, requester states */
 typedef struct line_rec {
@@ -110,6 +110,7 @@ enum { FLOW_STASH_ONCE = 32, FLOW_STASH_SNOOP, FLOW_STASH_WRITE };
 enum { EV_SNP, EV_RSP, EV_DAT, EV_HREAD, EV_SUBDAT };
 typedef struct rec_ev {
   int kind, src, opcode, resp, fwd_state, resp_err, data_id, fwd_nid, fwd_txn;
+  int ret_to_src;         /* snoop: its RetToSrc + 1, or 0 until the flit has been seen */
   uint32_t be;
   uint8_t data[32];
 } rec_ev;
@@ -183,6 +184,8 @@ typedef struct txn_rec {
   int followup;           /* lost dirty line: 1 while its SnpCleanInvalid round runs, 2 once done */
   int fu_err;             /* the follow-up round carried an error */
   int fu_keep;            /* a read's R keeps the copy the home sent it with DERR */
+  int orig_op;            /* opcode as requested, also after a pulled StashOnce became a read */
+  uint32_t err_seen;      /* responders of this snoop round whose answer carried an error */
 } txn_rec;
 
 /* Model state */
@@ -679,8 +682,10 @@ static int monitor_event(txn_rec *t) {
   }
   if (excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL)) {
     if (!g_mon_valid[r] || g_mon_line[r] != line) return 0;
-    /* an exclusive CleanUnique also needs the lookup to record R, since it never allocates */
-    if (op == REQ_CLEAN_UNIQUE && (t->L->sf_state == SF_I || !((t->L->sf_pres >> r) & 1))) return 0;
+    /* an exclusive CleanUnique also needs the lookup to record R, since it never allocates, or
+       a broadcast lookup */
+    if (op == REQ_CLEAN_UNIQUE && !t->bcast && (t->L->sf_state == SF_I || !((t->L->sf_pres >> r) & 1)))
+      return 0;
     monitor_clear(line, -1);
     return 1;
   }
@@ -722,7 +727,13 @@ static void serialize(txn_rec *t) {
     return;
   }
 
-  if (op == REQ_READ_NO_SNP) {
+  if (t->bcast && is_read(op) && op != REQ_READ_NO_SNP) {
+    /* every other requester may hold the line dirty, so each gets the non-forwarding snoop of
+       the read, and R's response waits for all their answers */
+    static const int bcast_snoop[8] = {0, SNP_SHARED, SNP_CLEAN, SNP_ONCE, 0, SNP_UNIQUE, SNP_NOT_SHARED_DIRTY, 0};
+    t->owe_compack = 1;
+    snoop_set(t, ~(1u << r), bcast_snoop[op & 7]);
+  } else if (op == REQ_READ_NO_SNP) {
     t->r_resp = RESP_I;
     t->r_from_mem = 1;
     memcpy(t->r_mem, L->mem, 64);
@@ -782,6 +793,7 @@ static void serialize(txn_rec *t) {
 
   /* Dataless requests and non-copyback writes */
   int excl_ok = t->stash_read ? 1 : monitor_event(t);
+  if (t->bcast) P = ~(1u << r);
   int excl_form = t->req.excl && (op == REQ_CLEAN_UNIQUE || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL);
   if (excl_form) g_excl_count[excl_ok ? 0 : 1]++;
   t->excl_result = excl_form ? (excl_ok ? RESPERR_EXOK : RESPERR_OK) : RESPERR_OK;
@@ -805,7 +817,7 @@ static void serialize(txn_rec *t) {
     snoop_set(t, P, SNP_MAKE_INVALID);
   } else if (op == REQ_CLEAN_SHARED) {
     t->flow = FLOW_CLEAN_SHARED;
-    snoop_set(t, t->q >= 0 ? 1u << t->q : 0, SNP_CLEAN_SHARED);
+    snoop_set(t, t->bcast ? P : t->q >= 0 ? 1u << t->q : 0, SNP_CLEAN_SHARED);
   } else if (op == REQ_CLEAN_INVALID) {
     t->flow = FLOW_CLEAN_INVALID;
     snoop_set(t, P, SNP_CLEAN_INVALID);
@@ -827,7 +839,7 @@ static void serialize(txn_rec *t) {
     t->flow = FLOW_ATOMIC;
     t->owe_wdata = 1;
     add_exp(t, X_RSP, r, RSP_DBID_RESP, RESP_I, RESPERR_OK, 0, 0);
-    snoop_set(t, (t->bcast ? ~(1u << r) : P) | me, SNP_UNIQUE);
+    snoop_set(t, P | me, SNP_UNIQUE);
   }
   if (!t->bcast) lookup_write(t);
   if (t->flow) decide_flow(t);
@@ -840,6 +852,7 @@ static void final_update(txn_rec *t) {
   int op = t->req.opcode;
   int r = t->req.rn;
   if (t->binv || !t->bound) return;
+  if (t->bcast && L->sf_state == SF_I) return;
   if (t->followup == 2 && (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE)) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
   } else if (t->followup == 2 && t->fu_keep) {
@@ -895,7 +908,9 @@ static int try_complete(txn_rec *t) {
     return 0;
   }
   if (!t->decided) return 0;
-  if (!t->binv && !t->flow && !t->followup && t->snp_err && t->snp_dirty && read_followup(t)) return 0;
+  if (!t->binv && !t->flow && !t->followup && t->snp_err && t->snp_dirty && t->req.opcode != REQ_READ_UNIQUE &&
+      read_followup(t))
+    return 0;
   final_update(t);
   t->L->active = -1;
   t->active = 0;
@@ -999,8 +1014,9 @@ static int mem_write_done(txn_rec *t, int error) {
 }
 
 /* The lookup returns broadcast when it finds a double error in its set, or misses in a set with
-   a poisoned way. The model predicts broadcasts of the atomics, the stashes and the classes
-   that snoop nobody, and stops the run on any other. */
+   a poisoned way. A broadcast that misses leaves the line unrecorded, whoever takes a copy. The
+   model stops the run on a broadcast of the non-copyback writes, and on one that hits the
+   line's entry, where only the atomics and the classes without snoops are predicted. */
 static int lookup_broadcast(txn_rec *t) {
   int set = line_set(t->line);
   int op = t->req.opcode;
@@ -1012,9 +1028,26 @@ static int lookup_broadcast(txn_rec *t) {
   } else {
     t->bcast = g_set_poisoned[set] && t->L->sf_state == SF_I;
   }
-  if (t->bcast && !is_atomic(op) && !is_stash(op) && !is_copyback(op) && op != REQ_EVICT && op != REQ_READ_NO_SNP)
-    return fail("%s from requester %d on line 0x%llx got a broadcast lookup, which the model does not predict",
-                op_name(op), t->req.rn, (unsigned long long)t->line);
+  if (!t->bcast) return 0;
+  if (t->L->sf_state == SF_I) t->L->unrecorded = 1;
+  int quiet = is_atomic(op) || is_stash(op) || is_copyback(op) || op == REQ_EVICT || op == REQ_READ_NO_SNP;
+  int writes = op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL || op == REQ_WRITE_UNIQUE_FULL ||
+               op == REQ_WRITE_UNIQUE_PTL;
+  if (writes || (!quiet && t->L->sf_state != SF_I))
+    return fail("%s from requester %d on line 0x%llx got a broadcast lookup%s, which the model does not predict",
+                op_name(op), t->req.rn, (unsigned long long)t->line, writes ? "" : " that hits the line's entry");
+  return 0;
+}
+
+/* RetToSrc is set exactly on the snoops of a broadcast read other than SnpUnique */
+static int check_ret_to_src(txn_rec *t, int opcode, int ret_to_src) {
+  int op = t->req.opcode;
+  int want = !t->binv && t->bcast && is_read(op) && op != REQ_READ_UNIQUE &&
+             (opcode == SNP_SHARED || opcode == SNP_CLEAN || opcode == SNP_ONCE || opcode == SNP_NOT_SHARED_DIRTY);
+  if (ret_to_src != want)
+    return fail("snoop 0x%02x on ID %d (%s) carries RetToSrc %d, expected %d", opcode, t->id,
+                t->binv ? "back-invalidation" : op_name(op), ret_to_src, want);
+  g_checks++;
   return 0;
 }
 
@@ -1034,6 +1067,7 @@ static int bind_txn(txn_rec *t, int src, int txn) {
     return fail("home ID %d serves %s from node 0x%02x TxnID 0x%03x on line 0x%llx ahead of the older %s from node 0x%02x TxnID 0x%03x",
                 t->id, op_name(p->opcode), src, txn, (unsigned long long)p->line, op_name(o->opcode), o->src, o->txn);
   t->req = *p;
+  t->orig_op = p->opcode;
   p->used = 0;
   t->bound = 1;
   if (lookup_broadcast(t)) return 1;
@@ -1050,6 +1084,7 @@ static int bind_txn(txn_rec *t, int src, int txn) {
       if (!st && a != e->opcode)
         st = fail("home ID %d sent snoop opcode 0x%02x to requester %d on line 0x%llx, expected 0x%02x",
                   t->id, e->opcode, e->src, (unsigned long long)t->line, a);
+      if (!st && e->ret_to_src) st = check_ret_to_src(t, e->opcode, e->ret_to_src - 1);
     } else if (e->kind == EV_RSP) {
       st = handle_rsp(t, e->src, e->opcode, e->resp, e->fwd_state, e->resp_err);
     } else if (e->kind == EV_HREAD) {
@@ -1080,6 +1115,7 @@ static void start_followup(txn_rec *t, uint32_t targets) {
   t->snp_mask = 0;
   t->snp_dirty = 0;
   t->sent_valid = 0;
+  t->err_seen = 0;
   snoop_set(t, targets, SNP_CLEAN_INVALID);
 }
 
@@ -1110,7 +1146,8 @@ static void followup_step(txn_rec *t) {
 }
 
 /* A read that lost a dirty line, once R's CompAck and every snoop response are in. The targets
-   are the holders the update would record other than R, and R when a forwarder sent it SC. */
+   are the holders the update would record other than R, and R when a forwarder sent it SC.
+   After a broadcast those are the responders that kept a copy. */
 static int read_followup(txn_rec *t) {
   line_rec *L = t->L;
   int r = t->req.rn;
@@ -1119,11 +1156,17 @@ static int read_followup(txn_rec *t) {
   int fwd_sc = q >= 0 && (t->resp_kind[q] == 2 || t->resp_kind[q] == 5) && t->resp_fwd_state[q] == RESP_SC;
   int st = L->sf_state, owner = L->sf_owner;
   uint32_t pres = L->sf_pres;
+  uint32_t targets = 0;
 
-  final_update(t);
-  uint32_t targets = L->sf_state == SF_I ? 0 : L->sf_pres & ~rb;
+  if (t->bcast) {
+    for (int i = 0; i < NUM_RN; i++)
+      if (((t->snp_targets >> i) & 1) && (t->resp_state[i] & 3) != RESP_I) targets |= 1u << i;
+  } else {
+    final_update(t);
+    targets = L->sf_state == SF_I ? 0 : L->sf_pres & ~rb;
+    L->sf_state = st; L->sf_owner = owner; L->sf_pres = pres;
+  }
   if (fwd_sc) targets |= rb;
-  L->sf_state = st; L->sf_owner = owner; L->sf_pres = pres;
   if (!targets) return 0;
   t->fu_keep = !fwd_sc && t->r_resp != RESP_I && !t->r_from_mem;
   start_followup(t, targets);
@@ -1139,21 +1182,29 @@ static void decide_read(txn_rec *t) {
     if ((t->snp_targets & (1u << i)) && (t->resp_kind[i] >= 3) && t->resp_beats[i] != 3) return;
   t->decided = 1;
 
-  /* Dirty data that came back with an error is dropped, so the line falls back to memory */
-  if (t->snp_err && t->snp_dirty) memcpy(t->L->gold, t->L->mem, 64);
+  /* After a snoop error every snooped byte is bad, so R gets the line from the buffer after a
+     home read, with DERR. Dirty data lost that way leaves the line to memory, except after a
+     ReadUnique, whose R takes the dirty line as it is. */
+  if (t->snp_err && t->snp_dirty && op != REQ_READ_UNIQUE) memcpy(t->L->gold, t->L->mem, 64);
 
-  if (op == REQ_READ_UNIQUE) {
-    if (t->snp_mask == FULL_MASK) {
-      t->r_resp = t->snp_dirty ? RESP_UD_PD : RESP_UC;
+  /* ReadUnique and broadcast reads: a full line from the buffer, partial data merged after a
+     home read, and no data by DMT. A shared read writes dirty data to memory. */
+  if (op == REQ_READ_UNIQUE || t->bcast) {
+    int unique = op == REQ_READ_UNIQUE;
+    t->r_resp = unique ? (t->snp_dirty ? RESP_UD_PD : RESP_UC) : op == REQ_READ_ONCE ? RESP_I : RESP_SC;
+    if (t->snp_err || (t->snp_mask && t->snp_mask != FULL_MASK)) {
+      t->after_hread = unique ? 1 : 2;
+      add_exp(t, X_HREAD, -1, 0, 0, 0, 0, 0);
+    } else if (t->snp_mask == FULL_MASK) {
       add_exp(t, X_CDATA, r, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 0, 0);
       add_exp(t, X_CDATA, r, DAT_COMP_DATA, t->r_resp, RESPERR_OK, 1, 0);
-    } else if (t->snp_dirty) {
-      t->r_resp = RESP_UD_PD;
-      t->after_hread = 1;
-      add_exp(t, X_HREAD, -1, 0, 0, 0, 0, 0);
+      if (t->snp_dirty && !unique) {
+        memcpy(t->wr_data, t->snp_data, 64);
+        t->wr_mask = FULL_MASK;
+        add_exp(t, X_MEMWR, -1, 0, 0, 0, 0, 0);
+      }
     } else {
-      t->r_resp = RESP_UC;
-      add_exp(t, X_DMT, r, 0, RESP_UC, 0, 0, 0);
+      add_exp(t, X_DMT, r, 0, t->r_resp, 0, 0, 0);
     }
     return;
   }
@@ -1162,7 +1213,11 @@ static void decide_read(txn_rec *t) {
   int kind = t->resp_kind[q];
   int fwd_resp = is_shared_read(op) ? RESP_SC : RESP_I;
   t->r_resp = fwd_resp;
-  if (kind == 2 || kind == 5) {
+  if ((kind == 1 || kind == 3) && t->snp_err) {
+    /* no forward: R is served after a home read, and nothing snooped reaches memory */
+    t->after_hread = 2;
+    add_exp(t, X_HREAD, -1, 0, 0, 0, 0, 0);
+  } else if (kind == 2 || kind == 5) {
     /* forwarded; dirty data passed to the home goes to memory */
     if (kind == 5 && resp_dirty(t->resp_state[q]) && !t->snp_err) {
       memcpy(t->wr_data, t->snp_data, 64);
@@ -1231,7 +1286,8 @@ static void decide_flow(txn_rec *t) {
      wherever returned dirty data is lost. */
   if (t->snp_err && t->snp_dirty && !t->followup &&
       (t->flow == FLOW_CLEAN_SHARED || t->flow == FLOW_CLEAN_UNIQUE)) {
-    start_followup(t, t->flow == FLOW_CLEAN_SHARED ? t->e_pres : 1u << r);
+    uint32_t holders = t->bcast ? ~0u : t->e_pres;
+    start_followup(t, t->flow == FLOW_CLEAN_SHARED ? holders : 1u << r);
     return;
   }
   if (t->snp_err) {
@@ -1559,10 +1615,13 @@ static void atomic_step(txn_rec *t) {
   g_checks++;
 }
 
-/* A snoop response or snoop data beat carried an error. The specification leaves R's
-   response open where a read would be served by DMT or from a full snooped line, so those
-   cases stop the run rather than pass unpredicted. */
-static int snoop_error(txn_rec *t, int r, int kind) {
+/* A snoop response or snoop data beat carried an error. Each answer with an error is counted
+   once, by the request as it was sent. */
+static int snoop_error(txn_rec *t, int r) {
+  if (!((t->err_seen >> r) & 1)) {
+    t->err_seen |= 1u << r;
+    g_errs[ERRS_SNOOP][t->binv ? 128 : t->orig_op & 127]++;
+  }
   /* An error in the follow-up is a snoop error of its own round and keeps that round's data out
      of memory */
   if (t->followup == 1) {
@@ -1584,9 +1643,6 @@ static int snoop_error(txn_rec *t, int r, int kind) {
     t->snp_err = 1;
     return 0;
   }
-  if (!t->binv && (!t->flow || t->flow >= FLOW_STASH_ONCE) && (t->req.opcode == REQ_READ_UNIQUE || kind == 1 || kind == 3))
-    return fail("snoop error from requester %d on ID %d (%s, response kind %d): the model predicts no outcome for it",
-                r, t->id, op_name(t->req.opcode), kind);
   if (!t->snp_err) log_error(ERR_SNOOP, -1, -1, t->line << 6, -1);
   else if (g_log_valid && g_log_overflow == 0) g_log_overflow = -1;
   t->snp_err = 1;
@@ -1665,7 +1721,7 @@ static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_state[r] = resp;
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == RSP_SNP_RESP_FWDED ? 2 : 1;
-  if (resp_err != RESPERR_OK && snoop_error(t, r, t->resp_kind[r])) return 1;
+  if (resp_err != RESPERR_OK && snoop_error(t, r)) return 1;
   if (t->followup == 1) followup_step(t);
   else if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
   return try_complete(t);
@@ -1691,7 +1747,7 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_state[r] = resp;
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == DAT_SNP_RESP_DATA_PTL ? 4 : opcode == DAT_SNP_RESP_DATA_FWDED ? 5 : 3;
-  if (resp_err != RESPERR_OK && snoop_error(t, r, t->resp_kind[r])) return 1;
+  if (resp_err != RESPERR_OK && snoop_error(t, r)) return 1;
   for (int b = 0; b < 32; b++)
     if ((be >> b) & 1) {
       t->snp_data[data_id * 32 + b] = data[b];
@@ -1709,12 +1765,18 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
 /* ------------------------------------------------------------------ */
 /* Home outputs */
 
-/* RetToSrc is set only on broadcast read snoops. The model predicts no broadcast read, so
-   every snoop it sees must carry 0. */
+/* RetToSrc of the snoop that cm_txsnp took last. A snoop seen before its request was known
+   keeps the bit for the check at binding. */
 int cm_txsnp_ret_to_src(int txn, int opcode, int ret_to_src) {
-  if (ret_to_src) return fail("snoop 0x%02x on ID %d carries RetToSrc 1 outside a broadcast", opcode, txn);
-  g_checks++;
-  return 0;
+  if (txn < 0 || txn >= NUM_ID || !g_txn[txn].active) return fail("RetToSrc of a snoop on ID %d with no transaction", txn);
+  txn_rec *t = &g_txn[txn];
+  if (!t->bound && !t->binv) {
+    if (t->nrec == 0 || t->rec[t->nrec - 1].kind != EV_SNP)
+      return fail("RetToSrc of snoop 0x%02x on ID %d, which the model did not record", opcode, txn);
+    t->rec[t->nrec - 1].ret_to_src = ret_to_src + 1;
+    return 0;
+  }
+  return check_ret_to_src(t, opcode, ret_to_src != 0);
 }
 
 int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_txn,
@@ -1756,6 +1818,16 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
   st = handle_snp(t, r, opcode, fwd_nid, fwd_txn, e_opcode, e_fwd_nid, e_fwd_txn);
   if (st) return st;
   return try_complete(t);
+}
+
+/* A broadcast read writes the dirty data it snooped before R's CompData, which is the first
+   message that names R. The write goes to the oldest request waiting for the line. */
+static int bind_for_write(txn_rec *t) {
+  if (t->bound || t->binv) return 0;
+  pend_req *p = oldest_pend(t->line);
+  if (!p) return fail("memory write on ID %d (line 0x%llx) with no request waiting for the line", t->id,
+                      (unsigned long long)t->line);
+  return bind_txn(t, p->src, p->txn);
 }
 
 int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int return_txn, int return_resp,
@@ -1818,6 +1890,7 @@ int cm_txreq(int tgt, int txn, int opcode, long long addr, int return_nid, int r
     if (t->line != line)
       return fail("memory write on ID %d for line 0x%llx, transaction is on line 0x%llx", txn,
                   (unsigned long long)line, (unsigned long long)t->line);
+    if (bind_for_write(t)) return 1;
     int i = find_exp(t, X_MEMWR, -1, -1);
     if (i < 0) return fail("memory write on ID %d (line 0x%llx) not expected", txn, (unsigned long long)line);
     int want = (t->wr_mask == FULL_MASK && !t->wr_ptl) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
@@ -2236,24 +2309,14 @@ int cm_sf_poison_clear(int set) {
 
 /* Whether the model predicts the outcome of an error in requester r's answer to the snoop on
    ID id. The requester gives its state before the snoop and its answer (0 SnpResp,
-   1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded). A snoop of a transaction
-   not yet tied to its request is a ReadUnique's or a read's, so it is left out. */
-static int snoop_error_predicted(txn_rec *t, int r, int state, int kind) {
-  if (!t->active || t->bcast || t->stash_read) return 0;
-  if (t->binv) return 1;
-  if (!t->bound) return 0;
-  if (t->followup == 1) return 1;
-  if (t->flow == FLOW_STASH_SNOOP) return r == t->stash_t;
-  if (t->flow && t->flow != FLOW_STASH_ONCE) return 1;
-  return !t->flow && t->req.opcode != REQ_READ_UNIQUE && (kind + 1 == 2 || kind + 1 == 4);
-}
-
+   1 SnpRespFwded, 2 SnpRespData, 3 SnpRespDataPtl, 4 SnpRespDataFwded). Every snoop of a
+   transaction in progress is predicted. One not yet tied to its request is a ReadUnique's or a
+   broadcast read's, and is judged when the request is known. */
 int cm_snoop_error_ok(int id, int r, int state, int kind) {
+  (void)state;
+  (void)kind;
   if (id < 0 || id >= NUM_ID || r < 0 || r >= NUM_RN) return 0;
-  txn_rec *t = &g_txn[id];
-  if (!snoop_error_predicted(t, r, state, kind)) return 0;
-  g_errs[ERRS_SNOOP][t->binv ? 128 : t->req.opcode & 127]++;
-  return 1;
+  return g_txn[id].active;
 }
 
 /* Errors of one kind (0 snoop answers, 1 write data, 2 home reads) met by requests of one
@@ -2340,6 +2403,7 @@ int cm_axi_aw(int awid, long long addr, int *e_qos) {
   if (t->id % 32 != awid)
     return fail("AXI write of line 0x%llx on AWID %d, but its transaction is on home ID %d", (unsigned long long)line,
                 awid, t->id);
+  if (bind_for_write(t)) return 1;
   int i = find_exp(t, X_MEMWR, -1, -1);
   if (i < 0 || t->owe_sub_comp) return fail("AXI write on ID %d (line 0x%llx) not expected", t->id, (unsigned long long)line);
   del_exp(t, i);
@@ -2403,7 +2467,7 @@ int cm_rn_state(int r, long long line, int state, long long mask) {
   for (int i = 0; i < NUM_ID && !held; i++)
     if (g_txn[i].active && g_txn[i].binv && g_txn[i].line == (uint64_t)line && ((g_txn[i].snp_allowed >> r) & 1))
       held = 1;
-  if (!held)
+  if (!held && !L->unrecorded)
     return fail("filter inclusion broken on line 0x%llx: requester %d entered %s but is not in the presence set 0x%08x (state %s)",
                 (unsigned long long)line, r, st_name[state], L->sf_pres, sf_name[L->sf_state]);
   g_checks += 2;
