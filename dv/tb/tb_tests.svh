@@ -1337,6 +1337,7 @@ class tb_tests;
   `include "tb_tests_retry.svh"
   `include "tb_tests_errors.svh"
   `include "tb_tests_lost.svh"
+  `include "tb_tests_bcast.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1408,6 +1409,7 @@ class tb_tests;
       "broadcast_atomic_stash": t_broadcast_atomic_stash();
       "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
       "lost_dirty_line": t_lost_dirty_line();
+      "broadcast_read_dataless": t_broadcast_read_dataless();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
