@@ -1413,6 +1413,8 @@ class tb_tests;
       "lost_dirty_stash": t_lost_dirty_stash();
       "lost_dirty_copyback_cross": t_lost_dirty_copyback_cross();
       "lost_dirty_write_error": t_lost_dirty_write_error();
+      "atomic_binv_in_flight": t_atomic_binv_in_flight();
+      "atomic_binv_chained": t_atomic_binv_chained();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

@@ -592,3 +592,112 @@
         n++;
       end
   endtask
+
+  // ------------------------------------------------------------------
+  // An atomic to a line whose back-invalidation is in flight. Lines base + j * SF_SETS fill one
+  // filter set and line 0, held by requester 0 alone, is the victim of the next miss. Requester
+  // 0 holds its answer back, and the atomic is sent while the slot waits for it, so its lookup
+  // parks on the slot and replays after the victim's data is in memory.
+
+  // The holder has the back-invalidation snoop and holds its answer back
+  task wait_binv_snoop(line_t victim, int holder, longint snoops_before, string what);
+    longint start = tb_ctx::cycle;
+    while (!env.sb.binv_snoops.exists(victim) || env.sb.binv_snoops[victim] == snoops_before ||
+           env.rn[holder].held.size() == 0) begin
+      @(negedge vif.clk);
+      if (tb_ctx::cycle - start > 5000) tb_ctx::fail({what, ": the victim was never back-invalidated"});
+    end
+  endtask
+
+  task t_atomic_binv_in_flight();
+    req_op_e ops[4] = '{REQ_ATOMIC_LOAD_ADD, REQ_ATOMIC_STORE_EOR, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    int sizes[4] = '{3, 2, 1, 4};
+    longint unsigned base = 65000;
+    atomics_on();
+    mem_latency(20, 60);
+    foreach (ops[i])
+      for (int dirty = 0; dirty < 2; dirty++) begin
+        line_t victim = k_line(base);
+        int r = 8 + 2 * i + dirty;
+        longint snoops_before;
+        string victim_kind = dirty ? "dirty" : "clean";
+        string what = $sformatf("%s during the back-invalidation of a %s victim", ops[i].name(), victim_kind);
+        if (i % 2) what = {what, ", SnoopMe"};
+        fill_set(base, 0, 0);
+        if (dirty) begin
+          env.rn[0].cmd_simple(tb_rn::CMD_STORE, base);
+          wait_idle();
+        end
+        snoops_before = env.sb.binv_snoops.exists(victim) ? env.sb.binv_snoops[victim] : 0;
+        env.rn[0].snp_resp_delay = 200;
+        env.rn[20].cmd_req(REQ_READ_SHARED, base + SF_WAYS * SF_SETS);
+        wait_binv_snoop(victim, 0, snoops_before, what);
+        env.rn[r].snoop_me_next = i % 2;
+        atomic_random(r, ops[i], base, sizes[i], 16 & ~((1 << sizes[i]) - 1), i % NUM_CLASS, i % NUM_PART);
+        while (env.rn[r].ot.size() == 0) @(negedge vif.clk);
+        `TB_ASSERT({what, ": the atomic was sent before the victim's holder answered"}, env.rn[0].held.size() != 0)
+        wait_idle();
+        env.rn[0].snp_resp_delay = 0;
+        `TB_CHECK({what, ": one back-invalidation snoop"}, snoops_before + 1, env.sb.binv_snoops[victim])
+        `TB_CHECK({what, ": RespErr"}, RESPERR_OK, env.rn[r].last_atomic_err)
+        expect_state(0, base, ST_I);
+        expect_state(r, base, ST_I);
+        empty_set(base, SF_WAYS + 1);
+        check_line(base, 3);
+        base++;
+      end
+  endtask
+
+  // ------------------------------------------------------------------
+  // An atomic waits in the hazard chain behind a DCT read whose forwarder answers late, while a
+  // miss in the set evicts the line. The back-invalidation waits for the head, the atomic's
+  // lookup for the slot, and the atomic then misses and reads memory.
+
+  task t_atomic_binv_chained();
+    int delays[6] = '{0, 20, 120, 250, 300, 330};
+    req_op_e ops[3] = '{REQ_ATOMIC_LOAD_SMAX, REQ_ATOMIC_COMPARE, REQ_ATOMIC_STORE_ADD};
+    int sizes[3] = '{2, 3, 3};
+    longint unsigned base = 66000;
+    int hits = 0;
+    atomics_on();
+    mem_latency(20, 60);
+    env.mesh.fwd_resp_delay = 300;
+    foreach (delays[i]) begin
+      line_t victim = k_line(base);
+      longint snoops_before;
+      bit raced = 0;
+      int op = i % 3;
+      fill_set(base, 0, 0);
+      if (i % 2) begin
+        env.rn[0].cmd_simple(tb_rn::CMD_STORE, base);
+        wait_idle();
+      end
+      snoops_before = env.sb.binv_snoops.exists(victim) ? env.sb.binv_snoops[victim] : 0;
+      env.rn[1].cmd_req(REQ_READ_ONCE, base);
+      env.rn[2].cmd_simple(tb_rn::CMD_DELAY, base, '1, 4);
+      atomic_random(2, ops[op], base, sizes[op], 8 & ~((1 << sizes[op]) - 1), i % NUM_CLASS, i % NUM_PART);
+      env.rn[20].cmd_simple(tb_rn::CMD_DELAY, base, '1, 8 + delays[i]);
+      env.rn[20].cmd_req(REQ_READ_SHARED, base + SF_WAYS * SF_SETS);
+      cycles(2);
+      while (!env.idle() || cm_quiet() != 0) begin
+        @(negedge vif.clk);
+        if (env.rn[2].busy.exists(victim) && env.sb.binv_snoops.exists(victim) && env.sb.binv_snoops[victim] > snoops_before)
+          raced = 1;
+        if (tb_ctx::cycle - env.last_progress > 5000) tb_ctx::fail("atomic_binv_chained: no progress");
+      end
+      wait_idle();
+      $display("atomic_binv_chained: %s, miss %0d cycles after the head: the back-invalidation %s", ops[op].name(),
+               delays[i], raced ? "ran while the atomic waited" : "ran after the atomic completed");
+      if (raced) hits++;
+      expect_state(0, base, ST_I);
+      expect_state(2, base, ST_I);
+      `TB_CHECK($sformatf("atomic_binv_chained run %0d: RespErr", i), RESPERR_OK, env.rn[2].last_atomic_err)
+      empty_set(base, SF_WAYS + 1);
+      check_line(base, 5);
+      base++;
+    end
+    env.mesh.fwd_resp_delay = 0;
+    $display("atomic_binv_chained: the back-invalidation ran while the atomic waited in %0d of %0d runs", hits,
+             $size(delays));
+    `TB_ASSERT("a back-invalidation of the line ran while an atomic waited in its chain", hits > 0)
+  endtask
