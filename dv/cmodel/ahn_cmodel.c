@@ -2518,12 +2518,14 @@ int cm_rn_sent(int r, long long line) {
   return 0;
 }
 
-/* Expected result of a requester's read, asked when its last data beat arrives */
+/* Expected result of a requester's read, asked when its last data beat arrives. A pulled
+   StashOnce names its target with the home ID as TxnID, which the target's own read may use
+   too, so it is left to cm_rn_stash_read. */
 int cm_rn_read(int r, int txn, int *e_resp, int *e_err0, int *e_err1, svBitVecVal *e_d0, svBitVecVal *e_d1) {
   int src = g_base + r;
   for (int i = 0; i < NUM_REQ_ID; i++) {
     txn_rec *t = &g_txn[i];
-    if (!t->active || !t->bound || t->req.src != src || t->req.txn != txn) continue;
+    if (!t->active || !t->bound || t->stash_read || t->req.src != src || t->req.txn != txn) continue;
     if (!is_read(t->req.opcode)) return fail("requester %d got read data on TxnID 0x%03x for %s", r, txn, op_name(t->req.opcode));
     if (t->r_resp < 0) return fail("model has no read result for requester %d TxnID 0x%03x", r, txn);
     *e_resp = t->r_resp;
