@@ -1410,6 +1410,7 @@ class tb_tests;
       "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
       "lost_dirty_line": t_lost_dirty_line();
       "broadcast_read_dataless": t_broadcast_read_dataless();
+      "broadcast_snoop_error": t_broadcast_snoop_error();
       "lost_dirty_stash": t_lost_dirty_stash();
       "lost_dirty_copyback_cross": t_lost_dirty_copyback_cross();
       "lost_dirty_write_error": t_lost_dirty_write_error();

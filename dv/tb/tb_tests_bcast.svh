@@ -1,4 +1,4 @@
-// Reads and dataless requests on a broadcast lookup
+// Requests on a broadcast lookup, with other requesters holding the line
 
   // R's own copy before the request: none, the SC sharer beside the holders, or a lone UC copy
   localparam int OWN_NONE = 0;
@@ -65,8 +65,6 @@
   endfunction
 
   task t_broadcast_read_dataless();
-    longint unsigned base = 94000;
-    int n = 0;
     req_op_e dataless[5] = '{REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
     foreach (dataless[i]) require_built(dataless[i]);
     mem_latency(20, 80);
@@ -122,8 +120,30 @@
     broadcast_case(REQ_CLEAN_INVALID, HOLD_UD, OWN_NONE, 0, 2'b11);
     broadcast_case(REQ_MAKE_UNIQUE, HOLD_UD, OWN_NONE, 0, 2'b01);
     broadcast_case(REQ_MAKE_INVALID, HOLD_SHARED, OWN_NONE, 0, 2'b01);
+    broadcast_run(94000);
+  endtask
 
-    // Each case has a set of its own, so a free way is always there to flip
+  // Atomics, and WriteUniqueFullStash, which a broadcast does not deliver, so it runs as
+  // WriteUniqueFull. An answer with an error makes the atomic's line bad and keeps every
+  // snooped byte out of memory.
+  task t_broadcast_snoop_error();
+    atomics_on();
+    require_stash();
+    mem_latency(20, 80);
+    broadcast_cases.delete();
+    broadcast_case(REQ_ATOMIC_LOAD_ADD, HOLD_UD, OWN_NONE, 0, 2'b10);
+    broadcast_case(REQ_ATOMIC_STORE_EOR, HOLD_SD, OWN_NONE, 0, 2'b01);
+    broadcast_case(REQ_ATOMIC_SWAP, HOLD_SHARED, OWN_NONE, 0, 2'b01);
+    broadcast_case(REQ_ATOMIC_COMPARE, HOLD_UDP, OWN_NONE, 0, 2'b10);
+    broadcast_case(REQ_ATOMIC_LOAD_UMAX, HOLD_SD, OWN_SHARER, 0, 2'b11);
+    broadcast_case(REQ_WRITE_UNIQUE_FULL_STASH, HOLD_UD, OWN_NONE, 0, 2'b01);
+    broadcast_case(REQ_WRITE_UNIQUE_FULL_STASH, HOLD_SHARED, OWN_NONE, 0, 2'b01);
+    broadcast_run(95000);
+  endtask
+
+  // Each case has a set of its own, so a free way is always there to flip
+  task broadcast_run(longint unsigned base);
+    int n = 0;
     foreach (broadcast_cases[i]) begin
       broadcast_case_t c = broadcast_cases[i];
       longint unsigned k = base + longint'(n);
@@ -131,6 +151,7 @@
       int q = (n + 7) % NUM_RN;
       int helper = c.own == OWN_SHARER ? r : (n + 13) % NUM_RN;
       int probe = (n + 21) % NUM_RN;
+      int target = (n + 27) % NUM_RN;
       int way, q_before, helper_before, r_before;
       bit dirty;
       logic [31:0] count_before, count_after;
@@ -159,7 +180,12 @@
       flip_filter_way(k, c.hold != HOLD_NONE || c.own != OWN_NONE, way);
       if (c.err != 0) env.rn[q].snoop_err_beats[k_line(k)] = c.err;
       followups = cm_followups();
-      env.rn[r].cmd_req(c.op, k, n % NUM_CLASS, n % NUM_PART, 6, 0, c.excl);
+      if (req_kind(c.op) == KIND_ATOMIC)
+        atomic_random(r, c.op, k, c.op == REQ_ATOMIC_COMPARE ? 4 : 3, 0, n % NUM_CLASS, n % NUM_PART);
+      else if (c.op == REQ_WRITE_UNIQUE_FULL_STASH)
+        env.rn[r].cmd_stash(c.op, k, 1, rn_nid(target), n % NUM_CLASS, n % NUM_PART);
+      else
+        env.rn[r].cmd_req(c.op, k, n % NUM_CLASS, n % NUM_PART, 6, 0, c.excl);
       wait_idle();
 
       if (c.lost) begin
@@ -172,6 +198,10 @@
         if (helper != r) expect_state(helper, k, broadcast_holder_after(c.op, helper_before));
       end
       if (c.excl) `TB_CHECK({what, ": exclusive passes on a broadcast"}, RESPERR_EXOK, env.rn[r].last_excl)
+      if (req_kind(c.op) == KIND_ATOMIC && c.err != 0)
+        `TB_CHECK({what, ": RespErr of the bad line"}, atomic_store(c.op) ? RESPERR_NDERR : RESPERR_DERR,
+                  env.rn[r].last_atomic_err)
+      if (c.op == REQ_WRITE_UNIQUE_FULL_STASH) expect_state(target, k, ST_I);
       `TB_CHECK({what, ": armed snoop error used"}, 0, env.rn[q].snoop_err_beats.size())
       `TB_CHECK({what, ": follow-up rounds"}, followups + c.lost, cm_followups())
       apb_read(REG_SF_UNCORRECTABLE, count_after);
