@@ -6,7 +6,7 @@ Before design work started, the architecture was reviewed against the
 requirements by reviewers who had no part in writing it. They worked
 concrete cases through it and recomputed its budgets, and every fault below
 was shown with a failing case. A second review of the protocol decisions
-found six more (rows S1 to S6). Rows L1 to L5 were found later, by tests and
+found six more (rows S1 to S6). Rows L1 to L6 were found later, by tests and
 by reading the Interface chapter against the RTL. Rows R1 to R8 come from
 the same kind of review of the new request flows, the bandwidth regulator
 and the AXI memory port, held while they were built. Rows C1 to C6 come
@@ -297,6 +297,17 @@ fails is marked "fails", and the README lists it as a known issue.
        grants it nothing until the debt is repaid (rows M1 to M8).
      - ``binv_throttle`` in both builds, under the admission hold, which
        also prints the tenant's rate
+   * - L6
+     - ``debt_hold_same_line`` in AXI, seed 1, ends with a
+       back-invalidation waiting for the read of requester 9 on its line.
+       The read's CompAck is the last message, so the testbench found
+       every model idle and checked the reference model four cycles
+       later, one cycle after the back-invalidation's snoop had left and
+       before requester 9 could answer it.
+     - false failure
+     - The home did as specified. The testbench now waits until its models
+       and the reference model have been quiet for 64 cycles in a row.
+     - ``debt_hold_same_line`` in AXI
    * - R1
      - R1 holds a line UD. R0 sends WriteUniquePtl with DERR on one data
        beat. SnpUnique takes R1's dirty line into the buffer, the bad data

@@ -46,11 +46,23 @@ class tb_tests;
     `TB_CHECK($sformatf("APB read 0x%03h PSLVERR", addr), 0, slverr)
   endtask
 
-  // Wait until the models are idle and the home owes nothing more
+  // Wait until the models are idle and the home owes nothing more. The home can still start
+  // work that no model sees, for example a back-invalidation that waited for the last head of
+  // its line snoops a few cycles after that head's CompAck, so the quiet state must last
+  // IDLE_SETTLE cycles.
+  localparam int IDLE_SETTLE = 64;
+
   task wait_idle(longint limit = 400000);
     longint start = tb_ctx::cycle;
     longint quiet_since = -1;
-    while (!env.idle() || cm_quiet() != 0) begin
+    longint settled_since = -1;
+    while (1) begin
+      if (env.idle() && cm_quiet() == 0) begin
+        if (settled_since < 0) settled_since = tb_ctx::cycle;
+        else if (tb_ctx::cycle - settled_since >= IDLE_SETTLE) break;
+      end else begin
+        settled_since = -1;
+      end
       @(negedge vif.clk);
 
       // Models idle while the reference model still waits: nothing more will come
@@ -64,7 +76,6 @@ class tb_tests;
         tb_ctx::model(cm_quiet());
       end
     end
-    cycles(4);
     tb_ctx::model(cm_quiet());
     tb_ctx::model(cm_checkpoint());
     vif.sf_check_req++;
