@@ -6,7 +6,7 @@ Before design work started, the architecture was reviewed against the
 requirements by reviewers who had no part in writing it. They worked
 concrete cases through it and recomputed its budgets, and every fault below
 was shown with a failing case. A second review of the protocol decisions
-found six more (rows S1 to S6). Rows L1 to L6 were found later, by tests and
+found six more (rows S1 to S6). Rows L1 to L7 were found later, by tests and
 by reading the Interface chapter against the RTL. Rows R1 to R8 come from
 the same kind of review of the new request flows, the bandwidth regulator
 and the AXI memory port, held while they were built. Rows C1 to C6 come
@@ -308,6 +308,18 @@ fails is marked "fails", and the README lists it as a known issue.
      - The home did as specified. The testbench now waits until its models
        and the reference model have been quiet for 64 cycles in a row.
      - ``debt_hold_same_line`` in AXI
+   * - L7
+     - In MESH the subordinate sends beat 0 of a home read twice and beat 1
+       40 cycles later. The memory port counted every CompData beat, so it
+       finished the read on the second beat 0, which the data buffer had
+       dropped. An AtomicLoad then ran on a line whose beat 1 was stale and
+       wrote it to memory before the real beat 1 came. A beat with DataID
+       2 or 3 was counted in the same way.
+     - data corruption
+     - The port counts a beat only if it has DataID 0 or 1 and is not the
+       beat already in, as the data buffer does. The Interface chapter
+       says that the read waits for its real beat.
+     - ``mem_data_bogus_beat`` in MESH
    * - R1
      - R1 holds a line UD. R0 sends WriteUniquePtl with DERR on one data
        beat. SnpUnique takes R1's dirty line into the buffer, the bad data

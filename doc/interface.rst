@@ -1216,6 +1216,15 @@ R).
 DMT is used in MESH for every memory read that needs no merge. In AXI every
 memory read is a home read. DCT is used in both builds.
 
+A home read in MESH is complete once one beat with DataID 0 and one with
+DataID 1 have come from the subordinate, in either order. A beat that
+repeats one already in, or that carries DataID 2 or 3, is dropped and logged
+as ERR_UNEXPECTED_DAT by the data buffer (see Errors). It does not count
+toward the read, and its RespErr is ignored, so the read keeps waiting for
+its real beat. For example, if beat 0 arrives twice and beat 1 comes 40
+cycles later, the second beat 0 makes one log entry and R's CompData is sent
+only after beat 1 is in.
+
 Reads
 -----
 

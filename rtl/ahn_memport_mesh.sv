@@ -198,15 +198,18 @@ module ahn_memport_mesh
   logic    rsp_take;
   logic    dat_valid_r;
   id_t     dat_id_r;
+  logic    dat_beat_r;
   logic    dat_err_r;
   logic    dat_take;
 
   // Responses on the sink DBID are dropped without a log entry
   assign rsp_take = i_rxrsp_valid && (i_rxrsp.txn_id != SINK_DBID) &&
                     ((i_rxrsp.opcode == RSP_DBID_RESP) || (i_rxrsp.opcode == RSP_COMP));
-  // Read data from any other node is dropped and logged by the data buffer
+  // Read data from any other node, or with DataID 2 or 3, is dropped and logged
+  // by the data buffer
   assign dat_take = i_rxdat_valid && (i_rxdat.opcode == DAT_COMP_DATA) &&
-                    (i_rxdat.src_id == i_sn_nid) && (i_rxdat.txn_id < TXN_W'(NUM_ID));
+                    (i_rxdat.src_id == i_sn_nid) && (i_rxdat.txn_id < TXN_W'(NUM_ID)) &&
+                    !i_rxdat.data_id[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,8 +233,9 @@ module ahn_memport_mesh
       rsp_r.resp_err <= i_rxrsp.resp_err;
     end
     if (dat_take) begin
-      dat_id_r  <= i_rxdat.txn_id[ID_W-1:0];
-      dat_err_r <= i_rxdat.resp_err[1];
+      dat_id_r   <= i_rxdat.txn_id[ID_W-1:0];
+      dat_beat_r <= i_rxdat.data_id[0];
+      dat_err_r  <= i_rxdat.resp_err[1];
     end
   end
 
@@ -244,6 +248,7 @@ module ahn_memport_mesh
   id_mask_t              dmt_slot_r;
   id_mask_t              read_wait_r;
   id_mask_t              read_half_r;
+  id_mask_t              read_first_r;
   id_mask_t              write_active_r;
   id_mask_t              write_dbid_r;
   id_mask_t              write_data_r;
@@ -253,6 +258,7 @@ module ahn_memport_mesh
   id_mask_t              dmt_slot_nxt;
   id_mask_t              read_wait_nxt;
   id_mask_t              read_half_nxt;
+  id_mask_t              read_first_nxt;
   id_mask_t              write_active_nxt;
   id_mask_t              write_dbid_nxt;
   id_mask_t              write_data_nxt;
@@ -273,7 +279,10 @@ module ahn_memport_mesh
                       write_dbid_r[rsp_r.id];
   assign comp_match = rsp_r.valid && rsp_r.is_comp && rsp_r.id_ok && rsp_r.from_sn &&
                       write_comp_r[rsp_r.id];
-  assign read_match = dat_valid_r && read_wait_r[dat_id_r];
+  // A repeat of the beat already in is not counted, because the data buffer
+  // drops it and the read must wait for its other beat.
+  assign read_match = dat_valid_r && read_wait_r[dat_id_r] &&
+                      !(read_half_r[dat_id_r] && (read_first_r[dat_id_r] == dat_beat_r));
   assign read_last = read_match && read_half_r[dat_id_r];
   assign sent_match = i_sent_valid && (i_sent.client == 2'(DB_CLIENT_MEMPORT)) &&
                       write_data_r[i_sent.id];
@@ -292,6 +301,7 @@ module ahn_memport_mesh
     dmt_slot_nxt = dmt_slot_r;
     read_wait_nxt = read_wait_r;
     read_half_nxt = read_half_r;
+    read_first_nxt = read_first_r;
     write_active_nxt = write_active_r;
     write_dbid_nxt = write_dbid_r;
     write_data_nxt = write_data_r;
@@ -319,7 +329,8 @@ module ahn_memport_mesh
         read_half_nxt[dat_id_r] = 1'b0;
         done_nxt[dat_id_r] = 1'b1;
       end else begin
-        read_half_nxt[dat_id_r] = 1'b1;
+        read_half_nxt[dat_id_r]  = 1'b1;
+        read_first_nxt[dat_id_r] = dat_beat_r;
       end
     end
 
@@ -369,6 +380,7 @@ module ahn_memport_mesh
       dmt_slot_r <= '0;
       read_wait_r <= '0;
       read_half_r <= '0;
+      read_first_r <= '0;
       write_active_r <= '0;
       write_dbid_r <= '0;
       write_data_r <= '0;
@@ -379,6 +391,7 @@ module ahn_memport_mesh
       dmt_slot_r <= dmt_slot_nxt;
       read_wait_r <= read_wait_nxt;
       read_half_r <= read_half_nxt;
+      read_first_r <= read_first_nxt;
       write_active_r <= write_active_nxt;
       write_dbid_r <= write_dbid_nxt;
       write_data_r <= write_data_nxt;

@@ -26,6 +26,18 @@ class tb_sub;
   node_t stray_src[line_t];
   longint strays;
 
+  // A bogus beat on the next home read of a line, after the real beat given as first: a repeat
+  // of that beat, or DataID 2 or 3. The other real beat follows bogus_gap cycles later, so a
+  // home that counted the bogus beat would finish the read without it.
+  typedef struct packed {
+    logic     first;
+    dataid_t  data_id;
+    resperr_e resp_err;
+  } bogus_beat_t;
+  bogus_beat_t bogus_beat[line_t];
+  int bogus_gap = 40;
+  longint bogus_beats;
+
   // Requests seen per line, for the monitor tests
   int reads_of[line_t];
   int writes_of[line_t];
@@ -35,12 +47,15 @@ class tb_sub;
   localparam int OP_DATA = 0;
   localparam int OP_DBID = 1;
   localparam int OP_COMP = 2;
+  localparam int OP_LATE_BEAT = 3;
 
   typedef struct packed {
     longint t;
     int kind;
     req_flit_t req;
     int dbid;
+    logic beat;
+    line_data_t data;
   } op_t;
   op_t ops[$];
 
@@ -65,6 +80,8 @@ class tb_sub;
     write_err_lines.delete();
     stray_src.delete();
     strays = 0;
+    bogus_beat.delete();
+    bogus_beats = 0;
     reads_of.delete();
     writes_of.delete();
     reads = 0;
@@ -184,12 +201,30 @@ class tb_sub;
     end
   endfunction
 
+  function dat_flit_t read_beat(req_flit_t req, int b, line_data_t line_data);
+    dat_flit_t d = '0;
+    d.qos = req.qos;
+    d.tgt_id = req.return_nid;
+    d.src_id = SN_NID;
+    d.txn_id = req.return_txn_id;
+    d.home_nid = req.src_id;
+    d.opcode = DAT_COMP_DATA;
+    d.resp = req.return_resp;
+    d.dbid = req.txn_id;
+    d.be = '1;
+    d.data_id = dataid_t'(b);
+    d.data = line_data[b*256+:256];
+    d.resp_err = (req.return_nid == HOME_NID && read_err_percent > 0 &&
+                  tb_rng::chance(read_err_percent)) ? RESPERR_DERR : RESPERR_OK;
+    return d;
+  endfunction
+
   function void step();
     while (ops.size() && ops[0].t <= tb_ctx::cycle) begin
       op_t o = ops.pop_front();
       case (o.kind)
         OP_DATA: begin
-          dat_flit_t d = '0;
+          dat_flit_t d;
           line_t line = pa_line(o.req.addr);
           line_data_t line_data = read_line(line);
           logic [1:0] bad = '0;
@@ -197,28 +232,38 @@ class tb_sub;
             bad = read_err_beats[line];
             read_err_beats.delete(line);
           end
-          d.qos = o.req.qos;
-          d.tgt_id = o.req.return_nid;
-          d.src_id = SN_NID;
-          d.txn_id = o.req.return_txn_id;
-          d.home_nid = o.req.src_id;
-          d.opcode = DAT_COMP_DATA;
-          d.resp = o.req.return_resp;
-          d.dbid = o.req.txn_id;
-          d.be = '1;
-          for (int b = 0; b < 2; b++) begin
-            d.data_id = dataid_t'(b);
-            d.data = line_data[b*256+:256];
-            d.resp_err = (o.req.return_nid == HOME_NID && read_err_percent > 0 &&
-                          tb_rng::chance(read_err_percent)) ? RESPERR_DERR : RESPERR_OK;
-            if (bad[b]) begin
-              d.resp_err = RESPERR_DERR;
-              if (o.req.return_nid != HOME_NID) tb_ctx::model(cm_sub_dmt_error(int'(o.req.txn_id), b));
+          if (o.req.return_nid == HOME_NID && bogus_beat.exists(line)) begin
+            bogus_beat_t x = bogus_beat[line];
+            op_t late = o;
+            bogus_beat.delete(line);
+            `TB_ASSERT("no read error armed beside a bogus beat", bad == '0)
+            d = read_beat(o.req, int'(x.first), line_data);
+            mesh.send_dat(d);
+            d.data_id = x.data_id;
+            d.data = tb_rng::data256();
+            d.resp_err = x.resp_err;
+            mesh.send_dat(d);
+            if (tb_ctx::trace)
+              $display("%0d bogus CompData on ID 0x%03h beat %0d: %h", tb_ctx::cycle, d.txn_id, d.data_id, d.data);
+            bogus_beats++;
+            late.kind = OP_LATE_BEAT;
+            late.beat = !x.first;
+            late.data = line_data;
+            late.t = tb_ctx::cycle + bogus_gap;
+            schedule(late);
+          end else begin
+            for (int b = 0; b < 2; b++) begin
+              d = read_beat(o.req, b, line_data);
+              if (bad[b]) begin
+                d.resp_err = RESPERR_DERR;
+                if (o.req.return_nid != HOME_NID) tb_ctx::model(cm_sub_dmt_error(int'(o.req.txn_id), b));
+              end
+              if (o.req.return_nid == HOME_NID) mesh.send_dat(d);
+              else mesh.send_node_dat(d);
             end
-            if (o.req.return_nid == HOME_NID) mesh.send_dat(d);
-            else mesh.send_node_dat(d);
           end
         end
+        OP_LATE_BEAT: mesh.send_dat(read_beat(o.req, int'(o.beat), o.data));
         OP_DBID, OP_COMP: begin
           rsp_flit_t r = '0;
           r.qos = o.req.qos;

@@ -1348,6 +1348,7 @@ class tb_tests;
   `include "tb_tests_retry.svh"
   `include "tb_tests_errors.svh"
   `include "tb_tests_lost.svh"
+  `include "tb_tests_mem_beats.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1416,6 +1417,7 @@ class tb_tests;
       "debt_hold_same_line": t_debt_hold_same_line();
       "atomic_operand_beat_checks": t_atomic_operand_beat_checks();
       "mem_data_wrong_source": t_mem_data_wrong_source();
+      "mem_data_bogus_beat": t_mem_data_bogus_beat();
       "broadcast_atomic_stash": t_broadcast_atomic_stash();
       "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
       "lost_dirty_line": t_lost_dirty_line();
