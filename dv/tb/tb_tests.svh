@@ -46,11 +46,23 @@ class tb_tests;
     `TB_CHECK($sformatf("APB read 0x%03h PSLVERR", addr), 0, slverr)
   endtask
 
-  // Wait until the models are idle and the home owes nothing more
+  // Wait until the models are idle and the home owes nothing more. The home can still start
+  // work that no model sees, for example a back-invalidation that waited for the last head of
+  // its line snoops a few cycles after that head's CompAck, so the quiet state must last
+  // IDLE_SETTLE cycles.
+  localparam int IDLE_SETTLE = 64;
+
   task wait_idle(longint limit = 400000);
     longint start = tb_ctx::cycle;
     longint quiet_since = -1;
-    while (!env.idle() || cm_quiet() != 0) begin
+    longint settled_since = -1;
+    while (1) begin
+      if (env.idle() && cm_quiet() == 0) begin
+        if (settled_since < 0) settled_since = tb_ctx::cycle;
+        else if (tb_ctx::cycle - settled_since >= IDLE_SETTLE) break;
+      end else begin
+        settled_since = -1;
+      end
       @(negedge vif.clk);
 
       // Models idle while the reference model still waits: nothing more will come
@@ -64,7 +76,6 @@ class tb_tests;
         tb_ctx::model(cm_quiet());
       end
     end
-    cycles(4);
     tb_ctx::model(cm_quiet());
     tb_ctx::model(cm_checkpoint());
     vif.sf_check_req++;
@@ -1338,6 +1349,7 @@ class tb_tests;
   `include "tb_tests_errors.svh"
   `include "tb_tests_lost.svh"
   `include "tb_tests_bcast.svh"
+  `include "tb_tests_mem_beats.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1406,6 +1418,7 @@ class tb_tests;
       "debt_hold_same_line": t_debt_hold_same_line();
       "atomic_operand_beat_checks": t_atomic_operand_beat_checks();
       "mem_data_wrong_source": t_mem_data_wrong_source();
+      "mem_data_bogus_beat": t_mem_data_bogus_beat();
       "broadcast_atomic_stash": t_broadcast_atomic_stash();
       "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
       "lost_dirty_line": t_lost_dirty_line();
