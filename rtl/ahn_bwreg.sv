@@ -1,12 +1,10 @@
 // Bandwidth regulator. Each partition has a minimum and a maximum token
 // bucket, refilled every cycle by its rate up to its depth and charged one
-// line per memory request. Every cycle we sort the waiting requests into
-// priority levels (back-invalidation work, then partitions holding minimum
-// tokens, then partitions holding maximum tokens, class 3 first inside each)
-// and register the first non-empty level as the eligible mask, from which the
-// memory queue picks the oldest. A request that requests of other partitions
-// wait behind on its line is sorted by their tokens too, and still charged to
-// its own partition.
+// line per memory request. Every cycle we sort the waiting requests into five
+// priority levels and register the first non-empty level as the eligible mask,
+// together with the partition each request would be charged to. A request
+// that requests of other partitions wait behind on its line can be sent on
+// their tokens, and is then charged to the waiter whose token it used.
 module ahn_bwreg
   import ahn_pkg::*;
 (
@@ -43,7 +41,7 @@ module ahn_bwreg
 
     // Partitions waiting behind each request ID
     input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
-    input logic [NUM_REQ_ID-1:0]               i_waiter_top,
+    input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_top,
 
     // Partitions in debt, which admission holds
     output logic [NUM_PART-1:0] o_debt
@@ -139,11 +137,13 @@ module ahn_bwreg
   endfunction
 
   // Back-invalidation writes are charged to no partition. A request sent in
-  // the cycle it arrives has no attributes stored yet.
-  part_t issue_part;
-  logic  issue_bypass;
+  // the cycle it arrives is sent on its own tokens and has no attributes
+  // stored yet.
+  part_t [NUM_ID-1:0] payer_r;
+  part_t              issue_part;
+  logic               issue_bypass;
 
-  assign issue_part = push_hit[i_issue_id] ? i_push.part_id : part_r[i_issue_id];
+  assign issue_part = push_hit[i_issue_id] ? i_push.part_id : payer_r[i_issue_id];
   assign issue_bypass = push_hit[i_issue_id] ? i_push.bypass_tokens : bypass_r[i_issue_id];
   assign issue_charged = i_issue && !issue_bypass;
 
@@ -192,9 +192,9 @@ module ahn_bwreg
   end
 
   // Debt
-  // Only level 1 and requests sent on their waiters' tokens take both buckets
-  // below zero, so a partition in that state owes lines it was never given
-  // tokens for.
+  // Every send but those of back-invalidation heads is charged to a partition
+  // holding a whole token of one bucket, so only those heads take both buckets
+  // below zero.
   logic [NUM_PART-1:0] debt_r;
 
   always_ff @(posedge i_clk) begin
@@ -213,53 +213,84 @@ module ahn_bwreg
   // Priority levels
   // ------------------------------------------------------------------
 
-  id_mask_t              waiting;
-  id_mask_t              min_ok;
-  id_mask_t              max_ok;
-  id_mask_t              top;
-  id_mask_t              skip;
-  id_mask_t              lend_min;
-  id_mask_t              lend_max;
-  id_mask_t              lend_top;
-  id_mask_t [LEVELS-1:0] level;
-  id_mask_t              eligible_nxt;
-  id_mask_t              eligible_r;
-  logic     [       2:0] level_nxt;
-  logic     [       2:0] level_r;
-  logic     [NUM_PART-1:0] spent;
-  id_mask_t              spent_id;
+  id_mask_t                              waiting;
+  id_mask_t                              min_ok;
+  id_mask_t                              max_ok;
+  id_mask_t                              top;
+  id_mask_t                              skip;
+  logic     [  NUM_ID-1:0][NUM_PART-1:0] lend_min_set;
+  logic     [  NUM_ID-1:0][NUM_PART-1:0] lend_max_set;
+  id_mask_t                              lend_min;
+  id_mask_t                              lend_max;
+  id_mask_t                              lend_top_min;
+  id_mask_t                              lend_top_max;
+  part_t    [  NUM_ID-1:0]               own_part;
+  part_t    [  NUM_ID-1:0]               lender_min;
+  part_t    [  NUM_ID-1:0]               lender_max;
+  part_t    [  NUM_ID-1:0]               payer_nxt;
+  id_mask_t [  LEVELS-1:0]               level;
+  id_mask_t                              eligible_nxt;
+  id_mask_t                              eligible_r;
+  logic     [         2:0]               level_nxt;
+  logic     [         2:0]               level_r;
+  logic     [NUM_PART-1:0]               spent;
+  id_mask_t                              spent_id;
+
+  function automatic part_t first_part(input logic [NUM_PART-1:0] set);
+    first_part = '0;
+    for (int p = NUM_PART - 1; p >= 0; p--) begin
+      if (set[p]) begin
+        first_part = part_t'(p);
+      end
+    end
+  endfunction
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
-      part_t part;
-
-      part = push_hit[id] ? i_push.part_id : part_r[id];
+      own_part[id] = push_hit[id] ? i_push.part_id : part_r[id];
       waiting[id] = i_pending[id] || (push_hit[id] && i_push_wait);
-      min_ok[id] = min_token[part];
-      max_ok[id] = max_token[part];
+      min_ok[id] = min_token[own_part[id]];
+      max_ok[id] = max_token[own_part[id]];
       top[id] = push_hit[id] ? (i_push.qos[QOS_W-1-:CLASS_W] == CLASS_W'(TOP_CLASS)) : top_r[id];
       skip[id] = binv_head_r[id] || (push_hit[id] ? i_push.bypass_tokens : bypass_r[id]);
     end
 
-    // Levels lent by the waiters behind a request
+    // Tokens lent by the waiters behind a request
+    // A class 3 level is lent only by a partition that has both the class 3
+    // waiter and the token, so the lender is the partition that pays.
     for (int id = 0; id < NUM_ID; id++) begin
+      logic [NUM_PART-1:0] top_min;
+      logic [NUM_PART-1:0] top_max;
+      logic [NUM_PART-1:0] any_min;
+      logic [NUM_PART-1:0] any_max;
+
       if (id < NUM_REQ_ID) begin
-        lend_min[id] = (i_waiter_part[id] & min_token) != '0;
-        lend_max[id] = (i_waiter_part[id] & max_token) != '0;
-        lend_top[id] = i_waiter_top[id];
+        top_min = i_waiter_top[id] & min_token;
+        top_max = i_waiter_top[id] & max_token;
+        any_min = i_waiter_part[id] & min_token;
+        any_max = i_waiter_part[id] & max_token;
       end else begin
-        lend_min[id] = 1'b0;
-        lend_max[id] = 1'b0;
-        lend_top[id] = 1'b0;
+        top_min = '0;
+        top_max = '0;
+        any_min = '0;
+        any_max = '0;
       end
+      lend_top_min[id] = top_min != '0;
+      lend_top_max[id] = top_max != '0;
+      lend_min[id] = any_min != '0;
+      lend_max[id] = any_max != '0;
+      lend_min_set[id] = lend_top_min[id] ? top_min : any_min;
+      lend_max_set[id] = lend_top_max[id] ? top_max : any_max;
+      lender_min[id] = first_part(lend_min_set[id]);
+      lender_max[id] = first_part(lend_max_set[id]);
     end
 
     // A request lent a level also sits in every later one, which does no
     // harm, because only the first level that is not empty counts.
     level[0] = waiting & skip;
-    level[1] = waiting & ((min_ok & top) | (lend_min & lend_top));
+    level[1] = waiting & ((min_ok & top) | lend_top_min);
     level[2] = waiting & ((min_ok & ~top) | lend_min);
-    level[3] = waiting & ((max_ok & top) | (lend_max & lend_top));
+    level[3] = waiting & ((max_ok & top) | lend_top_max);
     level[4] = waiting & ((max_ok & ~top) | lend_max);
 
     eligible_nxt = '0;
@@ -270,21 +301,37 @@ module ahn_bwreg
         level_nxt = 3'(l);
       end
     end
+
+    // Partition charged
+    // The own partition pays whenever its own tokens place the request in the
+    // chosen level. When level[2] or level[4] is chosen, no waiting request has
+    // a class 3 lender, so the lender sets above are the right ones there too.
+    for (int id = 0; id < NUM_ID; id++) begin
+      unique case (level_nxt)
+        3'd1: payer_nxt[id] = (min_ok[id] && top[id]) ? own_part[id] : lender_min[id];
+        3'd2: payer_nxt[id] = min_ok[id] ? own_part[id] : lender_min[id];
+        3'd3: payer_nxt[id] = (max_ok[id] && top[id]) ? own_part[id] : lender_max[id];
+        3'd4: payer_nxt[id] = max_ok[id] ? own_part[id] : lender_max[id];
+        default: payer_nxt[id] = own_part[id];
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eligible_r <= '0;
       level_r <= '0;
+      payer_r <= '0;
     end else begin
       eligible_r <= eligible_nxt;
       level_r <= level_nxt;
+      payer_r <= payer_nxt;
     end
   end
 
   // The registered mask does not know of the issue in the cycle it was built.
-  // A partition that spent its last whole token of the mask's bucket then is
-  // held back for this cycle, so no bucket is overdrawn.
+  // A request whose payer spent its last whole token of the mask's bucket then
+  // is held back for this cycle, so no bucket is overdrawn.
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
       unique case (level_r)
@@ -294,7 +341,7 @@ module ahn_bwreg
       endcase
     end
     for (int id = 0; id < NUM_ID; id++) begin
-      spent_id[id] = spent[part_r[id]];
+      spent_id[id] = spent[payer_r[id]];
     end
   end
 
@@ -314,6 +361,20 @@ module ahn_bwreg
   a_eligible_has_tokens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (eligible_nxt & ~skip & ~min_ok & ~max_ok & ~lend_min & ~lend_max) == '0);
+  a_payer_has_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_charged && !push_hit[i_issue_id] && (level_r != 3'd0) |->
+      ((level_r <= 3'd2) ? min_token[issue_part] : max_token[issue_part]));
+  for (genvar id = 0; id < NUM_REQ_ID; id++) begin : g_payer_checks
+    a_payer_own_or_waiter :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eligible_nxt[id] |->
+        (payer_nxt[id] == own_part[id]) || i_waiter_part[id][payer_nxt[id]]);
+    a_top_level_payer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eligible_nxt[id] && ((level_nxt == 3'd1) || (level_nxt == 3'd3)) |->
+        ((payer_nxt[id] == own_part[id]) && top[id]) || i_waiter_top[id][payer_nxt[id]]);
+  end
   for (genvar p = 0; p < NUM_PART; p++) begin : g_bucket_checks
     a_min_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,8 +7,8 @@
 // retiring head hands the line to its successor, which then sends its own
 // lookup. Back-invalidation slots search the CAM for a head on their line that
 // has already passed its lookup. Every entry also keeps the partitions of the
-// later requests of other partitions on its line, and whether one of them is
-// class 3, for the memory scheduler.
+// later requests of other partitions on its line, and those of the class 3
+// ones among them, for the memory scheduler.
 module ahn_hazard
   import ahn_pkg::*;
 (
@@ -35,7 +35,7 @@ module ahn_hazard
 
     // Partitions waiting behind each request ID
     output logic [NUM_REQ_ID-1:0][NUM_PART-1:0] o_waiter_part,
-    output logic [NUM_REQ_ID-1:0]               o_waiter_top
+    output logic [NUM_REQ_ID-1:0][NUM_PART-1:0] o_waiter_top
 );
 
   // Back-invalidation IDs never insert, so the CAM holds the request IDs only.
@@ -70,7 +70,7 @@ module ahn_hazard
   id_t [ENTRIES-1:0] next_r;
   request_t [ENTRIES-1:0] request_r;
   logic [ENTRIES-1:0][NUM_PART-1:0] waiter_part_r;
-  logic [ENTRIES-1:0] waiter_top_r;
+  logic [ENTRIES-1:0][NUM_PART-1:0] waiter_top_r;
 
   // Insert
   logic insert_valid;
@@ -256,11 +256,11 @@ module ahn_hazard
       for (int j = 0; j < ENTRIES; j++) begin
         if (insert_select[j] || retire_select[j]) begin
           waiter_part_r[j] <= '0;
-          waiter_top_r[j]  <= 1'b0;
+          waiter_top_r[j]  <= '0;
         end else if (mark_select[j]) begin
           waiter_part_r[j][insert_request.part_id] <= 1'b1;
           if (insert_top) begin
-            waiter_top_r[j] <= 1'b1;
+            waiter_top_r[j][insert_request.part_id] <= 1'b1;
           end
         end
       end
@@ -437,19 +437,19 @@ module ahn_hazard
   // Waiter marks
   for (genvar j = 0; j < ENTRIES; j++) begin : g_mark_check
     a_mark_live :
-    assert property (!valid_r[j] |-> waiter_part_r[j] == '0 && !waiter_top_r[j]);
+    assert property (!valid_r[j] |-> waiter_part_r[j] == '0 && waiter_top_r[j] == '0);
 
     a_mark_other_partition :
     assert property (valid_r[j] |-> !waiter_part_r[j][request_r[j].part_id]);
 
-    a_mark_top_has_partition :
-    assert property (waiter_top_r[j] |-> waiter_part_r[j] != '0);
+    a_mark_top_within_partitions :
+    assert property ((waiter_top_r[j] & ~waiter_part_r[j]) == '0);
 
     a_mark_set :
     assert property (mark_select[j] |=> waiter_part_r[j][$past(insert_request.part_id)]);
 
     a_mark_not_retiring :
-    assert property (retire_select[j] |=> waiter_part_r[j] == '0 && !waiter_top_r[j]);
+    assert property (retire_select[j] |=> waiter_part_r[j] == '0 && waiter_top_r[j] == '0);
   end
 
   // Chain order

@@ -31,7 +31,7 @@ module ahn_mem_sched
 
     // Partitions waiting behind each request ID
     input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
-    input logic [NUM_REQ_ID-1:0]               i_waiter_top,
+    input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_top,
 
     // Issue to the port
     output logic     o_issue_valid,

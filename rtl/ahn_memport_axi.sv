@@ -29,7 +29,7 @@ module ahn_memport_axi
     input logic          i_found_valid,
     input hazard_found_t i_found,
     input  logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
-    input  logic [NUM_REQ_ID-1:0]               i_waiter_top,
+    input  logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_top,
     output logic [NUM_PART-1:0] o_debt,
 
     // Requests as they leave, for the partition monitors

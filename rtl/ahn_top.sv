@@ -194,7 +194,7 @@ module ahn_top
   mem_req_t                      mem_issue;
   logic          [ NUM_PART-1:0] part_debt;
   logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] waiter_part;
-  logic          [NUM_REQ_ID-1:0] waiter_top;
+  logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] waiter_top;
 
   // Data buffer
   logic                          db_send_valid      [ DB_CLIENTS];

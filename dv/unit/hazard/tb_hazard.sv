@@ -30,7 +30,7 @@ module tb_hazard;
   logic           found_valid;
   hazard_found_t  found;
   logic [IDS-1:0][NUM_PART-1:0] waiter_part;
-  logic [IDS-1:0] waiter_top;
+  logic [IDS-1:0][NUM_PART-1:0] waiter_top;
 
   ahn_hazard dut (
       .i_clk         (clk),
@@ -77,7 +77,7 @@ module tb_hazard;
   bit answered[IDS];
   int unsigned lookup_wait[IDS];
   logic [NUM_PART-1:0] mark_part[IDS];
-  bit mark_top[IDS];
+  logic [NUM_PART-1:0] mark_top[IDS];
   longint arrival_count;
   response_t responses[$];
 
@@ -218,7 +218,7 @@ module tb_hazard;
       answered[id] = 1'b0;
       lookup_wait[id] = 0;
       mark_part[id] = '0;
-      mark_top[id] = 1'b0;
+      mark_top[id] = '0;
     end
     responses.delete();
     expect_found_valid = 1'b0;
@@ -254,7 +254,7 @@ module tb_hazard;
       check(waiter_part[id] == mark_part[id], $sformatf(
             "waiter partitions of ID %0d expected %h seen %h", id, mark_part[id], waiter_part[id]));
       check(waiter_top[id] == mark_top[id], $sformatf(
-            "class 3 waiter of ID %0d expected %0b seen %0b", id, mark_top[id], waiter_top[id]));
+            "class 3 waiter partitions of ID %0d expected %h seen %h", id, mark_top[id], waiter_top[id]));
     end
 
     // Lookup handshake
@@ -315,7 +315,7 @@ module tb_hazard;
       require(is_head(next_retire_id) && answered[next_retire_id], "retire of a non-head");
       live[next_retire_id] = 1'b0;
       mark_part[next_retire_id] = '0;
-      mark_top[next_retire_id] = 1'b0;
+      mark_top[next_retire_id] = '0;
     end
 
     // Every earlier live request of another partition on the line is marked,
@@ -328,12 +328,12 @@ module tb_hazard;
             alloc_of[other].part_id != next_alloc_req.part_id) begin
           mark_part[other][next_alloc_req.part_id] = 1'b1;
           if (qos_class(next_alloc_req.qos) == class_t'(TOP_CLASS)) begin
-            mark_top[other] = 1'b1;
+            mark_top[other][next_alloc_req.part_id] = 1'b1;
           end
         end
       end
       mark_part[id] = '0;
-      mark_top[id] = 1'b0;
+      mark_top[id] = '0;
       live[id] = 1'b1;
       alloc_of[id] = next_alloc_req;
       arrival_of[id] = arrival_count++;
@@ -654,7 +654,7 @@ module tb_hazard;
     clear_stimulus();
     alloc_in(12, other, 7, 3);
     step();
-    check(waiter_part[10] == '0 && !waiter_top[10], "same partition and other line do not mark");
+    check(waiter_part[10] == '0 && waiter_top[10] == '0, "same partition and other line do not mark");
     clear_stimulus();
     pick_response();
     alloc_in(13, line, 9, 1);
@@ -664,7 +664,7 @@ module tb_hazard;
     step();
     check(waiter_part[10] == NUM_PART'(1 << 9) && waiter_part[11] == NUM_PART'(1 << 9),
           "partition 9 marks both earlier entries of partition 4");
-    check(!waiter_top[10] && !waiter_top[11], "class 1 waiter sets no class 3 mark");
+    check(waiter_top[10] == '0 && waiter_top[11] == '0, "class 1 waiter sets no class 3 mark");
     clear_stimulus();
     pick_response();
     alloc_in(14, line, 2, 3);
@@ -672,10 +672,11 @@ module tb_hazard;
     clear_stimulus();
     pick_response();
     step();
-    check(waiter_part[10] == NUM_PART'((1 << 9) | (1 << 2)) && waiter_top[10],
+    check(waiter_part[10] == NUM_PART'((1 << 9) | (1 << 2)) && waiter_top[10] == NUM_PART'(1 << 2),
           "class 3 waiter of partition 2 marks the head");
-    check(waiter_part[13] == NUM_PART'(1 << 2) && waiter_top[13], "and the partition 9 entry");
-    check(waiter_part[14] == '0 && !waiter_top[14], "the tail is unmarked");
+    check(waiter_part[13] == NUM_PART'(1 << 2) && waiter_top[13] == NUM_PART'(1 << 2),
+          "and the partition 9 entry");
+    check(waiter_part[14] == '0 && waiter_top[14] == '0, "the tail is unmarked");
     drain();
   endtask
 
@@ -693,7 +694,7 @@ module tb_hazard;
     alloc_in(21, line, 5, 3);
     step();
     idle(4);
-    check(answered[20] && waiter_part[20] == NUM_PART'(1 << 5) && waiter_top[20],
+    check(answered[20] && waiter_part[20] == NUM_PART'(1 << 5) && waiter_top[20] == NUM_PART'(1 << 5),
           "head of partition 1 marked by partition 5");
     clear_stimulus();
     next_retire = 1'b1;
@@ -701,14 +702,14 @@ module tb_hazard;
     step();
     clear_stimulus();
     step();
-    check(waiter_part[20] == '0 && !waiter_top[20], "marks cleared on retire");
+    check(waiter_part[20] == '0 && waiter_top[20] == '0, "marks cleared on retire");
     clear_stimulus();
     alloc_in(20, line, 3, 0);
     step();
     clear_stimulus();
     step();
-    check(waiter_part[20] == '0 && !waiter_top[20], "new user of the ID starts unmarked");
-    check(waiter_part[21] == NUM_PART'(1 << 3) && !waiter_top[21], "new user marks its head");
+    check(waiter_part[20] == '0 && waiter_top[20] == '0, "new user of the ID starts unmarked");
+    check(waiter_part[21] == NUM_PART'(1 << 3) && waiter_top[21] == '0, "new user marks its head");
     drain();
   endtask
 
@@ -731,13 +732,13 @@ module tb_hazard;
     step();
     clear_stimulus();
     step();
-    check(waiter_part[40] == '0 && !waiter_top[40], "retiring head left unmarked");
+    check(waiter_part[40] == '0 && waiter_top[40] == '0, "retiring head left unmarked");
     clear_stimulus();
     alloc_in(40, line ^ line_t'(2), 6, 0);
     step();
     clear_stimulus();
     step();
-    check(waiter_part[40] == '0 && !waiter_top[40], "next user of the ID unmarked");
+    check(waiter_part[40] == '0 && waiter_top[40] == '0, "next user of the ID unmarked");
     drain();
   endtask
 

@@ -42,6 +42,8 @@ module tb_memport;
   logic       found_valid;
   hazard_found_t found;
   logic [NUM_PART-1:0] debt;
+  logic [NUM_REQ_ID-1:0][NUM_PART-1:0] waiter_part;
+  logic [NUM_REQ_ID-1:0][NUM_PART-1:0] waiter_top;
   logic       issue_valid;
   mem_req_t   issue;
   id_mask_t   expect_mem;
@@ -77,6 +79,8 @@ module tb_memport;
       .i_retire         (retire),
       .i_found_valid    (found_valid),
       .i_found          (found),
+      .i_waiter_part    (waiter_part),
+      .i_waiter_top     (waiter_top),
       .o_debt           (debt),
       .o_issue_valid    (issue_valid),
       .o_issue          (issue),
@@ -358,6 +362,8 @@ module tb_memport;
     retire = '0;
     found_valid = 1'b0;
     found = '0;
+    waiter_part = '0;
+    waiter_top = '0;
     cfg = '0;
     cfg.mem_slots = 7'd8;
     for (int p = 0; p < NUM_PART; p++) begin
@@ -857,6 +863,128 @@ module tb_memport;
       for (int index = 0; index < 4; index++) retire_id(burst[index].id);
     end
     cfg.bucket_min_rate[6] <= 16'h0000;
+    check_quiet();
+
+    // A request sent on a waiter's tokens is charged to that waiter. Partition
+    // 5 has no tokens and partition 2 has two maximum tokens and no refill, so
+    // two of three marked requests leave and partition 2 then has none left
+    // for its own request. No partition goes into debt.
+    phase = "regulator_lent_charge";
+    cfg.mem_slots <= 7'd8;
+
+    // Retires given on consecutive cycles by the loops above reach the port
+    // only in part, so we free the DMT slots they left held before counting
+    // slots again.
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (dut.dmt_slot_r[id]) begin
+        retire_id(id);
+        step();
+      end
+    end
+    expect_true(dut.u_sched.slots_used_r == '0, "every memory slot free");
+    cfg.bucket_min_depth[5] <= 8'd0;
+    cfg.bucket_max_depth[5] <= 8'd0;
+    cfg.bucket_min_depth[2] <= 8'd0;
+    cfg.bucket_max_rate[2] <= 16'h0000;
+    cfg.bucket_max_depth[2] <= 8'd2;
+    step(4);
+    begin
+      mem_req_t marked[3];
+      mem_req_t own;
+      debt_seen = '0;
+      for (int index = 0; index < 3; index++) begin
+        marked[index] = make_req(5 + 32 * index, MEM_READ_DMT, 46'h90 + index);
+        waiter_part[5+32*index] <= NUM_PART'(1 << 2);
+      end
+      own = make_req(18, MEM_READ_DMT, 46'h93);
+      step();
+      for (int index = 0; index < 3; index++) begin
+        push(1'b0, marked[index]);
+        step();
+      end
+      check_txreq(marked[0]);
+      check_txreq(marked[1]);
+      step(10);
+      expect_true(txreq_log.size() == 0, "third marked request waits once the lender is out of tokens");
+      push(1'b0, own);
+      step(10);
+      expect_true(txreq_log.size() == 0, "the lender's own request waits, its tokens were spent");
+      expect_true(debt_seen == '0, "no partition in debt after lent sends");
+      cfg.bucket_max_rate[2] <= 16'hffff;
+      cfg.bucket_max_depth[2] <= 8'hff;
+      check_txreq(marked[2]);
+      check_txreq(own);
+      for (int index = 0; index < 3; index++) begin
+        waiter_part[5+32*index] <= '0;
+        retire_id(marked[index].id);
+        step();
+      end
+      retire_id(own.id);
+    end
+    cfg.bucket_min_depth[5] <= 8'hff;
+    cfg.bucket_max_depth[5] <= 8'hff;
+    cfg.bucket_min_depth[2] <= 8'hff;
+    check_quiet();
+
+    // A class 3 level is lent only by a partition with both the class 3 waiter
+    // and the token. Request 7 has a class 3 waiter of partition 3, which has
+    // no tokens, and a class 0 waiter of partition 4, which has one minimum
+    // token. It therefore waits at the class 0 minimum level behind the older
+    // request 8, and its send spends the token of partition 4.
+    phase = "regulator_lent_class";
+    cfg.mem_slots <= 7'd1;
+    cfg.bucket_min_depth[7] <= 8'd0;
+    cfg.bucket_max_depth[7] <= 8'd0;
+    cfg.bucket_min_depth[3] <= 8'd0;
+    cfg.bucket_max_depth[3] <= 8'd0;
+    cfg.bucket_min_rate[8] <= 16'hffff;
+    cfg.bucket_min_rate[4] <= 16'hffff;
+    cfg.bucket_min_depth[4] <= 8'd1;
+    cfg.bucket_max_depth[4] <= 8'd0;
+    step(4);
+    cfg.bucket_min_rate[4] <= 16'h0000;
+    step(2);
+    begin
+      mem_req_t blocker;
+      mem_req_t older;
+      mem_req_t marked;
+      mem_req_t lender;
+      blocker = make_req(64, MEM_READ_DMT, 46'ha0);
+      older = make_req(8, MEM_READ_DMT, 46'ha1);
+      marked = make_req(7, MEM_READ_DMT, 46'ha2);
+      lender = make_req(52, MEM_READ_DMT, 46'ha3);
+      older.qos = 4'h0;
+      marked.qos = 4'h0;
+      lender.qos = 4'h0;
+      waiter_part[7] <= NUM_PART'((1 << 3) | (1 << 4));
+      waiter_top[7] <= NUM_PART'(1 << 3);
+      push(1'b0, blocker);
+      check_txreq(blocker);
+      push(1'b0, older);
+      step();
+      push(1'b0, marked);
+      step(4);
+      retire_id(64);
+      check_txreq(older);
+      retire_id(8);
+      check_txreq(marked);
+      push(1'b0, lender);
+      retire_id(7);
+      step(10);
+      expect_true(txreq_log.size() == 0, "partition 4 spent its token on the request it waits behind");
+      cfg.bucket_max_depth[4] <= 8'hff;
+      check_txreq(lender);
+      retire_id(52);
+      waiter_part[7] <= '0;
+      waiter_top[7] <= '0;
+    end
+    cfg.mem_slots <= 7'd8;
+    cfg.bucket_min_depth[7] <= 8'hff;
+    cfg.bucket_max_depth[7] <= 8'hff;
+    cfg.bucket_min_depth[3] <= 8'hff;
+    cfg.bucket_max_depth[3] <= 8'hff;
+    cfg.bucket_min_rate[8] <= 16'h0000;
+    cfg.bucket_min_depth[4] <= 8'hff;
     check_quiet();
 
     $display("tb_memport: %0d passed, 0 failed", passed);
