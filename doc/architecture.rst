@@ -357,8 +357,9 @@ We hold the debtor at admission and not at its lookups, because a held head
 would keep every later request on its line waiting for the repayment,
 whatever that request's partition. For the same reason a request that other
 partitions wait behind on its line is sent on their tokens when its own
-are short (see Bandwidth regulation in the Interface chapter), and is
-charged to its own partition, which can put that partition in debt.
+are short (see Bandwidth regulation in the Interface chapter). It is then
+charged to the waiter whose tokens it used, which gains from the send, so
+only a back-invalidation head's request can put a partition in debt.
 
 Tracker and snoop engine
 ========================
@@ -639,12 +640,23 @@ mask. The queue then takes the oldest eligible ID. Registering the mask
 keeps the bucket compare and the level select off the pick path, at the
 price of one cycle before a queued request can go.
 
+Each CAM entry of the hazard unit keeps two masks of the partitions waiting
+behind it on its line, one of all of them and one of those with a class 3
+request, so a lent class 3 level always names a partition that has both the
+class 3 waiter and the token. The sort registers, for every ID, the
+partition that its send would be charged to beside the eligible mask: its
+own partition if its own class and tokens place it in the chosen level,
+otherwise the lowest numbered lender. Each ID has two lender encoders, one
+per bucket, which work beside the level reduction, so only a small select
+by the chosen level is added at the end of the sort. The issue takes the
+charged partition from that register, so the pick path is unchanged.
+
 A charge reaches the buckets a cycle after the issue, so the refill adder,
 the depth cap and the charge run from flops. The token test subtracts the
 charge still in flight, and the mask registered in the issue cycle is
-corrected in the next by holding back a partition that has just spent its
-last whole token of that level's bucket. No bucket is overdrawn except by
-the debt of level 1, which the -256 line floor bounds.
+corrected in the next by holding back every ID whose registered payer has
+just spent its last whole token of that level's bucket. No bucket is
+overdrawn except by the debt of level 1, which the -256 line floor bounds.
 
 With the reset values every partition has maximum tokens and none has
 minimum tokens, so the order is oldest first with class 3 ahead, as before

@@ -13,7 +13,9 @@ and the AXI memory port, held while they were built. Rows C1 to C6 come
 from a review of the change of the credit arbiter to round robin over
 requesters within a class, and rows M1 to M8 from a review of the memory
 debt hold change, which moved the hold of row L5 from the debtor's lookups
-to admission. The architecture and the Interface chapter carry every fix.
+to admission. Row M9 was found later, by working the lent levels of row M1
+against the maximum bucket. The architecture and the Interface chapter
+carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -503,3 +505,22 @@ fails is marked "fails", and the README lists it as a known issue.
      - wrong specification
      - Every such passage is rewritten for the admission hold.
      - ``binv_throttle`` in both builds, under the admission hold
+   * - M9
+     - A request sent on the tokens that its waiters lend (row M1) was
+       charged to its own partition. A tenant with a minimum quota, whose
+       requests always have waiters of other partitions, is admitted up to
+       that quota while in debt, sits at the -256 line floor where charges
+       are no longer taken, and reads memory at its waiters' pace beyond
+       its maximum, while the waiters pay nothing. The class 3 mark was
+       also not tied to a partition, so one waiter could lend class 3 and
+       another the token.
+     - broken isolation
+     - A lent send is charged to the lowest numbered partition whose own
+       tokens give the level it is sent from, and its own partition pays
+       only when its own tokens give that level. Each CAM entry keeps the
+       partitions of its class 3 waiters as a second mask. Only level 1
+       can now take a maximum bucket below zero.
+     - the cases ``regulator_lent_charge`` and ``regulator_lent_class`` of
+       the memory port unit test, and the memory rate checks of
+       ``binv_throttle`` and ``partition_flood``, which share no line
+       between partitions and so see no lent send

@@ -2001,8 +2001,9 @@ Each partition has a minimum and a maximum token bucket counted in lines,
 with 16 fractional bits. Every cycle each bucket gains its rate (in units of
 2\ :sup:`-16` lines per cycle) up to its depth (in whole lines). Buckets are
 empty after reset, and a bucket above a lowered depth drops to the depth in
-the next cycle. Every memory request costs one line from both buckets of its
-partition when it is sent, and a bucket charged below zero stays negative
+the next cycle. Every memory request costs one line from both buckets of one
+partition when it is sent, normally its own (see below for a request sent on
+the tokens of another partition). A bucket charged below zero stays negative
 until refilled, but never falls below -256 lines (a charge that would take
 it lower is not taken).
 
@@ -2021,37 +2022,76 @@ skips the token test. Back-invalidation writes are charged to no partition,
 and a head's request is charged to its partition as debt. A head stays in
 level 1 from the moment a back-invalidation slot finds it until it retires.
 
-A request that requests of other partitions wait behind on its line takes
-their tokens into account too, so that nobody waits for another partition's
-tokens. The hazard unit keeps two marks on every request ID: the set of
-partitions whose requests joined the line's wait chain behind it, and
-whether any of those requests is class 3. The marks are set when such a
-request is accepted and are cleared when the ID is next accepted. The
-memory requests of a marked ID are sorted at the better of two levels:
+A request that requests of other partitions wait behind on its line can be
+sent on their tokens, so that nobody waits for another partition's tokens.
+The hazard unit keeps two marks on every request ID: the set of partitions
+whose requests joined the line's wait chain behind it, and the set of those
+partitions that have a class 3 request among them. The marks are set when
+such a request is accepted and are cleared when the ID retires or is next
+accepted. A marked partition lends the levels that its own tokens would
+give a request of its own: level 2 if it holds a minimum token and has a
+class 3 waiter, level 3 if it holds a minimum token, level 4 if it holds a
+maximum token and has a class 3 waiter, and level 5 if it holds a maximum
+token. A marked partition with no whole token lends nothing. The memory
+requests of a marked ID are sorted at the best of their own level and the
+levels lent to them.
 
-* its own level, from its own class and partition,
-* level 2 if it has a class 3 waiter and any marked partition holds a
-  minimum token, otherwise level 3 for a marked partition holding a
-  minimum token, level 4 for a class 3 waiter and a marked partition
-  holding a maximum token, and level 5 for a marked partition holding a
-  maximum token.
+Every send is charged to the partition whose tokens placed the request in
+the level it is sent from, because the lender gains from the send, its own
+request waiting behind it on the line:
 
-Because the class 3 mark is not tied to a partition, a class 3 waiter of a
-partition without tokens and a waiter of another class whose partition has
-tokens together give level 2 or 4. A marked partition with no whole token
-adds nothing. A marked request is always charged to its own partition, so
-the lent levels can take that partition's buckets below zero. For example,
-a request of partition 5, which has no tokens, with a ReadShared of
-partition 2 waiting behind it is sent as soon as partition 2 holds a
-token, and partition 5 pays the line.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
 
-A partition is in debt while both of its buckets are below zero, which
-only a level 1 request or a request sent on its waiters' tokens can cause.
-While it is in debt, admission refuses it beyond its minimum quota (rule 4
-under Admission), so it takes no new ID and no new place in a wait chain
-until the debt is repaid. Its lookups and memory requests already under
-way go on as before. The debt mask is a register of the regulator, which
-admission and the credit arbiter's winner check read in the same cycle.
+   * - Sent from
+     - Charged to
+   * - level 1
+     - no partition for a back-invalidation write, otherwise the request's
+       own partition, as debt
+   * - level 2 or 3
+     - the request's own partition if its own class and minimum tokens give
+       that level, otherwise the lowest numbered marked partition that lends
+       it
+   * - level 4 or 5
+     - the request's own partition if its own class and maximum tokens give
+       that level, otherwise the lowest numbered marked partition that lends
+       it
+   * - on arrival, with nothing waiting
+     - the request's own partition
+
+A charge takes one line from both buckets of the partition charged and
+nothing from the other partitions. The partition monitors still count a
+lent send for the request's own partition (see Monitors).
+
+For example, partition 5 has no tokens and sends a ReadUnique of line L.
+Behind it wait a ReadShared (class 1) of partition 2, which holds two
+maximum tokens and no minimum token, and a ReadShared (class 3) of
+partition 7, which has no tokens. Partition 7 lends nothing, so the memory
+read of the ReadUnique is sorted at level 5 on partition 2's tokens. When it
+is sent, both buckets of partition 2 lose one line, and partition 2 has one
+maximum token left for its own request. The buckets of partitions 5 and 7
+do not change.
+
+A send from levels 2 to 5 never takes the bucket of its level below zero,
+because the partition charged holds a whole token of it. The other bucket
+can go below zero. While a partition's minimum rate and depth are no higher
+than its maximum ones, its minimum bucket never holds more than its maximum
+bucket, so its maximum bucket drops below zero only through level 1. Over
+any W cycles such a partition is then charged at most max rate x W + max
+depth lines, plus what it owes at the end for level 1 sends. It is in debt
+as soon as its maximum bucket is below zero, so the sends it can owe are
+those of the requests and credits it held when the debt began and of
+requests admitted below its minimum quota. A partition whose minimum rate
+is above its maximum rate can send at levels 2 and 3 beyond its maximum.
+
+A partition is in debt while both of its buckets are below zero, which only
+level 1 can cause. While it is in debt, admission refuses it beyond its
+minimum quota (rule 4 under Admission), so it takes no new ID and no new
+place in a wait chain until the debt is repaid. Its lookups and memory
+requests already under way go on as before. The debt mask is a register of
+the regulator, which admission and the credit arbiter's winner check read
+in the same cycle.
 When the request that takes a partition into debt is sent in cycle T,
 admission refuses the partition from cycle T+3, and no credit is granted
 for it from cycle T+3. When a refill leaves either bucket at zero or above
@@ -2193,10 +2233,11 @@ Where requests meet
      - The head's memory requests go at level 1 as for any partition, and
        its debt grows, at most to the -256 line floor.
    * - A request and an earlier request of another partition on its line
-     - The earlier one is marked with the later one's partition, and as
-       having a class 3 waiter if the later one is class 3, until it
-       retires. Its memory requests go at the better of its own level and
-       the level lent by its marks, charged to its own partition.
+     - The earlier one is marked with the later one's partition, in the
+       class 3 set too if the later one is class 3, until it retires. Its
+       memory requests go at the better of its own level and the levels
+       lent by its marks, charged to the partition whose tokens gave that
+       level (see Bandwidth regulation).
    * - A mark and the retirement of the marked ID in one cycle
      - An insert never marks an entry that retires in that cycle, and an
        accepted request clears the marks of its ID, so no mark passes to the
