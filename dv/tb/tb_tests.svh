@@ -1314,6 +1314,7 @@ class tb_tests;
     apb_write(REG_MEM_SLOTS, 45);
     apb_write(REG_BUCKET_MIN_RATE + 4 * 0, 5898);
     mem_measure(0.3, 150);
+    start_rate_watch();
     flood_phase(0, 20000, solo_part, solo_rn);
     flood_phase(1, 20000, flood_part, flood_rn);
     for (int p = 0; p < NUM_PART; p++)
@@ -1328,6 +1329,7 @@ class tb_tests;
       tb_ctx::fail($sformatf("isolation: partition 0 keeps %0.1f%% of its solo throughput, below the 90%% target",
                              100.0 * kept));
     tb_ctx::checks++;
+    check_partition_flood_rates();
   endtask
 
   `include "tb_tests_flows.svh"

@@ -10,6 +10,115 @@
     return env.axi_build ? env.axi.writes : env.sub.writes;
   endfunction
 
+  // ------------------------------------------------------------------
+  // Memory rate of each partition, counted at the memory model
+
+  localparam int RESET_MAX_RATE = 16'hffff;
+  localparam int RESET_MAX_DEPTH = 255;
+
+  int rate_line_part[line_t];
+  bit rate_line_shared[line_t];
+  int rate_reads_start[line_t];
+  int rate_owed[NUM_PART];
+  longint rate_start_cycle;
+  bit rate_watch_on;
+
+  // Partition of every line that a requester has a request outstanding on. A
+  // request that reads memory lives at least the memory latency, so sampling
+  // every four cycles sees each one. We also keep the most requests that the
+  // enabled requesters may hold in each partition.
+  task sample_line_parts();
+    while (rate_watch_on) begin
+      int allowed[NUM_PART];
+      foreach (allowed[p]) allowed[p] = 0;
+      for (int r = 0; r < NUM_RN; r++) begin
+        tb_traffic t = env.rn[r].tr;
+        if (t.enable)
+          for (int p = t.part_lo; p <= t.part_hi; p++) allowed[p] += t.max_out;
+      end
+      foreach (allowed[p]) if (allowed[p] > rate_owed[p]) rate_owed[p] = allowed[p];
+      for (int r = 0; r < NUM_RN; r++)
+        foreach (env.rn[r].ot[t]) begin
+          line_t line = pa_line(env.rn[r].ot[t].req.addr);
+          int part = int'(env.rn[r].ot[t].req.part_id);
+          if (rate_line_part.exists(line) && rate_line_part[line] != part) rate_line_shared[line] = 1;
+          rate_line_part[line] = part;
+        end
+      cycles(4);
+    end
+  endtask
+
+  task start_rate_watch();
+    rate_line_part.delete();
+    rate_line_shared.delete();
+    foreach (rate_owed[p]) rate_owed[p] = 0;
+    if (env.axi_build) rate_reads_start = env.axi.reads_of;
+    else rate_reads_start = env.sub.reads_of;
+    rate_start_cycle = tb_ctx::cycle;
+    rate_watch_on = 1;
+    fork
+      sample_line_parts();
+    join_none
+  endtask
+
+  // Memory reads since start_rate_watch, by partition. A test that calls this
+  // must have no partition write back, so that every memory write is a
+  // back-invalidation write, which is charged to no partition.
+  task stop_rate_watch(output longint lines[NUM_PART], output longint watched);
+    int reads_now[line_t];
+    int unknown = 0;
+    int shared = 0;
+    watched = tb_ctx::cycle - rate_start_cycle;
+    rate_watch_on = 0;
+    if (env.axi_build) reads_now = env.axi.reads_of;
+    else reads_now = env.sub.reads_of;
+    foreach (lines[p]) lines[p] = 0;
+    foreach (reads_now[line]) begin
+      int count = reads_now[line] - (rate_reads_start.exists(line) ? rate_reads_start[line] : 0);
+      if (count == 0) continue;
+      if (!rate_line_part.exists(line)) unknown += count;
+      else if (rate_line_shared.exists(line)) shared += count;
+      else lines[rate_line_part[line]] += count;
+    end
+    for (int r = 0; r < NUM_RN; r++) begin
+      tb_traffic t = env.rn[r].tr;
+      `TB_ASSERT($sformatf("requester %0d writes nothing back, so its partition is charged no memory write", r),
+                 t.fresh || (t.w_write_back == 0 && t.w_write_clean == 0 && t.w_write_unique == 0 &&
+                             t.w_no_snp_pool == 0))
+    end
+    `TB_CHECK("memory reads of lines no requester had a request on", 0, unknown)
+    `TB_CHECK("memory reads of lines that requests of two partitions shared", 0, shared)
+  endtask
+
+  // Every send is charged to a partition with a whole token of the bucket of
+  // its level, except the requests of heads that a back-invalidation slot
+  // waits on, which go as debt (see Bandwidth regulation in the Interface
+  // chapter). With a minimum rate and depth no higher than the maximum ones,
+  // the maximum bucket therefore never drops below zero but by that debt. Over
+  // W cycles a partition is charged at most rate x W / 65536 lines of refill,
+  // plus the depth it may hold at the start, plus the debt it may owe at the
+  // end. Once its maximum bucket is below zero the partition is in debt, so
+  // admission takes no new request of it above its minimum quota, and the
+  // debt is at most the requests it already had, which the requesters'
+  // max_out bounds. The throttled tenant has no minimum quota, and for the
+  // partitions with one the bound leaves ample room. With no lines shared
+  // between partitions no send is lent, so each line is charged to the
+  // partition whose requests touched it.
+  task check_rates(string name, longint lines[NUM_PART], longint watched, int max_rate[NUM_PART],
+                   int max_depth[NUM_PART]);
+    for (int p = 0; p < NUM_PART; p++) begin
+      int outstanding = rate_owed[p];
+      real tokens = real'(max_rate[p]) * real'(watched) / 65536.0 + real'(max_depth[p]);
+      if (lines[p] == 0) continue;
+      $display("%s %s: partition %0d read %0d lines in %0d cycles (%0.5f lines/cycle), %0.1f tokens, %0d requests it may owe",
+               name, tb_ctx::variant, p, lines[p], watched, real'(lines[p]) / real'(watched), tokens, outstanding);
+      if (real'(lines[p]) > tokens + real'(outstanding))
+        tb_ctx::fail($sformatf("partition %0d read %0d memory lines in %0d cycles, above its maximum of %0.1f tokens plus %0d owed",
+                               p, lines[p], watched, tokens, outstanding));
+      tb_ctx::checks++;
+    end
+  endtask
+
   // Lines k = base + j * SF_SETS all fall in the filter set of base
   function void pool_in_set(tb_traffic t, longint unsigned base, int lines);
     t.fresh = 0;
@@ -22,7 +131,8 @@
   // fills the same set with dirty lines by ReadUnique under a tiny maximum rate, so the
   // back-invalidation slots wait on its heads.
   task throttle_phase(bit tenant, longint unsigned set_base, int window, output real protected_rate,
-                      output real tenant_rate, output longint binv_writes);
+                      output real tenant_rate, output longint binv_writes, output longint lines[NUM_PART],
+                      output longint watched);
     longint base_rn[NUM_RN];
     longint writes_start;
     for (int r = 0; r < NUM_RN; r++) begin
@@ -60,6 +170,7 @@
         t.w_drop = 0;
       end
     end
+    start_rate_watch();
     cycles(3000);
     for (int r = 0; r < NUM_RN; r++) base_rn[r] = env.rn[r].reads_done;
     writes_start = mem_writes();
@@ -74,7 +185,9 @@
     binv_writes = mem_writes() - writes_start;
     env.traffic(0);
 
-    // The tenant's debt would keep its last retries waiting for a long time at its own rate
+    // The tenant's debt would keep its last retries waiting for a long time at its own rate, so
+    // the rate count stops before it is raised.
+    stop_rate_watch(lines, watched);
     if (tenant) apb_write(REG_BUCKET_MAX_RATE + 4 * 1, 16'hffff);
     wait_idle();
   endtask
@@ -83,6 +196,9 @@
     longint unsigned set_base = 12'h2c7;
     real solo, solo_tenant, flood, flood_tenant, kept;
     longint solo_writes, flood_writes;
+    longint solo_lines[NUM_PART], flood_lines[NUM_PART];
+    longint solo_watched, flood_watched;
+    int max_rate[NUM_PART], max_depth[NUM_PART];
     apb_write(REG_QUOTA_MIN + 4 * 0, 16);
     apb_write(REG_MEM_SLOTS, 45);
     apb_write(REG_BUCKET_MIN_RATE + 4 * 0, MIN_RATE_30_PERCENT);
@@ -95,8 +211,8 @@
 
     // The tenant's retries can wait out its debt, so their waits are printed apart
     tb_retry_check::capped[1] = 1;
-    throttle_phase(0, set_base, 20000, solo, solo_tenant, solo_writes);
-    throttle_phase(1, set_base, 20000, flood, flood_tenant, flood_writes);
+    throttle_phase(0, set_base, 20000, solo, solo_tenant, solo_writes, solo_lines, solo_watched);
+    throttle_phase(1, set_base, 20000, flood, flood_tenant, flood_writes, flood_lines, flood_watched);
     kept = solo > 0.0 ? flood / solo : 0.0;
     $display("FIGURE binv_throttle %s: protected partition %0.4f lines/cycle alone, %0.4f beside the throttled tenant (%0.1f%%, target 90%%)",
              tb_ctx::variant, solo, flood, 100.0 * kept);
@@ -114,6 +230,20 @@
       tb_ctx::fail($sformatf("protected partition keeps %0.1f%% of its throughput beside a throttled tenant, below the 90%% target",
                              100.0 * kept));
     tb_ctx::checks++;
+
+    // Rates as written above, the tenant at 64 (1/1024 line per cycle) and a depth of one line
+    foreach (max_rate[p]) begin
+      max_rate[p] = RESET_MAX_RATE;
+      max_depth[p] = RESET_MAX_DEPTH;
+    end
+    max_rate[1] = 64;
+    max_depth[1] = 1;
+    check_rates("binv_throttle solo", solo_lines, solo_watched, max_rate, max_depth);
+    check_rates("binv_throttle flood", flood_lines, flood_watched, max_rate, max_depth);
+    $display("FIGURE binv_throttle %s: tenant read %0d memory lines in %0d cycles (%0.5f lines/cycle), %0.1f tokens at its maximum",
+             tb_ctx::variant, flood_lines[1], flood_watched, real'(flood_lines[1]) / real'(flood_watched),
+             64.0 * real'(flood_watched) / 65536.0 + 1.0);
+    `TB_ASSERT("the tenant's memory reads were counted", flood_lines[1] > 0)
   endtask
 
   // ------------------------------------------------------------------
@@ -350,4 +480,19 @@
       peak_hi[p] = 0;
     end
     check_monitors("snapshot after that clear", current, peak_lo, peak_hi, zero, zero);
+  endtask
+
+  // partition_flood leaves every maximum bucket at its reset value and memory serves 0.3 lines per
+  // cycle, so here the bound holds with room, and the count mostly checks that every line read
+  // belongs to the requests of one partition.
+  task check_partition_flood_rates();
+    longint lines[NUM_PART];
+    longint watched;
+    int max_rate[NUM_PART], max_depth[NUM_PART];
+    stop_rate_watch(lines, watched);
+    foreach (max_rate[p]) begin
+      max_rate[p] = RESET_MAX_RATE;
+      max_depth[p] = RESET_MAX_DEPTH;
+    end
+    check_rates("partition_flood", lines, watched, max_rate, max_depth);
   endtask
