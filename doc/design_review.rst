@@ -518,8 +518,8 @@ fails is marked "fails", and the README lists it as a known issue.
      - A lent send is charged to the lowest numbered partition whose own
        tokens give the level it is sent from, and its own partition pays
        only when its own tokens give that level. Each CAM entry keeps the
-       partitions of its class 3 waiters as a second mask. Only level 1
-       can now take a maximum bucket below zero.
+       partitions of its class 3 waiters as a second mask. Outside level
+       1, no send takes the bucket of its level below zero.
      - the cases ``regulator_lent_charge`` and ``regulator_lent_class`` of
        the memory port unit test, and the memory rate checks of
        ``binv_throttle`` and ``partition_flood``, which share no line
