@@ -665,8 +665,8 @@ rate of 0.09 lines per cycle, so its requests sit in a minimum level and go
 ahead of the flood, which stays in a maximum level.
 
 The partition monitors count alloc and retire events per partition and the
-requests as they leave the scheduler, and copy them into a snapshot on a
-software command.
+requests as they leave the scheduler, by the partition charged, and copy
+them into a snapshot on a software command.
 
 RAMs
 ====

@@ -519,7 +519,9 @@ fails is marked "fails", and the README lists it as a known issue.
        tokens give the level it is sent from, and its own partition pays
        only when its own tokens give that level. Each CAM entry keeps the
        partitions of its class 3 waiters as a second mask. Outside level
-       1, no send takes the bucket of its level below zero.
+       1, no send takes the bucket of its level below zero. The memory
+       monitors count by the partition charged, so that a bucket can be
+       rebuilt from them.
      - the cases ``regulator_lent_charge`` and ``regulator_lent_class`` of
        the memory port unit test, and the memory rate checks of
        ``binv_throttle`` and ``partition_flood``, which share no line

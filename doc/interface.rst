@@ -2061,8 +2061,9 @@ request waiting behind it on the line:
      - the request's own partition
 
 A charge takes one line from both buckets of the partition charged and
-nothing from the other partitions. The partition monitors still count a
-lent send for the request's own partition (see Monitors).
+nothing from the other partitions, and the partition monitors count the
+line for the partition charged (see Monitors). The PartID of the memory
+request on TXREQ stays the request's own.
 
 For example, partition 5 has no tokens and sends a ReadUnique of line L.
 Behind it wait a ReadShared (class 1) of partition 2, which holds two
@@ -2149,10 +2150,14 @@ software takes (see the register chapter):
        them in u[p]. The peak is the highest count since reset or the last
        clear.
    * - memory lines read
-     - memory read requests of the partition, DMT or home, when sent
+     - memory read requests charged to the partition, DMT or home, when
+       sent
    * - memory lines written
-     - memory write requests of the partition, full or partial, when sent
+     - memory write requests charged to the partition, full or partial,
+       when sent
 
+The memory counts follow the charges of Bandwidth regulation, so a request
+sent on the tokens of a waiter of another partition counts for that waiter.
 Back-invalidation writes are charged to no partition. A request from a head
 that a back-invalidation slot waits on counts for its partition.
 

@@ -189,12 +189,12 @@ the poisoned-way table entry (0 to 3).
      - MON_READS(p)
      - RO
      - 0
-     - memory lines read by partition p
+     - memory lines read that partition p is charged for
    * - 0x880 + 4p
      - MON_WRITES(p)
      - RO
      - 0
-     - memory lines written by partition p
+     - memory lines written that partition p is charged for
    * - 0x8C0
      - MON_CONTROL
      - WO

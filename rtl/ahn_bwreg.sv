@@ -38,6 +38,7 @@ module ahn_bwreg
     output logic     o_push_allowed,
     input  logic     i_issue,
     input  id_t      i_issue_id,
+    output part_t    o_issue_charge_part,
 
     // Partitions waiting behind each request ID
     input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
@@ -146,6 +147,7 @@ module ahn_bwreg
   assign issue_part = push_hit[i_issue_id] ? i_push.part_id : payer_r[i_issue_id];
   assign issue_bypass = push_hit[i_issue_id] ? i_push.bypass_tokens : bypass_r[i_issue_id];
   assign issue_charged = i_issue && !issue_bypass;
+  assign o_issue_charge_part = issue_part;
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin

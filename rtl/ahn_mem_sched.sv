@@ -37,6 +37,7 @@ module ahn_mem_sched
     output logic     o_issue_valid,
     output id_t      o_issue_id,
     output mem_req_t o_issue,
+    output part_t    o_issue_charge_part,
     input  logic     i_issue_ready,
 
     // Slots freed by the port this cycle
@@ -121,24 +122,25 @@ module ahn_mem_sched
   );
 
   ahn_bwreg u_bwreg (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
-      .i_push_valid  (push),
-      .i_push        (push_req),
-      .i_push_wait   (!direct),
-      .i_found_valid (i_found_valid),
-      .i_found       (i_found),
-      .i_retire_valid(i_retire_valid),
-      .i_retire      (i_retire),
-      .i_pending     (pending),
-      .o_eligible    (eligible),
-      .o_push_allowed(push_allowed),
-      .i_issue       (o_issue_valid && i_issue_ready),
-      .i_issue_id    (o_issue_id),
-      .i_waiter_part (i_waiter_part),
-      .i_waiter_top  (i_waiter_top),
-      .o_debt        (o_debt)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (i_cfg),
+      .i_push_valid       (push),
+      .i_push             (push_req),
+      .i_push_wait        (!direct),
+      .i_found_valid      (i_found_valid),
+      .i_found            (i_found),
+      .i_retire_valid     (i_retire_valid),
+      .i_retire           (i_retire),
+      .i_pending          (pending),
+      .o_eligible         (eligible),
+      .o_push_allowed     (push_allowed),
+      .i_issue            (o_issue_valid && i_issue_ready),
+      .i_issue_id         (o_issue_id),
+      .o_issue_charge_part(o_issue_charge_part),
+      .i_waiter_part      (i_waiter_part),
+      .i_waiter_top       (i_waiter_top),
+      .o_debt             (o_debt)
   );
 
   assign slot_free = (slots_used_r < SLOT_W'(i_cfg.mem_slots));

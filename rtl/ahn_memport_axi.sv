@@ -126,6 +126,7 @@ module ahn_memport_axi
   logic                 issue;
   id_t                  issue_id;
   mem_req_t             issue_req;
+  part_t                issue_charge_part;
   logic     [      1:0] slots_freed;
   logic     [   ID_W:0] slots_used;
   logic                 ar_free;
@@ -138,35 +139,36 @@ module ahn_memport_axi
   /* verilator lint_on UNUSEDSIGNAL */
 
   ahn_mem_sched u_sched (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (i_cfg),
-      .i_trk_req_valid (i_trk_req_valid),
-      .i_trk_req       (i_trk_req),
-      .o_trk_req_ready (o_trk_req_ready),
-      .i_binv_req_valid(i_binv_req_valid),
-      .i_binv_req      (i_binv_req),
-      .o_binv_req_ready(o_binv_req_ready),
-      .o_push_valid    (push),
-      .o_push          (push_req),
-      .i_found_valid   (i_found_valid),
-      .i_found         (i_found),
-      .i_retire_valid  (i_retire_valid),
-      .i_retire        (i_retire),
-      .i_waiter_part   (i_waiter_part),
-      .i_waiter_top    (i_waiter_top),
-      .o_issue_valid   (issue_valid),
-      .o_issue_id      (issue_id),
-      .o_issue         (issue_req),
-      .i_issue_ready   (issue_ready),
-      .i_slots_freed   (slots_freed),
-      .o_pending       (pending),
-      .o_slots_used    (slots_used),
-      .i_line_id       (err_line_id),
-      .o_line          (err_line),
-      .i_request_id    (reply_id),
-      .o_request       (reply_req),
-      .o_debt          (o_debt)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (i_cfg),
+      .i_trk_req_valid    (i_trk_req_valid),
+      .i_trk_req          (i_trk_req),
+      .o_trk_req_ready    (o_trk_req_ready),
+      .i_binv_req_valid   (i_binv_req_valid),
+      .i_binv_req         (i_binv_req),
+      .o_binv_req_ready   (o_binv_req_ready),
+      .o_push_valid       (push),
+      .o_push             (push_req),
+      .i_found_valid      (i_found_valid),
+      .i_found            (i_found),
+      .i_retire_valid     (i_retire_valid),
+      .i_retire           (i_retire),
+      .i_waiter_part      (i_waiter_part),
+      .i_waiter_top       (i_waiter_top),
+      .o_issue_valid      (issue_valid),
+      .o_issue_id         (issue_id),
+      .o_issue            (issue_req),
+      .o_issue_charge_part(issue_charge_part),
+      .i_issue_ready      (issue_ready),
+      .i_slots_freed      (slots_freed),
+      .o_pending          (pending),
+      .o_slots_used       (slots_used),
+      .i_line_id          (err_line_id),
+      .o_line             (err_line),
+      .i_request_id       (reply_id),
+      .o_request          (reply_req),
+      .o_debt             (o_debt)
   );
 
   assign ar_free = !o_axi_arvalid || i_axi_arready;
@@ -174,7 +176,12 @@ module ahn_memport_axi
   assign issue_ready = is_read(issue_req.op) ? ar_free : aw_free;
   assign issue = issue_valid && issue_ready;
   assign o_issue_valid = issue;
-  assign o_issue = issue_req;
+
+  // The monitors count a send for the partition it is charged to
+  always_comb begin
+    o_issue = issue_req;
+    o_issue.part_id = issue_charge_part;
+  end
 
   // ------------------------------------------------------------------
   // Address channels
