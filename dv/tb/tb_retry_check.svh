@@ -1,20 +1,33 @@
 // Retry queues as the home keeps them, rebuilt from RetryAck and PCrdGrant
 class tb_retry_check;
+  // Younger retries a requester may be granted ahead of its oldest retry of a class
+  localparam int BYPASS_GRANTS = 1;
+
+  // IDs of a held partition that other classes may take between two grants of a waiting class
+  localparam int SHARE_BOUND = 3;
+
   typedef struct {
     int part;
     longint stamp;
     longint ack_cycle;
     int txn;
-    bit served;
     bit held;
     longint debt_mark;
+    longint segment;
+    longint segment_class;
+    int segment_rule;
+    int segments;
   } waiting_t;
 
   static waiting_t waiting[NUM_RN][NUM_CLASS][$];
   static longint class_grants[NUM_CLASS];
 
-  // Partitions a test holds at their maximum quota on purpose
+  // Grants of a class to a requester spent on younger retries while its oldest one waits
+  static int bypass[NUM_RN][NUM_CLASS];
+
+  // Partitions a test holds back on purpose, at their maximum quota or behind a full shared pool
   static bit capped[NUM_PART];
+  static bit pool_held[NUM_PART];
 
   // Partitions that may be in memory debt, with a count of the periods so far
   static bit in_debt[NUM_PART];
@@ -25,15 +38,29 @@ class tb_retry_check;
   static int breaches[NUM_RN];
   static int breach_txn = -1;
 
-  // Waits in class grants. The starvation wait ends at the next grant of the class to the
-  // retry's requester. The charged wait ends at the grant spent on that very retry.
+  // Waits in grants, each segment checked against 64. A segment runs from the RetryAck, or
+  // from a grant to the requester spent on an older retry of the class, to the next grant to
+  // the requester spent on this retry or an older one. It counts every grant of the class for a
+  // partition that runs freely, and only grants of the held partition to other requesters when
+  // the retry's partition is held or the requester waits on its own oldest retry in a held
+  // partition (its bypass grants spent). The charged wait runs from the RetryAck to the grant
+  // spent on the retry, over all grants of the class, and has no target.
+  localparam int RULE_FREE = 0;
+  localparam int RULE_HELD = 1;
+  localparam int RULE_HOLD = 2;
+
   typedef struct {
     longint worst;
     longint count;
     longint worst_held;
     longint count_held;
+    longint worst_hold;
+    longint count_hold;
+    longint worst_held_class;
     longint worst_charged;
     longint count_charged;
+    longint worst_taken;
+    longint count_taken;
   } stats_t;
 
   // Whole run, and since the test last cleared them
@@ -42,7 +69,25 @@ class tb_retry_check;
   static longint late;
   static string first_late;
 
-  // Set by a test that prints its own starvation figures
+  // Sharing of partitions at their maximum between classes: while class c has retries of
+  // partition p waiting, the IDs of p taken by other classes since c's last grant of p. A full
+  // shared pool is not shared out, so partitions held only by the pool are left out.
+  static int waiting_in[NUM_CLASS][NUM_PART];
+  static longint share_start[NUM_CLASS][NUM_PART];
+  static longint taken[NUM_CLASS][NUM_PART];
+  static longint unsure_takes;
+  static longint overtaken;
+  static string first_overtaken;
+
+  // Requests sent with AllowRetry set, until their first response
+  typedef struct {
+    int cls;
+    int part;
+    longint sent;
+  } pending_t;
+  static pending_t pending[NUM_RN][int];
+
+  // Set by a test that prints its own starvation figures, which then get only the worst wait
   static bit printed;
 
   // RetryAck and PCrdGrant in TXRSP order, kept while a test asks for them
@@ -56,19 +101,33 @@ class tb_retry_check;
   static bit log_on;
   static event_t log[$];
 
+  // A reset ends every wait, so the waits still open are checked before the queues go
   static function void reset_rn(int rn);
-    for (int c = 0; c < NUM_CLASS; c++) waiting[rn][c].delete();
-    breaches[rn] = 0;
     if (rn == 0) begin
-      for (int c = 0; c < NUM_CLASS; c++) class_grants[c] = 0;
+      close_open_waits();
+      for (int r = 0; r < NUM_RN; r++)
+        for (int c = 0; c < NUM_CLASS; c++) begin
+          waiting[r][c].delete();
+          bypass[r][c] = 0;
+        end
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        class_grants[c] = 0;
+        for (int p = 0; p < NUM_PART; p++) begin
+          waiting_in[c][p] = 0;
+          taken[c][p] = 0;
+        end
+      end
       for (int p = 0; p < NUM_PART; p++) begin
         capped[p] = 0;
+        pool_held[p] = 0;
         in_debt[p] = 0;
       end
       rule_breaker = -1;
       breach_txn = -1;
       clear_stats();
     end
+    pending[rn].delete();
+    breaches[rn] = 0;
   endfunction
 
   static function void clear_stats();
@@ -76,7 +135,7 @@ class tb_retry_check;
   endfunction
 
   static function bit held(int part);
-    return capped[part] || in_debt[part];
+    return capped[part] || pool_held[part] || in_debt[part];
   endfunction
 
   static function void set_debt(int part, bit debt);
@@ -84,9 +143,27 @@ class tb_retry_check;
     in_debt[part] = debt;
   endfunction
 
+  // A retry whose partition was held at any time of its wait is measured by the held rule
+  static function bit held_wait(waiting_t w);
+    return w.held || held(w.part) || debt_periods[w.part] != w.debt_mark;
+  endfunction
+
+  // Rule of a retry's segment, with the requester's state before the next grant
+  static function int rule_of(int rn, int cls, int at);
+    if (at != 0 && held_wait(waiting[rn][cls][0]) && bypass[rn][cls] >= BYPASS_GRANTS) return RULE_HOLD;
+    if (held_wait(waiting[rn][cls][at])) return RULE_HELD;
+    return RULE_FREE;
+  endfunction
+
+  // Partition whose grants a held segment counts
+  static function int rule_part(int rn, int cls, int at);
+    return rule_of(rn, cls, at) == RULE_HOLD ? waiting[rn][cls][0].part : waiting[rn][cls][at].part;
+  endfunction
+
   // A RetryAck beyond the queue depth means the requester broke the retry rule
   static function void retry_ack(int rn, int cls, int part, int txn);
     waiting_t w;
+    pending[rn].delete(txn);
     if (waiting[rn][cls].size() >= RETRY_DEPTH) begin
       breaches[rn]++;
       breach_txn = txn;
@@ -99,41 +176,96 @@ class tb_retry_check;
     w.stamp = class_grants[cls];
     w.ack_cycle = tb_ctx::cycle;
     w.txn = txn;
-    w.served = 0;
     w.held = held(part);
     w.debt_mark = debt_periods[part];
+    w.segment = 0;
+    w.segment_class = 0;
+    w.segment_rule = RULE_FREE;
+    w.segments = 0;
     waiting[rn][cls].push_back(w);
+    if (waiting_in[cls][part] == 0) begin
+      share_start[cls][part] = tb_ctx::cycle;
+      taken[cls][part] = 0;
+    end
+    waiting_in[cls][part]++;
     if (log_on) log.push_back('{tb_ctx::cycle, 1'b0, rn, cls, part});
   endfunction
 
-  // A retry whose partition was held at any time of its wait is measured apart
-  static function bit excused(waiting_t w);
-    return w.held || held(w.part) || debt_periods[w.part] != w.debt_mark;
+  static function void note_late(int rn, int cls, waiting_t w, string measure);
+    if (late == 0)
+      first_late = $sformatf("requester %0d TxnID 0x%03h class %0d partition %0d, retried in cycle %0d, waited %0d %s in its segment %0d",
+                             rn, w.txn, cls, w.part, w.ack_cycle, w.segment, measure, w.segments + 1);
+    late++;
   endfunction
 
-  static function void add_wait(int rn, int cls, waiting_t w, longint waited);
-    if (excused(w)) begin
-      run_stats[cls].count_held++;
-      stats[cls].count_held++;
-      if (waited > run_stats[cls].worst_held) run_stats[cls].worst_held = waited;
-      if (waited > stats[cls].worst_held) stats[cls].worst_held = waited;
-      return;
-    end
-    run_stats[cls].count++;
-    stats[cls].count++;
-    if (waited > run_stats[cls].worst) run_stats[cls].worst = waited;
-    if (waited > stats[cls].worst) stats[cls].worst = waited;
-    if (waited > 64) begin
-      if (late == 0)
-        first_late = $sformatf("requester %0d TxnID 0x%03h class %0d partition %0d waited %0d grants of its class, retried in cycle %0d",
-                               rn, w.txn, cls, w.part, waited, w.ack_cycle);
-      late++;
-    end
+  // A segment ends, at a grant to its requester or as an open wait
+  static function void end_segment(int rn, int cls, int at);
+    waiting_t w = waiting[rn][cls][at];
     tb_ctx::checks++;
+    case (w.segment_rule)
+      RULE_FREE: begin
+        run_stats[cls].count++;
+        stats[cls].count++;
+        if (w.segment > run_stats[cls].worst) run_stats[cls].worst = w.segment;
+        if (w.segment > stats[cls].worst) stats[cls].worst = w.segment;
+        if (w.segment > 64) note_late(rn, cls, w, "grants of its class");
+      end
+      RULE_HELD: begin
+        run_stats[cls].count_held++;
+        stats[cls].count_held++;
+        if (w.segment > run_stats[cls].worst_held) run_stats[cls].worst_held = w.segment;
+        if (w.segment > stats[cls].worst_held) stats[cls].worst_held = w.segment;
+        if (w.segment > 64)
+          note_late(rn, cls, w, $sformatf("grants of its class and held partition to other requesters (%0d grants of the class)",
+                                          w.segment_class));
+      end
+      default: begin
+        run_stats[cls].count_hold++;
+        stats[cls].count_hold++;
+        if (w.segment > run_stats[cls].worst_hold) run_stats[cls].worst_hold = w.segment;
+        if (w.segment > stats[cls].worst_hold) stats[cls].worst_hold = w.segment;
+        if (w.segment > 64)
+          note_late(rn, cls, w, $sformatf("grants to other requesters of the held partition of its requester's oldest retry (%0d grants of the class)",
+                                          w.segment_class));
+      end
+    endcase
+    if (w.segment_rule != RULE_FREE) begin
+      if (w.segment_class > run_stats[cls].worst_held_class) run_stats[cls].worst_held_class = w.segment_class;
+      if (w.segment_class > stats[cls].worst_held_class) stats[cls].worst_held_class = w.segment_class;
+    end
+    waiting[rn][cls][at].segment = 0;
+    waiting[rn][cls][at].segment_class = 0;
+    waiting[rn][cls][at].segment_rule = RULE_FREE;
+    waiting[rn][cls][at].segments++;
   endfunction
 
-  // A grant ends the starvation wait of every retry of its requester and class, and the home
-  // charges it to the oldest waiting retry of its class and partition
+  // A wait for a share of a held partition ends at a grant of it to the waiting class, when the
+  // class has no retry of it left, or as an open wait
+  static function void end_share(int cls, int part);
+    tb_ctx::checks++;
+    run_stats[cls].count_taken++;
+    stats[cls].count_taken++;
+    if (taken[cls][part] > run_stats[cls].worst_taken) run_stats[cls].worst_taken = taken[cls][part];
+    if (taken[cls][part] > stats[cls].worst_taken) stats[cls].worst_taken = taken[cls][part];
+    if (taken[cls][part] > SHARE_BOUND) begin
+      if (overtaken == 0)
+        first_overtaken = $sformatf("other classes took %0d IDs of partition %0d from cycle %0d to cycle %0d while class %0d had retries of it waiting",
+                                    taken[cls][part], part, share_start[cls][part], tb_ctx::cycle, cls);
+      overtaken++;
+    end
+    share_start[cls][part] = tb_ctx::cycle;
+    taken[cls][part] = 0;
+  endfunction
+
+  // An ID taken by one class counts against every other class waiting in the partition
+  static function void take_share(int cls, int part);
+    if (!capped[part]) return;
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (c != cls && waiting_in[c][part] != 0) taken[c][part]++;
+  endfunction
+
+  // A grant ends the segment of the retry it is spent on and of every younger retry of its
+  // requester and class, and counts towards the segments of every other retry of the class
   static function void grant(int rn, int cls, int part);
     longint waited;
     int pos = -1;
@@ -147,11 +279,26 @@ class tb_retry_check;
                              rn, cls, part));
       return;
     end
-    foreach (waiting[rn][cls][i])
-      if (!waiting[rn][cls][i].served) begin
-        add_wait(rn, cls, waiting[rn][cls][i], class_grants[cls] - waiting[rn][cls][i].stamp);
-        waiting[rn][cls][i].served = 1;
+
+    // Segments
+    for (int r = 0; r < NUM_RN; r++)
+      foreach (waiting[r][cls][i]) begin
+        int rule = rule_of(r, cls, i);
+        waiting[r][cls][i].segment_rule = rule;
+        if (r == rn && i >= pos) begin
+          end_segment(r, cls, i);
+          continue;
+        end
+        waiting[r][cls][i].segment_class++;
+        if (rule == RULE_FREE || (r != rn && part == rule_part(r, cls, i))) waiting[r][cls][i].segment++;
       end
+    bypass[rn][cls] = pos == 0 ? 0 : bypass[rn][cls] + 1;
+
+    // Sharing of a held partition
+    take_share(cls, part);
+    if (waiting_in[cls][part] != 0 && capped[part]) end_share(cls, part);
+    waiting_in[cls][part]--;
+    if (waiting_in[cls][part] == 0) taken[cls][part] = 0;
 
     waited = class_grants[cls] - waiting[rn][cls][pos].stamp;
     waiting[rn][cls].delete(pos);
@@ -164,29 +311,75 @@ class tb_retry_check;
     tb_ctx::checks++;
   endfunction
 
+  // A request sent with AllowRetry set and its first response. A request accepted without a
+  // credit takes an ID of its partition, and we count it against a waiting class only when its
+  // send follows the start of that class's wait, since acceptance lies somewhere between the two.
+  static function void sent(int rn, int txn, int cls, int part);
+    pending[rn][txn] = '{cls, part, tb_ctx::cycle};
+  endfunction
+
+  static function void first_response(int rn, int txn, bit retry);
+    pending_t q;
+    if (!pending[rn].exists(txn)) return;
+    q = pending[rn][txn];
+    pending[rn].delete(txn);
+    if (retry || !capped[q.part]) return;
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (c != q.cls && waiting_in[c][q.part] != 0) begin
+        if (share_start[c][q.part] < q.sent) taken[c][q.part]++;
+        else unsure_takes++;
+      end
+  endfunction
+
   static function int waiting_count(int rn, int cls);
     return waiting[rn][cls].size();
   endfunction
 
-  // Starvation check of the whole run. Retries still waiting count with their wait so far.
-  static function void report();
+  // Retries still waiting count with their wait so far, and so do waits for a share
+  static function void close_open_waits();
     for (int r = 0; r < NUM_RN; r++)
       for (int c = 0; c < NUM_CLASS; c++)
-        foreach (waiting[r][c][i])
-          if (!waiting[r][c][i].served) begin
-            add_wait(r, c, waiting[r][c][i], class_grants[c] - waiting[r][c][i].stamp);
-            waiting[r][c][i].served = 1;
-          end
-    if (!printed)
-      for (int c = 0; c < NUM_CLASS; c++)
-        if (run_stats[c].count + run_stats[c].count_held != 0) print(tb_ctx::test, c, run_stats[c]);
+        foreach (waiting[r][c][i]) begin
+          waiting[r][c][i].segment_rule = rule_of(r, c, i);
+          end_segment(r, c, i);
+        end
+    for (int c = 0; c < NUM_CLASS; c++)
+      for (int p = 0; p < NUM_PART; p++)
+        if (waiting_in[c][p] != 0 && capped[p]) end_share(c, p);
+  endfunction
+
+  // Starvation check of the whole run
+  static function void report();
+    close_open_waits();
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (run_stats[c].count + run_stats[c].count_held + run_stats[c].count_hold != 0) begin
+        if (printed)
+          $display("%s %s class %0d: starvation wait %0d grants at worst over %0d segments of the run (target 64)",
+                   tb_ctx::test, tb_ctx::variant, c, worst_checked(run_stats[c]),
+                   run_stats[c].count + run_stats[c].count_held + run_stats[c].count_hold);
+        else print(tb_ctx::test, c, run_stats[c]);
+      end
     if (late != 0)
-      tb_ctx::fail($sformatf("starvation: %0d retries waited more than 64 grants of their class for a grant to their requester, the first: %s",
-                             late, first_late));
+      tb_ctx::fail($sformatf("starvation: %0d wait segments exceeded 64 grants, the first: %s", late, first_late));
+    if (overtaken != 0)
+      tb_ctx::fail($sformatf("sharing of a partition at its maximum: %0d times other classes took more than %0d IDs between two grants of a waiting class, the first: %s",
+                             overtaken, SHARE_BOUND, first_overtaken));
+  endfunction
+
+  static function longint worst_checked(stats_t s);
+    longint worst = s.worst;
+    if (s.worst_held > worst) worst = s.worst_held;
+    if (s.worst_hold > worst) worst = s.worst_hold;
+    return worst;
   endfunction
 
   static function void print(string label, int cls, stats_t s);
-    $display("FIGURE %s %s class %0d: starvation wait %0d grants at worst over %0d retries (target 64), %0d over %0d retries of held partitions (no target), wait for the charged grant %0d at worst (no target)",
-             label, tb_ctx::variant, cls, s.worst, s.count, s.worst_held, s.count_held, s.worst_charged);
+    $display("FIGURE %s %s class %0d: starvation wait %0d grants at worst over %0d segments (target 64): %0d over %0d in free partitions, %0d over %0d in held partitions, %0d over %0d behind an oldest retry in a held partition, %0d grants of the class at worst in the last two (no target), wait for the charged grant %0d at worst over %0d retries (no target)",
+             label, tb_ctx::variant, cls, worst_checked(s), s.count + s.count_held + s.count_hold, s.worst, s.count,
+             s.worst_held, s.count_held, s.worst_hold, s.count_hold, s.worst_held_class, s.worst_charged,
+             s.count_charged);
+    if (s.count_taken != 0)
+      $display("FIGURE %s %s class %0d: IDs of a partition at its maximum taken by other classes between two grants of it to the class, %0d at worst over %0d waits (target %0d)",
+               label, tb_ctx::variant, cls, s.worst_taken, s.count_taken, SHARE_BOUND);
   endfunction
 endclass

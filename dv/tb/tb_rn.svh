@@ -292,6 +292,8 @@ class tb_rn;
   endfunction
 
   function void send(ot_t o);
+    if (o.req.allow_retry && !o.raw)
+      tb_retry_check::sent(idx, int'(o.req.txn_id), qos_class(o.req.qos), int'(o.req.part_id));
     mesh.send_req(o.req);
   endfunction
 
@@ -776,6 +778,7 @@ class tb_rn;
   // Home messages
   function void recv_rsp(rsp_flit_t f);
     int txn = int'(f.txn_id);
+    if (f.opcode != RSP_PCRD_GRANT) tb_retry_check::first_response(idx, txn, f.opcode == RSP_RETRY_ACK);
     case (f.opcode)
       RSP_PCRD_GRANT: begin
         tb_retry_check::grant(idx, int'(f.pcrd_type), int'(f.part_id));
@@ -1069,6 +1072,7 @@ class tb_rn;
       stash_data(f);
       return;
     end
+    tb_retry_check::first_response(idx, txn, 0);
     if (!ot.exists(txn))
       tb_ctx::fail($sformatf("requester %0d got CompData for TxnID 0x%03h with no request outstanding", idx, txn));
     if (f.data_id > 1 || ot[txn].beats[f.data_id])
