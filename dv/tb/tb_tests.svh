@@ -1258,7 +1258,7 @@ class tb_tests;
       $display("fairness_saturate: requester %0d completed %0d", r, env.rn[r].done_count);
     $display("FIGURE fairness_saturate %s: max/min per-requester completions %0d/%0d = %0.3f over 100000 cycles, target 1.15",
              tb_ctx::variant, hi, lo, ratio);
-    $display("FIGURE fairness_saturate %s: starvation wait %0d class grants at worst over %0d retried requests, target 64",
+    $display("FIGURE fairness_saturate %s: starvation wait %0d class grants at worst over %0d wait segments, target 64",
              tb_ctx::variant, s.worst, s.count);
     $display("FIGURE fairness_saturate %s: wait for the charged grant %0d class grants at worst, no target",
              tb_ctx::variant, s.worst_charged);
@@ -1309,7 +1309,7 @@ class tb_tests;
     real kept;
     // The flood partitions share a pool that the test keeps full, so they are
     // admissible only now and then and are held back on purpose.
-    for (int p = 1; p < NUM_PART; p++) tb_retry_check::capped[p] = 1;
+    for (int p = 1; p < NUM_PART; p++) tb_retry_check::pool_held[p] = 1;
     apb_write(REG_QUOTA_MIN + 4 * 0, 16);
     apb_write(REG_MEM_SLOTS, 45);
     apb_write(REG_BUCKET_MIN_RATE + 4 * 0, 5898);
@@ -1327,6 +1327,30 @@ class tb_tests;
     if (kept < 0.9)
       tb_ctx::fail($sformatf("isolation: partition 0 keeps %0.1f%% of its solo throughput, below the 90%% target",
                              100.0 * kept));
+    tb_ctx::checks++;
+    check_flood_spread(flood_part);
+  endtask
+
+  // Partitions 1 to 15 are configured alike, so the flood must serve them alike
+  task check_flood_spread(real flood_part[NUM_PART]);
+    real hi = 0.0, lo = -1.0, ratio;
+    int hi_part = 1, lo_part = 1;
+    for (int p = 1; p < NUM_PART; p++) begin
+      if (flood_part[p] > hi) begin
+        hi = flood_part[p];
+        hi_part = p;
+      end
+      if (lo < 0.0 || flood_part[p] < lo) begin
+        lo = flood_part[p];
+        lo_part = p;
+      end
+    end
+    ratio = lo > 0.0 ? hi / lo : 1.0e9;
+    $display("FIGURE partition_flood %s: flood partitions max/min throughput %0.4f/%0.4f (partitions %0d and %0d) = %0.3f, target 1.15",
+             tb_ctx::variant, hi, lo, hi_part, lo_part, ratio);
+    if (ratio > 1.15)
+      tb_ctx::fail($sformatf("flood partitions: throughput ratio %0.3f between partitions %0d and %0d is above the 1.15 target",
+                             ratio, hi_part, lo_part));
     tb_ctx::checks++;
   endtask
 
@@ -1408,6 +1432,8 @@ class tb_tests;
       "broadcast_atomic_stash": t_broadcast_atomic_stash();
       "stash_wufs_holder_snoop_error": t_stash_wufs_holder_snoop_error();
       "lost_dirty_line": t_lost_dirty_line();
+      "retry_held_two_classes": t_retry_held_two_classes();
+      "retry_rare_partition_older": t_retry_rare_partition_older();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
