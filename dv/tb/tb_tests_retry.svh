@@ -576,3 +576,192 @@
                              grants_in_debt, first_grant));
     tb_ctx::checks += 3;
   endtask
+
+  // ------------------------------------------------------------------
+  // Freed IDs of a held partition shared between classes. Partition HELD sits at its maximum
+  // with class 0 retries from requesters 0 to 3 and class 1 retries from requesters 4 to 7,
+  // while requesters 8 to 31 keep class 0 retries waiting for free IDs in partition OPEN. With
+  // equal weights the class pick of HELD hands its grants to the two classes in turn.
+
+  localparam int SHARE_SLACK = 16;
+
+  task t_retry_held_two_classes();
+    localparam int HELD = 6;
+    localparam int OPEN = 7;
+    localparam int HELD_MAX = 2;
+    localparam int WINDOW = 30000;
+    longint acks[NUM_RN][$];
+    longint held_grants[NUM_CLASS];
+    int last_class = -1;
+    longint last_cycle = 0;
+    longint contested = 0, repeats = 0;
+    string first_repeat = "";
+    apb_write(REG_QUOTA_MAX + 4 * HELD, HELD_MAX);
+    tb_retry_check::capped[HELD] = 1;
+    mem_latency(200, 400);
+    traffic_reads_fresh(RETRY_DEPTH, 4'b0001, OPEN, OPEN);
+    for (int r = 0; r < 8; r++) begin
+      env.rn[r].tr.class_mask = r < 4 ? 4'b0001 : 4'b0010;
+      env.rn[r].tr.part_lo = HELD;
+      env.rn[r].tr.part_hi = HELD;
+    end
+    tb_retry_check::log.delete();
+    tb_retry_check::log_on = 1;
+    cycles(WINDOW);
+    env.traffic(0);
+    wait_idle();
+    tb_retry_check::log_on = 0;
+
+    // Replay the grants of HELD. After a grant to one class, the next goes to the other class
+    // if that class had a retry of HELD waiting since before the grant.
+    for (int c = 0; c < NUM_CLASS; c++) held_grants[c] = 0;
+    foreach (tb_retry_check::log[i]) begin
+      tb_retry_check::event_t e = tb_retry_check::log[i];
+      if (e.part != HELD) continue;
+      if (!e.grant) begin
+        acks[e.rn].push_back(e.cycle);
+        continue;
+      end
+      if (last_class >= 0) begin
+        bit other_waited = 0;
+        for (int r = 0; r < 8; r++)
+          if ((r < 4 ? 0 : 1) != last_class && acks[r].size() != 0 && acks[r][0] <= last_cycle - SHARE_SLACK)
+            other_waited = 1;
+        if (other_waited) begin
+          contested++;
+          if (e.cls == last_class) begin
+            if (repeats == 0)
+              first_repeat = $sformatf("PCrdGrants of class %0d in partition %0d in cycles %0d and %0d while class %0d had a retry of it waiting",
+                                       e.cls, HELD, last_cycle, e.cycle, 1 - e.cls);
+            repeats++;
+          end
+        end
+      end
+      void'(acks[e.rn].pop_front());
+      held_grants[e.cls]++;
+      last_class = e.cls;
+      last_cycle = e.cycle;
+    end
+
+    $display("FIGURE retry_held_two_classes %s: grants of partition %0d, %0d to class 0 and %0d to class 1",
+             tb_ctx::variant, HELD, held_grants[0], held_grants[1]);
+    $display("retry_held_two_classes %s: %0d of %0d grants of partition %0d made while the other class waited went to the class granted it last",
+             tb_ctx::variant, repeats, contested, HELD);
+    for (int c = 0; c < 2; c++) begin
+      `TB_ASSERT($sformatf("class %0d had retries of partition %0d measured", c, HELD),
+                 tb_retry_check::stats[c].count_held > 0)
+      `TB_ASSERT($sformatf("class %0d was granted partition %0d", c, HELD), held_grants[c] > 0)
+    end
+    `TB_ASSERT("class 0 had retries of the open partition measured", tb_retry_check::stats[0].count > 0)
+    `TB_ASSERT("grants of the held partition were made while both classes waited", contested > 0)
+    if (repeats != 0)
+      tb_ctx::fail($sformatf("%0d freed IDs of partition %0d went to the class granted last while the other class waited, the first: %s",
+                             repeats, HELD, first_repeat));
+    tb_ctx::checks++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // An older retry in a rarely admissible partition. Requester X keeps one read waiting in
+  // partition RARE, held at a maximum of 1, and sends younger reads into partition COMMON,
+  // which only waits for free IDs. Requesters 1 to 4 wait only in RARE, and each round starts
+  // while all of them have a retry of RARE waiting. X may be granted a
+  // younger retry ahead of its oldest only as often as the bypass limit allows, and its retry of
+  // RARE must see at most 64 grants of RARE go to other requesters.
+
+  task t_retry_rare_partition_older();
+    localparam int RARE = 9;
+    localparam int COMMON = 10;
+    localparam int X = 16;
+    localparam int RARE_LAST = 4;
+    localparam int ROUNDS = 12;
+    longint start;
+    int retried_rounds = 0, bypass_rounds = 0, contested_rounds = 0;
+    longint worst_rare = 0, worst_bypass = 0, over_bypass = 0;
+    string first_over = "";
+    apb_write(REG_QUOTA_MAX + 4 * RARE, 1);
+    tb_retry_check::capped[RARE] = 1;
+    mem_latency(200, 300);
+    traffic_reads_fresh(RETRY_DEPTH, 4'b0001, COMMON, COMMON);
+    env.rn[X].tr.enable = 0;
+    for (int r = 1; r <= RARE_LAST; r++) begin
+      env.rn[r].tr.max_out = 2;
+      env.rn[r].tr.part_lo = RARE;
+      env.rn[r].tr.part_hi = RARE;
+    end
+    tb_retry_check::log.delete();
+    tb_retry_check::log_on = 1;
+    cycles(3000);
+
+    // One round: the read of RARE is retried while X has nothing else waiting, then seven
+    // reads of COMMON follow it
+    for (int round = 0; round < ROUNDS; round++) begin
+      start = tb_ctx::cycle;
+      while (env.rn[X].ot.size() != 0 || env.rn[X].cmds.size() != 0) begin
+        @(negedge vif.clk);
+        if (tb_ctx::cycle - start > 100000) tb_ctx::fail("time-out: requester X did not finish its round");
+      end
+      start = tb_ctx::cycle;
+      while (tb_ctx::cycle - start < 5000) begin
+        bit all_wait = 1;
+        for (int r = 1; r <= RARE_LAST; r++) if (tb_retry_check::waiting_count(r, 0) == 0) all_wait = 0;
+        if (all_wait) break;
+        @(negedge vif.clk);
+      end
+      env.rn[X].cmd_req(REQ_READ_SHARED, env.fresh_k(), 0, RARE);
+      start = tb_ctx::cycle;
+      while (env.rn[X].cmds.size() != 0 || (env.rn[X].ot.size() != 0 && env.rn[X].retry_queue.size() == 0)) begin
+        @(negedge vif.clk);
+        if (tb_ctx::cycle - start > 2000) break;
+      end
+      for (int i = 1; i < RETRY_DEPTH; i++) env.rn[X].cmd_req(REQ_READ_SHARED, env.fresh_k(), 0, COMMON);
+    end
+    start = tb_ctx::cycle;
+    while (env.rn[X].ot.size() != 0 || env.rn[X].cmds.size() != 0) begin
+      @(negedge vif.clk);
+      if (tb_ctx::cycle - start > 100000) tb_ctx::fail("time-out: requester X did not finish its last round");
+    end
+    env.traffic(0);
+    wait_idle();
+    tb_retry_check::log_on = 0;
+
+    // Each retry of RARE by X, from its RetryAck to X's grant of RARE
+    foreach (tb_retry_check::log[i]) begin
+      tb_retry_check::event_t e = tb_retry_check::log[i];
+      longint rare_others = 0, bypass = 0;
+      bit closed = 0;
+      if (e.grant || e.rn != X || e.part != RARE) continue;
+      retried_rounds++;
+      for (int j = i + 1; j < tb_retry_check::log.size() && !closed; j++) begin
+        tb_retry_check::event_t n = tb_retry_check::log[j];
+        if (!n.grant || n.cls != 0) continue;
+        if (n.rn == X && n.part == RARE) closed = 1;
+        else if (n.rn == X) bypass++;
+        else if (n.part == RARE) rare_others++;
+      end
+      `TB_ASSERT($sformatf("retry of partition %0d by requester %0d in cycle %0d was granted", RARE, X, e.cycle), closed)
+      if (rare_others > worst_rare) worst_rare = rare_others;
+      if (bypass > worst_bypass) worst_bypass = bypass;
+      if (bypass > 0) bypass_rounds++;
+      if (rare_others > 0) contested_rounds++;
+      if (bypass > tb_retry_check::BYPASS_GRANTS) begin
+        if (over_bypass == 0)
+          first_over = $sformatf("requester %0d was granted %0d younger retries while its retry of partition %0d from cycle %0d waited",
+                                 X, bypass, RARE, e.cycle);
+        over_bypass++;
+      end
+    end
+
+    $display("FIGURE retry_rare_partition_older %s: oldest retry of partition %0d waited %0d grants of it to other requesters at worst (target 64), %0d younger retries granted ahead of it at worst (limit %0d), over %0d retries",
+             tb_ctx::variant, RARE, worst_rare, worst_bypass, tb_retry_check::BYPASS_GRANTS, retried_rounds);
+    $display("retry_rare_partition_older %s: %0d of %0d rounds had a younger retry granted first, %0d had grants of partition %0d to other requesters first",
+             tb_ctx::variant, bypass_rounds, retried_rounds, contested_rounds, RARE);
+    `TB_ASSERT("most rounds retried the read of the rare partition", retried_rounds >= ROUNDS / 2)
+    `TB_ASSERT("other requesters were granted the rare partition while X waited", contested_rounds > 0)
+    if (worst_rare > 64)
+      tb_ctx::fail($sformatf("starvation: the oldest retry of requester %0d waited %0d grants of partition %0d to other requesters",
+                             X, worst_rare, RARE));
+    if (over_bypass != 0)
+      tb_ctx::fail($sformatf("%0d retries of partition %0d had more than %0d younger retries granted ahead of them, the first: %s",
+                             over_bypass, RARE, tb_retry_check::BYPASS_GRANTS, first_over));
+    tb_ctx::checks += 2;
+  endtask
