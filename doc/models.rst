@@ -40,15 +40,17 @@ store. A store to UC or UD writes the whole line. A store to UCE writes one
 half, which is how UDP arises. A requester answers every snoop from its
 current state, and a stash target always declines.
 
-The home accepts a request on a free tracker or retries it. A retried
-requester waits in an age-ordered retry queue. When a tracker frees, the
-oldest retried requester gets a PCrdGrant and either resends on it or gives
-it back with PCrdReturn. The RTL's credit arbiter now rotates over
-requesters within a class instead of taking the oldest retry first. The
-model keeps the oldest-first order and was not rerun with the rotation; with
-three requesters and two trackers the two orders differ only in which
-waiting requester is credited first, which the ownership, data and
-deadlock checks do not depend on. Requests to one line wait in a chain in arrival
+The home accepts a request on a free tracker or retries it, and it retries
+every new request while a retry waits. When a tracker frees, a waiting
+requester gets a PCrdGrant and either resends on it or gives it back with
+PCrdReturn. Credits follow the credit arbiter's order within a class, least
+recently granted first, as far as three requesters need it. The model
+remembers the requester granted last while other retries wait, and that
+requester is not credited again while another retry waits. The other
+waiting requesters may be credited in any order, and the memory is dropped
+once no other retry waits. This allows every order the RTL can produce and
+some it cannot, so the checks below hold for the RTL's order as well.
+Requests to one line wait in a chain in arrival
 order, and only the head looks up the filter. The lookup writes the entry as
 the flow table says, and the update after the snoop responses replaces it
 only while its tag still hits. The flows are:
@@ -102,7 +104,9 @@ Checks
   so that it is not flagged.
 * Cover points: a read served from partial snooped data, a copyback dropped
   after a crossing snoop, CompAck ahead of SnpRespFwded, a lookup parked on
-  the slot, a retried request, and a UDP copy. Each must be reached.
+  the slot, a retried request, a UDP copy, a credit decided between two
+  waiting retries, and a credit that passes over the requester granted last
+  while it waits again. Each must be reached.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -123,7 +127,20 @@ without finishing, so the model was cut down:
   threads, too close to the limit. A stash to a line the filter records as O
   or U completes with Comp and no snoop.
 * Exclusive monitors, error responses, poisoned sets and broadcast snoops.
-* More than one QoS class or partition, and the starvation bound.
+* More than one QoS class or partition. With one class and one partition
+  there is nothing to skip, so the limit on grants of younger retries, the
+  class pick and the reservation of a capped partition are not modelled,
+  and a requester has one retry at most.
+* The exact order. A version that kept the full least-recently-granted
+  order (a rank per requester) was stopped unfinished after 10 minutes on
+  two threads of a loaded machine, at 3.6 million states with half a million still queued, and
+  one that also counted the grants passing each waiting retry was stopped
+  unfinished at 5 minutes. The model keeps only the requester granted last,
+  as described above, and checks the order only for what it does to
+  ownership, data and deadlock. The starvation bound is checked by the
+  top-level testbench.
+* The offer registers. A credit is decided on the retries as they are in
+  the same step, without the arbiter's cycle of lag.
 * The window in which a granted credit holds a tracker. The grant and the
   requester's resend or PCrdReturn are one step.
 * DBIDResp on memory writes. A write is applied and confirmed with Comp in
@@ -254,8 +271,10 @@ Decisions
 Results
 -------
 
-Both models were run with the commands of ``make model``. The 2-core figures
-come from the same model built with ``rumur --threads 2``.
+Both models were run with the commands of ``make model``. The 2-thread
+figures come from the same model built with ``rumur --threads 2``. The
+protocol model was last run after the credit order changed to least
+recently granted first, and the filter pipeline model before that.
 
 .. list-table::
    :header-rows: 1
@@ -267,22 +286,31 @@ come from the same model built with ``rumur --threads 2``.
      - Seconds, 2 threads
    * - ``ahn_protocol``
      - No error found
-     - 1,528,382
-     - 7,361,212
-     - 131
+     - 2,436,897
+     - 12,717,776
+     - 572, on a loaded machine
    * - ``ahn_sf_pipeline``
      - No error found
      - 1,870,552
      - 6,712,739
      - 64
 
-Under ``make model`` on an 8-core machine (rumur's default of one thread per
-core) the same runs took 92 and 57 seconds, and the whole target 3 minutes
-16 seconds with compilation.
+The protocol model's last run shared its machine with other jobs (load
+average near 28), so its time is not comparable with the idle figures. The
+oldest-first version, run right after it on the same machine, took 370 seconds
+for 1,528,382 states, where it had taken 131 seconds on an idle machine.
+Scaled by that ratio, the new version needs about 200 seconds on two idle
+threads. On the loaded machine ``make model`` stopped the protocol model at
+its 300-second limit after 1.66 million states, so the target has not yet
+been seen to pass with the new order, and the filter model was not reached
+in that run. On an idle 8-core machine (rumur's default of one thread per
+core) the oldest-first protocol model took 92 seconds and the filter model
+57, and the whole target 3 minutes 16 seconds with compilation.
 
 Each model was also shown to fail, and each fix below was undone once to
 confirm that the model finds its counterexample. The changed copies live
-only in the build folder.
+only in the build folder. The protocol rows were run on the oldest-first
+version of the model and were not repeated with the new order.
 
 .. list-table::
    :header-rows: 1

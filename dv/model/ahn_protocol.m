@@ -13,7 +13,6 @@ type
   Tracker: scalarset(TRACKER_COUNT);
   Half: scalarset(2);
   RnSet: array [Rn] of boolean;
-  RetryCount: 0..RN_COUNT;
 
   -- A half is CURRENT when it holds the last write serialized for its bytes
   -- and undefined when the copy does not hold those bytes.
@@ -131,8 +130,8 @@ var
   sf: SfEntry;
   tracker: array [Tracker] of TrackerEntry;
   binv: BinvSlot;
-  retry_queue: array [0..RN_COUNT - 1] of Rn;
-  retry_count: RetryCount;
+  -- Requester granted most recently while other retries wait
+  last_granted: Rn;
   issued: 0..REQUEST_BUDGET;
   finished: boolean;
 
@@ -739,15 +738,34 @@ begin
   TryRetire(t);
 end;
 
-procedure PopRetry();
+function RetryWaiting(): boolean;
 begin
-  for i: 0..RN_COUNT - 2 do
-    if i + 1 < retry_count then
-      retry_queue[i] := retry_queue[i + 1];
-    end;
+  return exists r: Rn do rn[r].retried end;
+end;
+
+-- Least recently granted first, kept only as far as the last grant: the
+-- requester granted last goes behind every other waiting requester, and the
+-- others may win in any order. The last grant is forgotten once no other
+-- retry waits, which only adds orders.
+function CreditWinner(r: Rn): boolean;
+begin
+  return rn[r].retried
+       & (isundefined(last_granted) | last_granted != r
+          | !exists q: Rn do q != r & rn[q].retried end);
+end;
+
+procedure Credit(r: Rn);
+begin
+  assert rn[r].retried "credit for a request never retried";
+  cover "credit decided between two waiting retries"
+    exists q: Rn do q != r & rn[q].retried end;
+  cover "requester granted last passed over"
+    !isundefined(last_granted) & last_granted != r & rn[last_granted].retried;
+  if exists q: Rn do q != r & rn[q].retried end then
+    last_granted := r;
+  else
+    undefine last_granted;
   end;
-  undefine retry_queue[retry_count - 1];
-  retry_count := retry_count - 1;
 end;
 
 -- Ingress. A request reaches the home as it is issued. Requesters issue in
@@ -756,7 +774,7 @@ procedure Arrive(r: Rn);
 var placed: boolean;
 begin
   placed := false;
-  if retry_count = 0 then
+  if !RetryWaiting() then
     for t: Tracker do
       if !placed & !tracker[t].valid then
         Allocate(t, r);
@@ -765,9 +783,6 @@ begin
     end;
   end;
   if !placed then
-    assert retry_count < RN_COUNT "retry queue overflow";
-    retry_queue[retry_count] := r;
-    retry_count := retry_count + 1;
     rn[r].retried := true;
   end;
 end;
@@ -881,8 +896,7 @@ begin
   sf.state := SF_I;
   undefine binv;
   binv.valid := false;
-  undefine retry_queue;
-  retry_count := 0;
+  undefine last_granted;
   issued := 0;
   finished := false;
   for l: Line do
@@ -1107,21 +1121,19 @@ ruleset r: Rn; t: Tracker do
   -- The grant and the requester's answer to it, a resend on the credit or
   -- a PCrdReturn, are one step.
   rule "PCrdGrant, resend"
-    retry_count > 0 & !tracker[t].valid & retry_queue[0] = r
+    !tracker[t].valid & CreditWinner(r)
   ==>
   begin
-    assert rn[r].retried "credit for a request never retried";
-    PopRetry();
+    Credit(r);
     rn[r].retried := false;
     Allocate(t, r);
   end;
 
   rule "PCrdGrant, PCrdReturn"
-    retry_count > 0 & !tracker[t].valid & retry_queue[0] = r
+    !tracker[t].valid & CreditWinner(r)
   ==>
   begin
-    assert rn[r].retried "credit for a request never retried";
-    PopRetry();
+    Credit(r);
     ClearRequest(r);
   end;
 
@@ -1226,7 +1238,7 @@ cover "CompAck ahead of SnpRespFwded"
 cover "waiting lookup parked on the slot"
   exists t: Tracker do tracker[t].valid & tracker[t].stage = T_PARKED end;
 
-cover "request retried with both trackers busy" retry_count > 0;
+cover "request retried with both trackers busy" RetryWaiting();
 
 cover "unique copy from CleanUnique without data" exists r: Rn do exists l: Line do
   rn[r].cache[l].state = C_UDP
