@@ -5,7 +5,9 @@
 // top class. A partition in memory debt is admitted below its minimum only.
 // We rebuild that sum every cycle from partial sums two cycles old plus the
 // changes since, so a rewritten minimum pauses shared admission for two
-// cycles and nothing else.
+// cycles and nothing else. Each held credit carries a flag that marks the
+// lowest ID of its node, class and partition, so the credit lookup is a
+// compare and a one-hot read.
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -44,15 +46,11 @@ module ahn_admission
   localparam int unsigned SUM_W = ID_W + 4;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
+  localparam int unsigned KEY_GROUP = 8;
+  localparam int unsigned KEY_GROUPS = (NUM_REQ_ID + KEY_GROUP - 1) / KEY_GROUP;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-
-  typedef struct packed {
-    logic hit;
-    logic below_min;
-    id_t  id;
-  } credit_pick_t;
 
   // Lowest set bit, with a prefix OR of log depth
   function automatic logic [NUM_REQ_ID-1:0] lowest(input logic [NUM_REQ_ID-1:0] bits);
@@ -71,34 +69,6 @@ module ahn_admission
     end
   endfunction
 
-  // Lowest matching credit by a tree of pairs, each level adding one ID bit
-  // Each level is one mux, which keeps the lookup from its inputs to
-  // o_credit_id shorter than a prefix OR followed by a wide OR encode.
-  function automatic credit_pick_t first_credit(input logic [NUM_REQ_ID-1:0] match,
-                                                input logic [NUM_REQ_ID-1:0] below_min);
-    localparam int unsigned LEVELS = $clog2(NUM_REQ_ID);
-    credit_pick_t node[1 << LEVELS];
-    for (int i = 0; i < (1 << LEVELS); i++) begin
-      node[i] = '0;
-      if (i < NUM_REQ_ID) begin
-        node[i].hit = match[i];
-        node[i].below_min = match[i] && below_min[i];
-      end
-    end
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int i = 0; i < ((1 << LEVELS) >> (level + 1)); i++) begin
-        credit_pick_t low;
-        credit_pick_t high;
-        low = node[2*i];
-        high = node[2*i+1];
-        high.id[level] = 1'b1;
-        node[i] = low.hit ? low : high;
-        node[i].hit = low.hit || high.hit;
-      end
-    end
-    first_credit = node[0];
-  endfunction
-
   // Admission state
   logic [NUM_REQ_ID-1:0] free_r;
   logic [NUM_REQ_ID-1:0] held_r;
@@ -106,6 +76,12 @@ module ahn_admission
   class_t [NUM_REQ_ID-1:0] held_class_r;
   part_t [NUM_REQ_ID-1:0] held_part_r;
   logic [NUM_REQ_ID-1:0] held_below_min_r;
+  logic [NUM_REQ_ID-1:0] first_r;
+  logic late_grant_r;
+  logic [NUM_REQ_ID-1:0] late_grant_id_r;
+  node_t late_node_r;
+  class_t late_class_r;
+  part_t late_part_r;
   count_t free_count_r;
   count_t [NUM_PART-1:0] used_r;
   count_t excess_r;
@@ -134,9 +110,17 @@ module ahn_admission
   logic room_low_next;
   logic room_top_next;
   logic head_shared;
+  node_t [KEY_GROUPS-1:0] key_node;
+  class_t [KEY_GROUPS-1:0] key_class;
+  part_t [KEY_GROUPS-1:0] key_part;
   logic [NUM_REQ_ID-1:0] credit_match;
   logic [NUM_REQ_ID-1:0] credit_first;
-  credit_pick_t credit_pick;
+  logic [NUM_REQ_ID-1:0] credit_next;
+  logic [NUM_REQ_ID-1:0] late_match;
+  logic [NUM_REQ_ID-1:0] late_below;
+  logic late_first;
+  logic [NUM_REQ_ID-1:0] first_now;
+  logic [NUM_REQ_ID-1:0] first_nxt;
   logic [NUM_REQ_ID-1:0] head_first;
   logic [NUM_REQ_ID-1:0] free_reversed;
   logic [NUM_REQ_ID-1:0] grant_last_reversed;
@@ -213,19 +197,62 @@ module ahn_admission
   assign o_head_id = id_of(head_first);
   assign grant_id  = id_of(grant_last);
 
-  // Credit lookup, lowest matching ID
+  // Lowest credit of each key
+  // A grant joins the flags one cycle late, because the grant is decided late
+  // in the cycle and the flag update needs a compare against every credit.
+  // Nothing can spend the new credit in that cycle, but a credit of the same
+  // key can, so first_now folds the late grant in before the lookup.
   always_comb begin
     for (int i = 0; i < NUM_REQ_ID; i++) begin
-      credit_match[i] = held_r[i] && (held_node_r[i] == i_credit_node) &&
-                        (held_class_r[i] == i_credit_class) && (held_part_r[i] == i_credit_part);
+      late_match[i] = held_r[i] && (held_node_r[i] == late_node_r) &&
+                      (held_class_r[i] == late_class_r) && (held_part_r[i] == late_part_r);
+      late_below[i] = |(late_grant_id_r >> (i + 1));
     end
-    credit_first = lowest(credit_match);
-    credit_pick  = first_credit(credit_match, held_below_min_r);
+    late_first = late_grant_r && ((late_match & late_below) == '0);
+    first_now  = late_first ? ((first_r & ~late_match) | late_grant_id_r) : first_r;
   end
 
-  assign o_credit_hit = credit_pick.hit;
-  assign o_credit_id = credit_pick.id;
-  assign o_credit_below_min = credit_pick.below_min;
+  // Lookup key per group of IDs
+  // The key is gated per group of eight IDs by whether the group holds a
+  // credit. A group without one cannot match anyway, and the gates split the
+  // key's fan-out to the 88 compares, which synthesis otherwise buffers as
+  // one long chain.
+  always_comb begin
+    for (int g = 0; g < KEY_GROUPS; g++) begin
+      logic occupied;
+      occupied = 1'b0;
+      for (int k = 0; k < KEY_GROUP; k++) begin
+        if (g * KEY_GROUP + k < NUM_REQ_ID) begin
+          occupied = occupied || held_r[g*KEY_GROUP+k];
+        end
+      end
+      key_node[g]  = occupied ? i_credit_node : '0;
+      key_class[g] = occupied ? i_credit_class : '0;
+      key_part[g]  = occupied ? i_credit_part : '0;
+    end
+  end
+
+  // Credit lookup
+  always_comb begin
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      credit_match[i] = held_r[i] && (held_node_r[i] == key_node[i/KEY_GROUP]) &&
+                        (held_class_r[i] == key_class[i/KEY_GROUP]) &&
+                        (held_part_r[i] == key_part[i/KEY_GROUP]);
+    end
+    credit_first = credit_match & first_now;
+    credit_next  = lowest(credit_match & ~first_now);
+  end
+
+  assign o_credit_hit = |credit_first;
+  assign o_credit_id = id_of(credit_first);
+  assign o_credit_below_min = |(credit_first & held_below_min_r);
+
+  always_comb begin
+    first_nxt = first_now;
+    if (i_credit_use || i_credit_release) begin
+      first_nxt = (first_nxt & ~credit_first) | credit_next;
+    end
+  end
 
   // The head goes first within a cycle, so a grant to its partition sees its ID
   assign grant_below_min = (i_head_alloc && (i_grant_part == i_head_part)) ?
@@ -303,11 +330,15 @@ module ahn_admission
     if (!i_rst_n) begin
       free_r <= '1;
       held_r <= '0;
+      first_r <= '0;
+      late_grant_r <= 1'b0;
       free_count_r <= count_t'(NUM_REQ_ID);
       used_r <= '0;
     end else begin
       free_r <= free_nxt;
       held_r <= held_nxt;
+      first_r <= first_nxt;
+      late_grant_r <= i_grant;
       free_count_r <= free_count_r + count_t'(retire) + count_t'(i_credit_release) -
                       count_t'(i_head_alloc) - count_t'(i_grant);
       used_r <= used_nxt;
@@ -316,6 +347,10 @@ module ahn_admission
 
   // Credit records
   always_ff @(posedge i_clk) begin
+    late_grant_id_r <= grant_last;
+    late_node_r <= i_grant_node;
+    late_class_r <= i_grant_class;
+    late_part_r <= i_grant_part;
     for (int i = 0; i < NUM_REQ_ID; i++) begin
       if (i_grant && grant_last[i]) begin
         held_node_r[i] <= i_grant_node;
@@ -407,10 +442,13 @@ module ahn_admission
   a_credit_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_credit_use || i_credit_release |-> o_credit_hit);
+  a_credit_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_first == lowest(credit_match));
   a_credit_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_credit_hit == (credit_match != '0) && (!o_credit_hit || credit_first[o_credit_id]) &&
-    o_credit_below_min == |(credit_first & held_below_min_r));
+    o_credit_hit == (credit_match != '0) && (!o_credit_hit || credit_first[o_credit_id]));
+  a_first_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_now == first_of_keys());
   a_credit_single_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_credit_use && i_credit_release));
   a_retire_in_use :
@@ -434,6 +472,18 @@ module ahn_admission
   a_excess_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     freeze_r == '0 |-> excess_r == count_t'(excess_now()));
+
+  function automatic logic [NUM_REQ_ID-1:0] first_of_keys();
+    first_of_keys = held_r;
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (held_r[j] && held_node_r[j] == held_node_r[i] && held_class_r[j] == held_class_r[i] &&
+            held_part_r[j] == held_part_r[i]) begin
+          first_of_keys[i] = 1'b0;
+        end
+      end
+    end
+  endfunction
 
   function automatic int excess_now();
     excess_now = 0;
