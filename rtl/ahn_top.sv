@@ -141,26 +141,15 @@ module ahn_top
   ingress_stat_t                 ingress_stat;
 
   // Hazard and filter
-  logic                          lookup_valid;
-  sf_req_t                       lookup;
-  sf_req_t                       sf_lookup;
   id_mask_t                      lookup_excl;
-  logic                          lookup_ready;
   logic                          update_valid;
   sf_req_t                       update;
   logic                          update_ready;
   logic                          sf_rsp_valid;
   sf_rsp_t                       sf_rsp;
-  logic                          victim_valid;
-  victim_t                       victim;
   logic                          sf_init_done;
   sf_stat_t                      sf_stat;
   sf_ctrl_t                      sf_ctrl;
-  binv_slot_t     [NUM_BINV-1:0] binv_slots;
-  logic           [NUM_BINV-1:0] binv_free;
-  logic           [NUM_BINV-1:0] binv_retire;
-  logic                          search_valid;
-  hazard_search_t                search;
   logic                          found_valid;
   hazard_found_t                 found;
 
@@ -225,30 +214,9 @@ module ahn_top
   logic                          atomic_ready;
   logic                          atomic_done_valid;
   atomic_done_t                  atomic_done;
-  logic                          alu_read_valid;
-  id_t                           alu_read_id;
-  logic                          alu_read_beat;
-  logic                          alu_read_grant;
-  data_t                         alu_read_data;
-  logic                          alu_write_valid;
-  id_t                           alu_write_id;
-  logic                          alu_write_beat;
-  data_t                         alu_write_data;
-  logic                          alu_write_grant;
-  id_t                           old_id;
-  logic                          old_read;
-  logic                          old_beat;
-  be_t                           old_be;
-  data_t                         old_data;
 
   // Registers, errors and monitors
   cfg_t                          cfg;
-  logic [NUM_PART-1:0][ID_W-1:0] mon_trackers;
-  logic [NUM_PART-1:0][ID_W-1:0] mon_trackers_peak;
-  logic [NUM_PART-1:0][    31:0] mon_reads;
-  logic [NUM_PART-1:0][    31:0] mon_writes;
-  logic                          mon_snapshot;
-  logic                          mon_clear;
   err_event_t                    err                [NUM_ERR_SRC];
   flow_stat_t                    flow_stat;
 
@@ -332,72 +300,24 @@ module ahn_top
       .o_err           (err[ERR_SRC_INGRESS])
   );
 
-  // Hazard chains
-  ahn_hazard u_hazard (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_alloc_valid (alloc_valid),
-      .i_alloc       (alloc),
-      .o_lookup_valid(lookup_valid),
-      .o_lookup      (lookup),
-      .i_lookup_ready(lookup_ready),
-      .i_sf_rsp_valid(sf_rsp_valid),
-      .i_sf_rsp      (sf_rsp),
-      .i_retire_valid(retire_valid),
-      .i_retire      (retire),
-      .i_search_valid(search_valid),
-      .i_search      (search),
-      .o_found_valid (found_valid),
-      .o_found       (found),
-      .o_waiter_part (waiter_part),
-      .o_waiter_top  (waiter_top)
-  );
-
-  // The tracker marks an exclusive CleanUnique, which the filter must not
-  // allocate for, since its pass or fail is decided only at the tracker.
-  always_comb begin
-    sf_lookup = lookup;
-    sf_lookup.excl = lookup_excl[lookup.id];
-  end
-
-  // Snoop filter
-  ahn_sf u_sf (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_lookup_valid(lookup_valid),
-      .i_lookup      (sf_lookup),
-      .o_lookup_ready(lookup_ready),
-      .i_update_valid(update_valid),
-      .i_update      (update),
-      .o_update_ready(update_ready),
-      .o_rsp_valid   (sf_rsp_valid),
-      .o_rsp         (sf_rsp),
-      .o_victim_valid(victim_valid),
-      .o_victim      (victim),
-      .i_binv_slots  (binv_slots),
-      .i_binv_free   (binv_free),
-      .i_binv_retire (binv_retire),
-      .o_init_done   (sf_init_done),
-      .o_stat        (sf_stat),
-      .i_ctrl        (sf_ctrl),
-      .o_err         (err[ERR_SRC_SF])
-  );
-
-  // Back-invalidation
-  ahn_binv u_binv (
+  // Hazard chains, filter and back-invalidation
+  ahn_filter_side u_filter_side (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_victim_valid  (victim_valid),
-      .i_victim        (victim),
-      .o_slots         (binv_slots),
-      .o_free          (binv_free),
-      .o_slot_retire   (binv_retire),
-      .o_search_valid  (search_valid),
-      .o_search        (search),
-      .i_found_valid   (found_valid),
-      .i_found         (found),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc         (alloc),
       .i_retire_valid  (retire_valid),
       .i_retire        (retire),
+      .i_lookup_excl   (lookup_excl),
+      .i_update_valid  (update_valid),
+      .i_update        (update),
+      .o_update_ready  (update_ready),
+      .o_sf_rsp_valid  (sf_rsp_valid),
+      .o_sf_rsp        (sf_rsp),
+      .o_init_done     (sf_init_done),
+      .o_stat          (sf_stat),
+      .i_ctrl          (sf_ctrl),
+      .o_err           (err[ERR_SRC_SF]),
       .o_snp_job_valid (binv_snp_job_valid),
       .o_snp_job       (binv_snp_job),
       .i_snp_job_ready (binv_snp_job_ready),
@@ -409,7 +329,11 @@ module ahn_top
       .i_mem_done_valid(mem_done_valid),
       .i_mem_done      (mem_done),
       .o_db_clear_valid(db_clear_valid),
-      .o_db_clear_id   (db_clear_id)
+      .o_db_clear_id   (db_clear_id),
+      .o_found_valid   (found_valid),
+      .o_found         (found),
+      .o_waiter_part   (waiter_part),
+      .o_waiter_top    (waiter_top)
   );
 
   // Transaction tracker
@@ -486,88 +410,48 @@ module ahn_top
       .o_err            (err[ERR_SRC_SNOOP])
   );
 
-  // Data buffer
-  ahn_databuf #(
+  // Data buffer and far atomics
+  ahn_data_side #(
       .MEM_PORT(MEM_PORT)
-  ) u_databuf (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_home_nid        (i_home_nid),
-      .i_sn_nid          (i_sn_nid),
-      .i_alloc_valid     (alloc_valid),
-      .i_alloc           (alloc),
-      .i_binv_clear_valid(db_clear_valid),
-      .i_binv_clear_id   (db_clear_id),
-      .i_rxdat_valid     (rxdat_valid),
-      .i_rxdat           (rxdat),
-      .i_expect_req_data (expect_req_data),
-      .i_expect_snp_data (expect_snp_data),
-      .i_expect_mem_data (expect_mem_data),
-      .i_mem_valid       (db_mem_valid),
-      .i_mem_id          (db_mem_id),
-      .i_mem_beat        (db_mem_beat),
-      .i_mem_data        (db_mem_data),
-      .o_mem_ready       (db_mem_ready),
-      .i_send_valid      (db_send_valid),
-      .i_send            (db_send),
-      .o_send_ready      (db_send_ready),
-      .o_sent_valid      (db_sent_valid),
-      .o_sent            (db_sent),
-      .o_dat_valid       (txdat_src_valid[0]),
-      .o_dat             (txdat_src_flit[0]),
-      .i_dat_ready       (txdat_src_ready[0]),
-      .o_w_valid         (db_w_valid),
-      .o_w_data          (db_w_data),
-      .o_w_strb          (db_w_strb),
-      .o_w_last          (db_w_last),
-      .i_w_ready         (db_w_ready),
-      .i_alu_read_valid  (alu_read_valid),
-      .i_alu_read_id     (alu_read_id),
-      .i_alu_read_beat   (alu_read_beat),
-      .o_alu_read_grant  (alu_read_grant),
-      .o_alu_read_data   (alu_read_data),
-      .i_alu_write_valid (alu_write_valid),
-      .i_alu_write_id    (alu_write_id),
-      .i_alu_write_beat  (alu_write_beat),
-      .i_alu_write_data  (alu_write_data),
-      .o_alu_write_grant (alu_write_grant),
-      .o_old_id          (old_id),
-      .o_old_read        (old_read),
-      .i_old_beat        (old_beat),
-      .i_old_be          (old_be),
-      .i_old_data        (old_data),
-      .o_err             (err[ERR_SRC_DATABUF])
-  );
-
-  // Far atomics, on the buffer's bank ports
-  ahn_atomic_path u_atomic_path (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc         (alloc),
-      .i_rxdat_valid   (rxdat_valid),
-      .i_rxdat         (rxdat),
-      .i_expect_operand(expect_operand),
-      .i_issue_valid   (atomic_valid),
-      .i_issue         (atomic_issue),
-      .o_issue_ready   (atomic_ready),
-      .o_read_valid    (alu_read_valid),
-      .o_read_id       (alu_read_id),
-      .o_read_beat     (alu_read_beat),
-      .i_read_grant    (alu_read_grant),
-      .i_read_data     (alu_read_data),
-      .o_write_valid   (alu_write_valid),
-      .o_write_id      (alu_write_id),
-      .o_write_beat    (alu_write_beat),
-      .o_write_data    (alu_write_data),
-      .i_write_grant   (alu_write_grant),
-      .o_done_valid    (atomic_done_valid),
-      .o_done          (atomic_done),
-      .i_send_id       (old_id),
-      .o_send_beat     (old_beat),
-      .o_send_be       (old_be),
-      .i_old_read      (old_read),
-      .o_old_data      (old_data)
+  ) u_data_side (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_home_nid         (i_home_nid),
+      .i_sn_nid           (i_sn_nid),
+      .i_alloc_valid      (alloc_valid),
+      .i_alloc            (alloc),
+      .i_binv_clear_valid (db_clear_valid),
+      .i_binv_clear_id    (db_clear_id),
+      .i_rxdat_valid      (rxdat_valid),
+      .i_rxdat            (rxdat),
+      .i_expect_req_data  (expect_req_data),
+      .i_expect_snp_data  (expect_snp_data),
+      .i_expect_mem_data  (expect_mem_data),
+      .i_expect_operand   (expect_operand),
+      .i_mem_valid        (db_mem_valid),
+      .i_mem_id           (db_mem_id),
+      .i_mem_beat         (db_mem_beat),
+      .i_mem_data         (db_mem_data),
+      .o_mem_ready        (db_mem_ready),
+      .i_send_valid       (db_send_valid),
+      .i_send             (db_send),
+      .o_send_ready       (db_send_ready),
+      .o_sent_valid       (db_sent_valid),
+      .o_sent             (db_sent),
+      .o_dat_valid        (txdat_src_valid[0]),
+      .o_dat              (txdat_src_flit[0]),
+      .i_dat_ready        (txdat_src_ready[0]),
+      .o_w_valid          (db_w_valid),
+      .o_w_data           (db_w_data),
+      .o_w_strb           (db_w_strb),
+      .o_w_last           (db_w_last),
+      .i_w_ready          (db_w_ready),
+      .i_atomic_valid     (atomic_valid),
+      .i_atomic           (atomic_issue),
+      .o_atomic_ready     (atomic_ready),
+      .o_atomic_done_valid(atomic_done_valid),
+      .o_atomic_done      (atomic_done),
+      .o_err              (err[ERR_SRC_DATABUF])
   );
 
   // Memory port of the build
@@ -657,8 +541,8 @@ module ahn_top
       .o_err            (err[ERR_SRC_MEMPORT])
   );
 
-  // Registers and error log
-  ahn_regs u_regs (
+  // Registers, error log and partition monitors
+  ahn_reg_side u_reg_side (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_apb_psel    (i_apb_psel),
@@ -677,61 +561,22 @@ module ahn_top
       .i_sf_stat     (sf_stat),
       .i_flow_stat   (flow_stat),
       .o_sf_ctrl     (sf_ctrl),
-      .i_mon_trackers     (mon_trackers),
-      .i_mon_trackers_peak(mon_trackers_peak),
-      .i_mon_reads        (mon_reads),
-      .i_mon_writes       (mon_writes),
-      .o_mon_snapshot     (mon_snapshot),
-      .o_mon_clear        (mon_clear),
+      .i_alloc_valid (alloc_valid),
+      .i_alloc       (alloc),
+      .i_retire_valid(retire_valid),
+      .i_retire      (retire),
+      .i_issue_valid (mem_issue_valid),
+      .i_issue       (mem_issue),
       .o_irq         (o_irq)
   );
 
-  // Partition monitors
-  ahn_part_mon u_part_mon (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc_valid  (alloc_valid),
-      .i_alloc        (alloc),
-      .i_retire_valid (retire_valid),
-      .i_retire       (retire),
-      .i_issue_valid  (mem_issue_valid),
-      .i_issue        (mem_issue),
-      .i_snapshot     (mon_snapshot),
-      .i_clear        (mon_clear),
-      .o_trackers     (mon_trackers),
-      .o_trackers_peak(mon_trackers_peak),
-      .o_reads        (mon_reads),
-      .o_writes       (mon_writes)
-  );
-
 `ifndef SYNTHESIS
-  // Link credits held per TX channel. A flit needs a credit returned in an
-  // earlier cycle, so a return in the cycle of the flit does not count.
-  localparam int unsigned NUM_TX = 4;
-
-  logic [NUM_TX-1:0] tx_valid;
-  logic [NUM_TX-1:0] tx_lcrdv;
-  int                tx_credits_r[NUM_TX];
-
-  assign tx_valid = {o_txdat_valid, o_txsnp_valid, o_txrsp_valid, o_txreq_valid};
-  assign tx_lcrdv = {i_txdat_lcrdv, i_txsnp_lcrdv, i_txrsp_lcrdv, i_txreq_lcrdv};
-
-  always_ff @(posedge i_clk) begin
-    for (int channel = 0; channel < NUM_TX; channel++) begin
-      if (!i_rst_n) begin
-        tx_credits_r[channel] <= 0;
-      end else begin
-        tx_credits_r[channel] <= tx_credits_r[channel] + int'(tx_lcrdv[channel]) -
-            int'(tx_valid[channel]);
-      end
-    end
-  end
-
-  for (genvar channel = 0; channel < NUM_TX; channel++) begin : g_tx_credit
-    a_tx_credit_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tx_valid[channel] |-> tx_credits_r[channel] > 0);
-  end
+  // Port protocol checks
+  ahn_port_checks #(
+      .MEM_PORT(MEM_PORT)
+  ) u_port_checks (
+      .*
+  );
 `endif
 
 endmodule

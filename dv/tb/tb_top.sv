@@ -210,9 +210,9 @@ module tb_top
               set = sf_scan_sets[i];
               row = sf_row_t'(set >> 1);
               if (set % SF_BANKS == bank) begin
-                if (dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage.exists(row)) begin
+                if (dut.u_filter_side.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage.exists(row)) begin
                   sf_scan_word[set][way][column] =
-                      dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage[row];
+                      dut.u_filter_side.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage[row];
                   sf_scan_missing[set][way][column] = 1'b0;
                 end else begin
                   sf_scan_missing[set][way][column] = 1'b1;
@@ -403,13 +403,13 @@ module tb_top
           if (tif.sf_flip_set % SF_BANKS == bank) begin
             if (sf_flip_peek)
               sf_flip_word[way][column] =
-                  dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage[row];
+                  dut.u_filter_side.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.storage[row];
             if (sf_flip_go && sf_flip_target == way) begin
               if (column == FLIP_TAG_BIT / SF_COLUMN_W)
-                dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.sim_flip_bit(
+                dut.u_filter_side.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.sim_flip_bit(
                     row, 6'(FLIP_TAG_BIT % SF_COLUMN_W));
               if (column == FLIP_PRESENCE_BIT / SF_COLUMN_W)
-                dut.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.sim_flip_bit(
+                dut.u_filter_side.u_sf.u_array.g_bank[bank].g_way[way].g_column[column].u_ram.g_array.sim_flip_bit(
                     row, 6'(FLIP_PRESENCE_BIT % SF_COLUMN_W));
             end
           end
