@@ -144,8 +144,11 @@ Units
      - in design
    * - Top
      - ``ahn_top``
-     - Wiring, and an assertion on the block's ports: no TX flit without
-       a link credit.
+     - Wiring. The hazard CAM, filter and back-invalidation sit in
+       ``ahn_filter_side``, the data buffer and atomic path in
+       ``ahn_data_side``, and the registers and partition monitors in
+       ``ahn_reg_side``. ``ahn_port_checks`` holds the assertions on the
+       block's ports (link credits, reset, APB, AXI, known outputs).
      - ports defined
 
 The shared package ``ahn_pkg`` holds every parameter, encoding, flit layout
@@ -830,10 +833,23 @@ winner's requester and partition are read out of the one-hot result by OR.
 The pointers move only on a grant, so the thermometer masks that start each
 search are decoded from registers.
 
-Admission finds the lowest free ID, the highest free ID and the lowest
-matching credit with a prefix OR of log depth and reads the ID and the
-below-minimum flag out of the one-hot result by OR. Written as loops over
-the IDs, these were 88-step priority chains.
+Admission finds the lowest free ID and the highest free ID with a prefix OR
+of log depth and reads the ID out of the one-hot result by OR. Written as
+loops over the IDs, these were 88-step priority chains.
+
+The credit lookup needs no search on its way to the outputs. Every held
+credit carries a flag that marks the lowest ID among the held credits of
+its node, class and partition. The 88 compares with the head's key, masked
+by the flags, leave at most one bit set, and the ID and the below-minimum
+flag are read out of it by OR. When a credit is spent, the lowest remaining
+match takes over the flag, a prefix OR that ends in a register. A grant
+moves the flags one cycle later, from registers, because the grant is
+decided late in its cycle. In that cycle the flags are corrected before the
+lookup by a second set of compares with the granted key. Each key bit fans
+out to the 88 compares, which synthesis buffers as a single chain (nine
+buffers, 575 ps, before this change), so the key is gated per group of
+eight IDs by whether the group holds a credit. On the worst path the chain
+is now six buffers long.
 
 Every queue compares its two offers with its own candidate in the cycle
 they are registered, because a grant to that queue removes exactly that
@@ -845,11 +861,15 @@ selects the result. As a unit (``make synth UNITS=ahn_credit_arb``), the
 arbiter meets the period with 49 ps of slack, with 49,631 cells and 2,586
 flops. Its worst path runs from the admission masks at the input through
 that check, the one-hot select of the class winner and the class pick to
-the grant at the output, so it carries both port budgets. Admission still
-fails as a unit. Its worst path is the credit lookup from the head's node, class and partition
-to the credit's ID. It runs from input to output, so it carries both port
-budgets, and synthesis feeds each of these inputs to the 88 compares
-through a chain of five buffers. The figures are in the README.
+the grant at the output, so it carries both port budgets.
+
+Admission still fails as a unit (``make synth UNITS=ahn_admission``), by
+79 ps with 22,410 cells and 1,989 flops, against 190 ps and 16,676 cells
+with the search it replaced. Its worst path is the credit lookup from the
+head's node through the buffer chain, a compare and the OR of the one-hot
+result to the credit's ID. It runs from input to output, so it carries
+both port budgets, and 360 ps of it is the buffer chain. The figures are in
+the README.
 
 Unit interfaces
 ===============
@@ -1006,12 +1026,31 @@ and withholds link credits. Checkers enforce the three invariants: a single
 writer, reads that return the last write serialized at the home, and a
 filter that includes every valid requester copy.
 
-Assertions at the end of ``ahn_top`` check the block's ports in every
-top-level test. A TX flit must be covered by a link credit returned in an
-earlier cycle, counted per channel from reset. That every output valid is
-known once reset ends cannot be checked in Verilator, which never produces
-an unknown value, so it is left to a gate-level run from X in a four-state
-simulator, which is not set up yet.
+The block's ports are checked by ``ahn_port_checks``, which ``ahn_top``
+instantiates at its end, so the checks run in every top-level test. The
+module sees only the ports, so a gate-level testbench can place it beside
+the netlist. It checks the following:
+
+- A TX flit is covered by a link credit returned in an earlier cycle, and
+  the home never has more RX credits out than its queue holds. Both are
+  counted per channel from reset, and the mesh model's side of the rule is
+  checked too.
+- From the second cycle of reset every valid, ready and credit return is
+  low, and PREADY is low throughout reset.
+- APB accesses follow the setup and access phases, every access phase is
+  answered in its first cycle, and PSLVERR is raised only with PREADY.
+- In AXI, a valid AW, W or AR stays valid and unchanged until its ready,
+  and every burst is one line of two 32-byte beats with WLAST on the
+  second. TXREQ stays idle, and the memory model must hold B and R in the
+  same way. In MESH every AXI output is zero.
+- Every valid, ready and credit return is known (0 or 1) from the first
+  cycle after reset.
+
+Verilator runs every check but the last, which can never fail in a
+two-state simulator and is compiled only for four-state ones. Icarus
+parses none of the concurrent assertions, so it gets only the last check,
+which is the one the gate-level run from X needs. That run is not set up
+yet, so the check of known outputs has not run.
 
 The message protocol, with retry and credit return, and the filter pipeline
 are model-checked with rumur at three requesters, two lines and two

@@ -116,7 +116,7 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, one unit a
 | Unit | Cells | Flops | Macros | Worst slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
 | `ahn_link` | 47,599 | 9,605 | 0 | +714 ps | TX source valid input to its ready output |
-| `ahn_admission` | 16,676 | 1,798 | 0 | -190 ps | credited request's node input through the 88 compares and the pair tree to the minimum-quota output |
+| `ahn_admission` | 22,410 | 1,989 | 0 | -79 ps | credited request's node input through a chain of six buffers, the 88 compares and the one-hot read to the credit ID output (second attempt, with lowest-credit flags and a gated key; -190 ps with 16,676 cells before, -117 ps after the first) |
 | `ahn_credit_arb` | 49,631 | 2,586 | 0 | +49 ps | admission mask input through the round-robin searches to the grant output (second attempt; the first, with the patch of the last grant on the search path, gave -101 ps) |
 | `ahn_ingress` as a whole | | | | not finished | the 128 retry queues were flattened into it |
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
@@ -138,7 +138,7 @@ Every failing path starts at an input port, and those of admission and the memor
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and five units fail or were not timed | `ahn_top` was not synthesized in either build: the hierarchical run maps the kept units one after another in one process, and the units alone take up to 30 minutes each, so it was not run. `ahn_snoop`, `ahn_memport_axi`, `ahn_sf` and the ingress as a whole did not finish mapping within 30 minutes (a shared fold per ID in the snoop engine was removed, and it still did not finish); the tracker was timed before its last two changes. Admission (-190 ps), the MESH memory port (-133 ps) and the tracker (-284 ps, its lookup result broadcast to the entries) fail as units, after two attempts each at admission and the tracker and none yet at the memory port; `make pnr`, coverage and formal are not set up yet |
+| 450 MHz is not shown for the whole design, and five units fail or were not timed | `ahn_top` was not synthesized in either build: the hierarchical run maps the kept units one after another in one process, and the units alone take up to 30 minutes each, so it was not run. `ahn_snoop`, `ahn_memport_axi`, `ahn_sf` and the ingress as a whole did not finish mapping within 30 minutes (a shared fold per ID in the snoop engine was removed, and it still did not finish); the tracker was timed before its last two changes, and new runs of the tracker and of the MESH memory port did not finish mapping within 90 minutes on a loaded machine. Admission (-79 ps), the MESH memory port (-133 ps) and the tracker (-284 ps, its lookup result broadcast to the entries) fail as units, after four attempts at admission, two at the tracker and none yet at the memory port; `make pnr`, coverage and formal are not set up yet |
 | `debt_hold_same_line` fails on AXI | at the end of the run a back-invalidation (ID 91) still waits for the snoop response of requester 9 when the testbench checks that the home is idle; the MESH run passes. Not diagnosed, so a hang of the back-invalidation path under memory debt in the AXI build is not ruled out |
 | The per-retry wait is not bounded by 64 grants | the credit arbiter serves requesters round robin within a class, as the requirements ask, and its guarantee is to the requester (Starvation section). A retry behind its requester's own older retries of the class waits about one round of up to 33 grants per older retry, up to 255 grants in `retry_class_regs_mid_flood`; the oldest-first order it replaced gave 45 in `fairness_saturate` but failed the flood of `stash_decline_all_classes_retrying` |
 | Partitions whose admissibility comes and goes have no starvation bound | a partition held at its maximum quota, or the flood partitions of `partition_flood`, which only get IDs when the shared pool frees one, lose a requester's turn whenever the class pointer passes it while they cannot be admitted; their waits are printed apart (up to 110 grants in `retry_flood` and 356 in `partition_flood`) |
@@ -150,7 +150,8 @@ Every failing path starts at an input port, and those of admission and the memor
 | Broadcast lookups of reads and dataless requests have no top-level test | `broadcast_atomic_stash` covers the atomics, the stashes, and the copybacks that flush its poisoned set; the reference model stops the run on any other class that meets a broadcast |
 | The follow-up after a lost dirty line has no test for a pulled StashOnceShared, a crossing copyback or a memory write error during its write | `lost_dirty_line` covers CleanShared, CleanUnique (also exclusive), forwarded reads, a holder that writes between its answers and an error in the follow-up answer |
 | Later steps of a flow take one more cycle since the rules moved to shared decision units | one unit per group of 11 entries picks one entry per cycle; the budgeted read and CompAck paths do not use these steps and keep their figures, and no test measures the extra cycle on writebacks and snooping reads |
-| That every output valid is known after reset is not checked | Verilator is two-state, and the gate-level run from X in Icarus is not set up yet |
+| That every output valid is known after reset has not been checked | the check is in `ahn_port_checks` and compiled only for four-state simulators, because Verilator has two states. The gate-level run from X in Icarus that would run it is not set up yet |
+| `make synth` of `ahn_top` would stop at its unit check | the hazard CAM, filter, back-invalidation, data buffer, registers and partition monitors now sit in `ahn_filter_side`, `ahn_data_side` and `ahn_reg_side`, and the unit list of `syn/synth.sh` and the unit names of `syn/timing.tcl` still expect them directly under the top |
 | The protocol model keeps oldest-first credits | it was not rerun with the round robin over requesters (see `doc/models.rst`) |
 | An atomic against a back-invalidation happens only in the set-overflow phase of `random` | no directed test |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
