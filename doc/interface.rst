@@ -1774,90 +1774,116 @@ after eight PCrdGrants one of its nine reads is still waiting.
 Credit arbiter
 --------------
 
-The arbiter issues at most one PCrdGrant per cycle. It picks a class, then
-a requester within the class, and grants if the partition that requester
-offers is admissible.
+The arbiter issues at most one PCrdGrant per cycle. It picks a class, then a
+requester within the class, and grants if the partition of the retry that
+requester offers is admissible.
 
-In every class, each requester offers its oldest waiting retry whose
-partition passes quota rules 2 and 3 of Admission. A partition held at its
-maximum quota, or refused by the shared pool, is skipped, so a capped
-partition's retry never blocks a later retry of another partition from the
-same requester. A partition has an offer in class c when the offer of some
-requester in class c is in that partition.
+In every class, each requester offers one of its waiting retries, the
+oldest one whose partition passes rules 2, 3 and 4 of Admission (the
+maximum quota, the shared pool and memory debt). A partition held at its
+maximum, refused by the shared pool or in debt is skipped, so its retries do
+not block a later retry of another partition from the same requester. The
+skip is limited. Once a requester has been granted younger retries of the
+class ``BYPASS_GRANTS`` times (1 in this release) while its oldest retry of
+the class kept waiting, it offers only that oldest retry, and nothing while
+the oldest retry's partition fails those rules, until the oldest retry is
+granted. Its count then starts again from zero. Without the limit, grants
+in other partitions would keep such a requester near the end of the order
+below, and requesters waiting only in the rarely admissible partition would
+take every ID freed there.
 
-1. A class is picked by weighted round robin among the classes with an
-   offer. The current class keeps the grant until it has had at least
-   ``class_weight`` grants in a row (a weight of 0 counts as 1) or has no
-   offer. Then the next class up (wrapping from 3 to 0) that has an offer
-   takes over. Each class also has an age counter of the grants given to
-   other classes while it had an offer. A class whose counter has reached
-   ``class_age_limit`` is granted next, the higher class first if several
-   have, and its counter clears when it is granted. A limit of 0 disables
-   aging.
-2. Each class keeps a class pointer and one pointer per partition, each
-   holding a requester number. In the picked class, every partition with
-   an offer exposes one requester, the first at or after the partition's
-   own pointer (wrapping from 31 to 0) whose offer is in that partition.
-   The winner is the first exposed requester at or after the class
-   pointer. Ages are never compared.
-3. The winner is granted if its offered partition is admissible for the
-   class in this cycle by all three rules, after the head request of the
+A partition is blocked in cycle t+1 if it has a waiting retry in cycle t
+and either it was blocked in cycle t or one of its waiting retries fails
+rule 2, 3 or 4 for its class in cycle t. A blocked partition therefore
+stays blocked until the cycle after its last waiting retry is granted.
+
+1. Each partition has a class pick of its own, which follows the rules of
+   step 2 over the classes that have an offer in the partition. Only
+   grants in the partition move it. Its run counts the partition's grants
+   in a row, and its age counters count grants in the partition to other
+   classes while the class had an offer there. While a partition is
+   blocked, the offers in it of every class but the one its class pick
+   selects are hidden from the steps below. Offers in a partition that is
+   not blocked are never hidden.
+2. A class is picked by weighted round robin among the classes with an
+   offer that is not hidden. The current class keeps the grant until it
+   has had at least ``class_weight`` grants in a row (a weight of 0 counts
+   as 1) or has no such offer. Then the next class up (wrapping from 3 to
+   0) that has one takes over. Each class also has an age counter of the
+   grants given to other classes while it had such an offer. A class whose
+   counter has reached ``class_age_limit`` is picked first, the higher
+   class first if several have, and its counter clears when it is granted.
+   A limit of 0 disables aging.
+3. Each class keeps an order of the 32 requesters. In the picked class, the
+   winner is the first requester in the order with an offer that is not
+   hidden. Ages of retries are never compared.
+4. The winner is granted if its offered partition is admissible for the
+   class in this cycle by all four rules, after the head request of the
    same cycle. Otherwise no grant is sent in this cycle.
-4. On a grant of class c to requester G, the class pointer of c and the
-   pointer of every partition that had an offer in class c in this cycle
-   are set to G + 1, wrapping from 31 to 0. The pointers of partitions
-   without an offer keep their value, and grants of other classes move no
-   pointer of class c.
+5. On a grant of class c to requester G in partition p, G moves to the end
+   of the order of class c and the other requesters keep their order. The
+   class pick of step 2 and the class pick of partition p count the grant.
+   Nothing else moves.
 
-While the same partitions keep their offers, their pointers move with the
-class pointer, and the order is plain round robin over requesters. A
-partition that had no offer keeps its pointer, so it serves its own
-requesters in turn when it is offered again. For example, partition 1 has a
-maximum of 2 and requesters 0 to 3 retry into it, while requesters 8 to 31
-retry into partition 2. Partition 1 has no offer while it sits at its
-maximum, so the grants of partition 2 leave its pointer alone. Each time a
-partition 1 tracker retires, partition 1 exposes the requester after the
-one it served last, and requesters 0, 1, 2 and 3 take its freed IDs in
-turn. In a cycle in which both partitions have offers they share the class
-round robin, and partition 1's pointer follows the grant.
+When every requester offers in every cycle, the order is plain round robin.
+A requester without an offer keeps its place while others are granted and
+sent behind it, so when it offers again it is served ahead of every
+requester granted in the meantime. For example, partition 1 has a maximum of
+2 and requesters 0 to 3 retry into it, while requesters 8 to 31 retry into
+partition 2. Each grant of partition 2 sends one of requesters 8 to 31 to
+the end, behind requesters 0 to 3, so a freed partition 1 ID goes to
+whichever of requesters 0 to 3 was granted longest ago, and they take the
+freed IDs in turn.
+
+The class pick of a blocked partition shares its freed IDs between classes.
+For example, partition Q has a maximum of 2 and is full. Requester W keeps a
+retry of Q waiting in class 0, the other 31 requesters retry into partition
+P in class 0, and requester 5 keeps a retry of Q waiting in class 1. Class 0
+always has an offer and uses up its run on grants of P, so with equal
+weights class 1 would hold the class pick in the cycle in which its offer
+of Q appears, and would take every freed ID of Q. After a grant of Q to
+class 1, the class pick of Q selects class 0. The next freed ID of Q is
+then hidden from class 1 and waits for class 0, whose grants of P move W up
+its order until W is first and takes the ID, and Q's pick then turns back
+to class 1. When every class offers in one partition only, the partition's
+class pick and the class pick of step 2 agree, and the classes share its
+IDs by their weights.
 
 The grant takes a free ID for its partition and class, charged as admission
 would charge a request. The ID stays held until the credited request arrives
 or the credit is returned. The PCrdGrant carries TxnID 0, PCrdType = the
-class, PartID = the retry's partition and QoS = the class in QoS[3:2]. The
-requester spends it on its oldest retried request of that class and
-partition. That is exactly the retry the home charged and removed from its
-queue, because the home offered the requester's oldest retry whose
-partition was admissible, and no older retry of the same partition can
-exist.
+class, PartID = the partition of the retry offered and QoS = the class in
+QoS[3:2]. The requester spends it on its oldest retried request of that
+class and partition. That is exactly the retry the home charged and removed
+from its queue, because a requester never offers a younger retry of a
+partition ahead of an older one.
 
 When a freed ID and a new arrival could both take the last free ID in one
 cycle, the arrival takes it and the grant waits (see Admission).
 
 Offers are registered, so the arbiter works one cycle behind the queues.
-The offers used in cycle t are taken from the retry queues as they were in
-cycle t-1, with the quota rules of cycle t-1, and without the retry granted
-in cycle t-1. The offer of a requester in cycle t is therefore its oldest
-retry of the class that was waiting in cycle t-1 and was not granted in
-that cycle, among those whose partition passed rules 2 and 3 in cycle t-1.
-The class pick, the exposure and the pointer update all use these offers.
-A retry answered with RetryAck in cycle t can be granted from cycle t+2. An
-ID freed by a retire in cycle t can carry a grant in cycle t+1 when the
-offered partition already passed rules 2 and 3, and in cycle t+2 when the
-retire brought the partition below its maximum. A winner
-whose partition has stopped being admissible in cycle t costs that cycle
-without a grant, and the queues offer by the new quota masks from the next
-cycle on.
+The offers used in cycle t are those the retry queues make from their
+contents in cycle t-1 less the retry granted in cycle t-1, by the quota
+rules of cycle t-1 and the skip counts after the grant of cycle t-1. The
+blocked partitions and the hidden offers of cycle t follow from these
+offers. A retry answered with RetryAck in cycle t can be granted from cycle
+t+2. An ID freed by a retire in cycle t can carry a grant in cycle t+1 when
+the offered partition already passed rules 2 to 4, and in cycle t+2 when
+the retire brought the partition below its maximum. A winner whose
+partition has stopped being admissible in cycle t costs that cycle without
+a grant, and the queues offer by the new quota masks from the next cycle
+on.
 
-After reset every pointer is 0, the current class is 0 with no grants
-counted, and every age counter is 0. The first grant after reset therefore
-goes to the lowest class with an offer, and within it to the lowest
-numbered requester with an offer. A class weight or age limit written over
-APB is first used by the class pick in the second cycle after the access
-phase of the write, one cycle later than a written quota. Because the
-current class keeps the grant only while its run of grants is below its
-weight, lowering the weight of the current class hands the grant over at
-once.
+After reset every order is requester 0 first to requester 31 last, every
+class pick has current class 0 with no grants counted and every age counter
+at 0, no partition is blocked and every skip count is 0. The first grant
+after reset therefore goes to the lowest class with an offer, and within it
+to the lowest numbered requester with an offer. A class weight or age limit
+written over APB is first used by the class picks in the second cycle after
+the access phase of the write, one cycle later than a written quota.
+Because the current class keeps the grant only while its run of grants is
+below its weight, lowering the weight of the current class hands the grant
+over at once.
 
 Starvation
 ----------
@@ -1865,49 +1891,63 @@ Starvation
 A PCrdGrant is a credit for a requester, class and partition, not for one
 transaction, and the requester chooses the retry it spends it on. The
 home's guarantee is therefore to the requester. The wait of a retried
-request of requester R, class c and partition p is the number of PCrdGrants
-of class c, to any requester, sent on TXRSP after its RetryAck and before
-the next PCrdGrant of class c and partition p to R. Only grants sent in
-cycles in which p is admissible for class c count (rules 1 to 3 of
-Admission, and p not held back by memory debt), because grants made while
-p cannot take an ID are no competition for it. The requirement is a wait
-of at most 64 grants.
+request of requester R, class c and partition p is counted in PCrdGrants of
+class c sent on TXRSP after its RetryAck, by what the ports show:
 
-The tests check 64 on every top-level run that has retries and print the
-worst wait of each class. A retry still waiting when a run ends, or when a
-reset starts, is an open wait, and its count so far is checked under the
-same rule. Where a testbench cannot derive a partition's admissibility, the
-test names the partitions it holds back on purpose (for example at their
-maximum quota), and the waits of their retries are printed apart and not
-checked against 64.
+* A partition that the test does not hold back counts every PCrdGrant of
+  class c, from the RetryAck to the next PCrdGrant of class c to R.
+* A partition that the test holds back (at its maximum quota, in memory
+  debt, or behind a full shared pool) counts the PCrdGrants of class c that
+  carry partition p to requesters other than R, from the RetryAck to the
+  next PCrdGrant of class c and partition p to R.
 
-While R's offer in class c is a retry of partition p and p stays
-admissible, every partition with an offer moves with the class pointer
-after the first grant, so every other requester gets at most one grant of
-the class before the pointer reaches R. Two grants (those of the RetryAck's
-cycle and the next) are decided before R's offer reaches the arbiter. The
-wait is therefore at most 31 + 2 = 33 grants.
+The requirement is a wait of at most 64 grants, and every retry is checked
+against it. A test names the partitions it holds back. A retry still
+waiting when a run ends, or when a reset starts, is an open wait, and its
+count so far is checked by the same rule. The tests print the worst wait of
+each class with the number of grants it was measured over, and beside it,
+with no target, the wait until the grant charged to that very retry (the
+grant the requester spends on it). That figure also counts the requester's
+own older retries of the class. When N retries of one class wait at once,
+the last one served waits at least N - 1 grants of the class whatever the
+order, and the requester rule lets up to 32 x 8 = 256 retries of one class
+wait, so it cannot be bounded by 64.
 
-The bound needs the partition to stay admissible. A partition whose
-admissibility comes and goes, such as one held at its maximum quota, loses
-R's turn whenever the class pointer passes R while the partition has no
-offer, and its freed room can be taken first by a retry of another class or
-by a new arrival. Its retries can then wait more than 64 counted grants, so
-the bound of 64 is not given for them, and a test that holds a partition at
-its maximum quota names it as one held back on purpose.
+The bound follows from the order of step 3. A requester S that has been
+granted in class c stays behind R until R is granted itself, so S wins
+nothing more in class c while R has an offer that is not hidden. A retry
+answered with RetryAck in cycle t reaches R's offer in cycle t+2. The grants
+decided in cycles t and t+1 leave TXRSP after the RetryAck and count, but
+each of them also puts its requester behind R, so the two cycles of lag add
+no grant to the bounds below.
 
-A requester with older waiting retries of the class in other admissible
-partitions offers those first, one per round of the class pointer, and its
-retry of p waits for them. A retry behind k such older retries can wait
-about k + 1 rounds of up to 33 grants, so the bound of 64 is not given for
-it. The same effect shows in the per-retry figure below.
+* Partition p not held back. If R has an offer that is not hidden in every
+  cycle from t+2 until it is granted, each of the other 31 requesters is
+  granted at most once in class c before R, and the wait is at most 31.
+* Partition p held back. A grant of class c carrying p to S needs S's
+  offer of p to be shown, and then R offers its retry of p as well when
+  that retry is R's oldest retry of the class or R has used up its skips.
+  Each other requester therefore takes at most one such grant between two
+  grants to R, and R takes at most ``BYPASS_GRANTS`` grants of younger
+  retries before it offers only its oldest. A retry that is R's oldest of
+  the class at its RetryAck waits at most 31 x (1 + 1) = 62 grants. Hidden
+  offers do not change the count, because while p's class pick selects
+  another class no grant of class c carries p.
 
-The tests also print, with no target, the wait until the grant charged to
-that very retry (the grant the requester spends on it). That figure also
-counts the requester's own older retries of the class and cannot be bounded
-by 64. When N retries of one class wait at once, the last one served waits
-at least N - 1 grants of the class whatever the order, and the requester
-rule lets up to 32 x 8 = 256 retries of one class wait.
+Two cases are not covered by these bounds. While R has older retries of
+class c in other partitions, it offers those first, and each grant of one
+of them can let up to 31 more grants of p go to other requesters. And
+while R offers only its oldest retry, waiting in a partition that fails
+rules 2 to 4, R has no offer at all, so its retries of other partitions
+wait with it. Such a wait is bounded by the wait of the oldest retry in its
+own partition, not by 64 grants of the class, and the tests report it like
+any other wait.
+
+Withheld TXRSP credits change none of this. RetryAcks and PCrdGrants leave
+TXRSP through one queue of the ingress in the order they were decided, and
+while that queue has no room for a grant no grant is decided, so the grants
+counted between a RetryAck and R's grant on TXRSP are exactly those decided
+between them.
 
 Partitions
 ==========
@@ -1958,8 +1998,9 @@ while their partition is in debt, but its credits and transactions together
 never exceed max[p].
 
 Like a partition at its maximum quota, a partition in debt waits for
-itself, so the tests print the waits of its retries apart and apply the
-64-grant target to the retries of the other partitions (see Starvation).
+itself. A test that lets a partition fall into debt holds it back, and the
+waits of its retries are counted as those of a partition at its maximum
+quota (see Starvation).
 
 A new request takes the lowest free ID and a grant takes the highest. When
 a grant and a new arrival compete for the last free ID in one cycle, the
