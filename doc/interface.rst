@@ -1779,51 +1779,37 @@ requester within the class, and grants if the partition of the retry that
 requester offers is admissible.
 
 In every class, each requester offers one of its waiting retries, the
-oldest one whose partition passes rules 2, 3 and 4 of Admission (the
-maximum quota, the shared pool and memory debt). A partition held at its
-maximum, refused by the shared pool or in debt is skipped, so its retries do
-not block a later retry of another partition from the same requester. The
-skip is limited. Once a requester has been granted younger retries of the
-class ``BYPASS_GRANTS`` times (1 in this release) while its oldest retry of
-the class kept waiting, it offers only that oldest retry, and nothing while
-the oldest retry's partition fails those rules, until the oldest retry is
+oldest one whose partition passes rules 2 to 5 of Admission (the maximum
+quota, the shared pool, memory debt and the reservation of a capped
+partition). A partition that fails them is skipped, so its retries do not
+block a later retry of another partition from the same requester. The skip
+is limited. Once a requester has been granted younger retries of the class
+``BYPASS_GRANTS`` times (1 in this release) while its oldest retry of the
+class kept waiting, it offers only that oldest retry, and nothing while the
+oldest retry's partition fails those rules, until the oldest retry is
 granted. Its count then starts again from zero. Without the limit, grants
 in other partitions would keep such a requester near the end of the order
 below, and requesters waiting only in the rarely admissible partition would
 take every ID freed there.
 
-A partition is blocked in cycle t+1 if it has a waiting retry in cycle t
-and either it was blocked in cycle t or one of its waiting retries fails
-rule 2, 3 or 4 for its class in cycle t. A blocked partition therefore
-stays blocked until the cycle after its last waiting retry is granted.
-
-1. Each partition has a class pick of its own, which follows the rules of
-   step 2 over the classes that have an offer in the partition. Only
-   grants in the partition move it. Its run counts the partition's grants
-   in a row, and its age counters count grants in the partition to other
-   classes while the class had an offer there. While a partition is
-   blocked, the offers in it of every class but the one its class pick
-   selects are hidden from the steps below. Offers in a partition that is
-   not blocked are never hidden.
-2. A class is picked by weighted round robin among the classes with an
-   offer that is not hidden. The current class keeps the grant until it
-   has had at least ``class_weight`` grants in a row (a weight of 0 counts
-   as 1) or has no such offer. Then the next class up (wrapping from 3 to
-   0) that has one takes over. Each class also has an age counter of the
-   grants given to other classes while it had such an offer. A class whose
-   counter has reached ``class_age_limit`` is picked first, the higher
-   class first if several have, and its counter clears when it is granted.
-   A limit of 0 disables aging.
-3. Each class keeps an order of the 32 requesters. In the picked class, the
-   winner is the first requester in the order with an offer that is not
-   hidden. Ages of retries are never compared.
-4. The winner is granted if its offered partition is admissible for the
-   class in this cycle by all four rules, after the head request of the
+1. A class is picked by weighted round robin among the classes with an
+   offer. The current class keeps the grant until it has had at least
+   ``class_weight`` grants in a row (a weight of 0 counts as 1) or has no
+   offer. Then the next class up (wrapping from 3 to 0) that has one takes
+   over. Each class also has an age counter of the grants given to other
+   classes while it had an offer. A class whose counter has reached
+   ``class_age_limit`` is picked first, the higher class first if several
+   have, and its counter clears when it is granted. A limit of 0 disables
+   aging.
+2. Each class keeps an order of the 32 requesters. In the picked class, the
+   winner is the first requester in the order with an offer. Ages of
+   retries are never compared.
+3. The winner is granted if its offered partition is admissible for the
+   class in this cycle by all five rules, after the head request of the
    same cycle. Otherwise no grant is sent in this cycle.
-5. On a grant of class c to requester G in partition p, G moves to the end
-   of the order of class c and the other requesters keep their order. The
-   class pick of step 2 and the class pick of partition p count the grant.
-   Nothing else moves.
+4. On a grant of class c to requester G, G moves to the end of the order of
+   class c and the other requesters keep their order. Grants of other
+   classes do not change the order of class c.
 
 When every requester offers in every cycle, the order is plain round robin.
 A requester without an offer keeps its place while others are granted and
@@ -1835,19 +1821,11 @@ the end, behind requesters 0 to 3, so a freed partition 1 ID goes to
 whichever of requesters 0 to 3 was granted longest ago, and they take the
 freed IDs in turn.
 
-The class pick of a blocked partition shares its freed IDs between classes.
-For example, partition Q has a maximum of 2 and is full. Requester W keeps a
-retry of Q waiting in class 0, the other 31 requesters retry into partition
-P in class 0, and requester 5 keeps a retry of Q waiting in class 1. Class 0
-always has an offer and uses up its run on grants of P, so with equal
-weights class 1 would hold the class pick in the cycle in which its offer
-of Q appears, and would take every freed ID of Q. After a grant of Q to
-class 1, the class pick of Q selects class 0. The next freed ID of Q is
-then hidden from class 1 and waits for class 0, whose grants of P move W up
-its order until W is first and takes the ID, and Q's pick then turns back
-to class 1. When every class offers in one partition only, the partition's
-class pick and the class pick of step 2 agree, and the classes share its
-IDs by their weights.
+A partition at its maximum is shared between classes by the reservation of
+Admission, which the queues see through rule 5. Without it, a class that
+always has offers elsewhere would use up its run of grants before the offer
+of a freed partition appears, and a class that offers only there would take
+every freed ID of the partition.
 
 The grant takes a free ID for its partition and class, charged as admission
 would charge a request. The ID stays held until the credited request arrives
@@ -1864,22 +1842,21 @@ cycle, the arrival takes it and the grant waits (see Admission).
 Offers are registered, so the arbiter works one cycle behind the queues.
 The offers used in cycle t are those the retry queues make from their
 contents in cycle t-1 less the retry granted in cycle t-1, by the quota
-rules of cycle t-1 and the skip counts after the grant of cycle t-1. The
-blocked partitions and the hidden offers of cycle t follow from these
-offers. A retry answered with RetryAck in cycle t can be granted from cycle
-t+2. An ID freed by a retire in cycle t can carry a grant in cycle t+1 when
-the offered partition already passed rules 2 to 4, and in cycle t+2 when
+rules of cycle t-1 and the skip counts after the grant of cycle t-1. A
+retry answered with RetryAck in cycle t can be granted from cycle t+2. An
+ID freed by a retire in cycle t can carry a grant in cycle t+1 when
+the offered partition already passed rules 2 to 5, and in cycle t+2 when
 the retire brought the partition below its maximum. A winner whose
 partition has stopped being admissible in cycle t costs that cycle without
 a grant, and the queues offer by the new quota masks from the next cycle
 on.
 
-After reset every order is requester 0 first to requester 31 last, every
-class pick has current class 0 with no grants counted and every age counter
-at 0, no partition is blocked and every skip count is 0. The first grant
-after reset therefore goes to the lowest class with an offer, and within it
-to the lowest numbered requester with an offer. A class weight or age limit
-written over APB is first used by the class picks in the second cycle after
+After reset every order is requester 0 first to requester 31 last, the
+current class is 0 with no grants counted, every age counter is 0 and every
+skip count is 0. The first grant after reset therefore goes to the lowest
+class with an offer, and within it to the lowest numbered requester with an
+offer. A class weight or age limit written over APB is first used by the
+class pick in the second cycle after
 the access phase of the write, one cycle later than a written quota.
 Because the current class keeps the grant only while its run of grants is
 below its weight, lowering the weight of the current class hands the grant
@@ -1889,65 +1866,80 @@ Starvation
 ----------
 
 A PCrdGrant is a credit for a requester, class and partition, not for one
-transaction, and the requester chooses the retry it spends it on. The
-home's guarantee is therefore to the requester. The wait of a retried
-request of requester R, class c and partition p is counted in PCrdGrants of
-class c sent on TXRSP after its RetryAck, by what the ports show:
+transaction, and the requester spends it on its oldest retry of that class
+and partition. The home's guarantee is therefore to the requester. We
+count the wait of a retried request of requester R, class c and partition p
+in PCrdGrants of class c sent on TXRSP, by what the ports show, and in
+segments. The first segment starts at the retry's RetryAck. A segment ends
+at the next PCrdGrant of class c to R that R spends on this retry or on an
+older retry of R of class c. If the retry is still waiting, the next
+segment starts at that grant. Grants to R spent on younger retries end no
+segment. A segment counts:
 
-* A partition that the test does not hold back counts every PCrdGrant of
-  class c, from the RetryAck to the next PCrdGrant of class c to R.
-* A partition that the test holds back (at its maximum quota, in memory
-  debt, or behind a full shared pool) counts the PCrdGrants of class c that
-  carry partition p to requesters other than R, from the RetryAck to the
-  next PCrdGrant of class c and partition p to R.
+* for a partition p that the test does not hold back, every PCrdGrant of
+  class c,
+* for a partition p that the test holds back (at its maximum quota, in
+  memory debt, or behind a full shared pool), the PCrdGrants of class c
+  that carry p to requesters other than R,
+* while R holds its skips used up and its oldest retry of class c waits in
+  a partition q that the test holds back (R then offers only that retry),
+  the PCrdGrants of class c that carry q to requesters other than R,
+  whatever the partition of the retry measured.
 
-The requirement is a wait of at most 64 grants, and every retry is checked
-against it. A test names the partitions it holds back. A retry still
-waiting when a run ends, or when a reset starts, is an open wait, and its
-count so far is checked by the same rule. The tests print the worst wait of
-each class with the number of grants it was measured over, and beside it,
-with no target, the wait until the grant charged to that very retry (the
-grant the requester spends on it). That figure also counts the requester's
-own older retries of the class. When N retries of one class wait at once,
-the last one served waits at least N - 1 grants of the class whatever the
-order, and the requester rule lets up to 32 x 8 = 256 retries of one class
-wait, so it cannot be bounded by 64.
+The requirement is at most 64 grants in every segment, and every segment of
+every retry is checked against it. A test names the partitions it holds
+back. A retry still waiting when a run ends, or when a reset starts, has an
+open segment, and its count so far is checked by the same rule. The tests
+print the worst segment of each class with the number of segments it was
+measured over, and beside it, with no target, the wait from the RetryAck to
+the grant spent on that very retry. That figure also counts the
+requester's own older retries of the class. When N retries of one class
+wait at once, the last one served waits at least N - 1 grants of the class
+whatever the order, and the requester rule lets up to 32 x 8 = 256 retries
+of one class wait, so it cannot be bounded by 64.
 
-The bound follows from the order of step 3. A requester S that has been
-granted in class c stays behind R until R is granted itself, so S wins
-nothing more in class c while R has an offer that is not hidden. A retry
-answered with RetryAck in cycle t reaches R's offer in cycle t+2. The grants
-decided in cycles t and t+1 leave TXRSP after the RetryAck and count, but
-each of them also puts its requester behind R, so the two cycles of lag add
-no grant to the bounds below.
+For a partition p that the test holds back, a second check covers the IDs
+that other classes take. While class c has a waiting retry of p, the IDs of
+p taken by other classes between two PCrdGrants of class c that carry p
+(their PCrdGrants with PartID p, and their requests of p accepted without a
+credit) are at most 3. The reservation of a capped partition gives this
+bound (see Admission). It is not given for a partition held back only by a
+full shared pool, whose freed entries are not reserved.
 
-* Partition p not held back. If R has an offer that is not hidden in every
-  cycle from t+2 until it is granted, each of the other 31 requesters is
-  granted at most once in class c before R, and the wait is at most 31.
+The bounds follow from the order. A requester S that has been granted in
+class c is behind R until R is granted, so S cannot win again in class c
+in a cycle in which R has an offer. A retry answered with RetryAck in cycle
+t reaches R's offer in cycle t+2, and the grants decided in cycles t and
+t+1 leave TXRSP after the RetryAck. Those two lag grants can go to any
+requester, even to one already granted once, and they add 2 to the bounds.
+
+* Partition p not held back. If R has an offer in every cycle from t+2
+  until the segment ends, each of the other 31 requesters is granted at
+  most once in class c before R, and a segment is at most 31 + 2 = 33.
+  A segment that starts at a grant to R has no lag, because R's next offer
+  is in place in the next cycle, and is at most 31.
 * Partition p held back. A grant of class c carrying p to S needs S's
-  offer of p to be shown, and then R offers its retry of p as well when
-  that retry is R's oldest retry of the class or R has used up its skips.
-  Each other requester therefore takes at most one such grant between two
-  grants to R, and R takes at most ``BYPASS_GRANTS`` grants of younger
-  retries before it offers only its oldest. A retry that is R's oldest of
-  the class at its RetryAck waits at most 31 x (1 + 1) = 62 grants. Hidden
-  offers do not change the count, because while p's class pick selects
-  another class no grant of class c carries p.
+  offer of p, and then R offers its retry of p as well whenever that retry
+  is R's oldest retry of the class or R has used up its skips. Each other
+  requester therefore takes at most one such grant between two grants to
+  R, and R takes at most ``BYPASS_GRANTS`` grants of younger retries before
+  it offers only its oldest. A segment is at most 31 x (1 + 1) + 2 = 64.
+* Requester held by its oldest retry. R offers only that retry, so each
+  other requester takes at most one grant carrying its partition before R
+  is granted, and the segment is at most 31, or 33 when it starts at a
+  RetryAck.
 
-Two cases are not covered by these bounds. While R has older retries of
-class c in other partitions, it offers those first, and each grant of one
-of them can let up to 31 more grants of p go to other requesters. And
-while R offers only its oldest retry, waiting in a partition that fails
-rules 2 to 4, R has no offer at all, so its retries of other partitions
-wait with it. Such a wait is bounded by the wait of the oldest retry in its
-own partition, not by 64 grants of the class, and the tests report it like
-any other wait.
+The bound for a partition p not held back needs R to have an offer in every
+cycle, which holds while one of its retries of class c passes rules 2 to 5.
+A test that lets such a partition fall to its maximum, into debt or behind a
+full pool must hold it back.
 
 Withheld TXRSP credits change none of this. RetryAcks and PCrdGrants leave
-TXRSP through one queue of the ingress in the order they were decided, and
-while that queue has no room for a grant no grant is decided, so the grants
-counted between a RetryAck and R's grant on TXRSP are exactly those decided
-between them.
+TXRSP through one queue of the ingress in the order they were decided, so a
+grant decided before a RetryAck always leaves before it, and while that
+queue has no room for a grant no grant is decided. The grants counted
+between a RetryAck and a grant to R on TXRSP are therefore exactly those
+decided between them, and the lag stays at two grants.
 
 Partitions
 ==========
@@ -1979,6 +1971,8 @@ of these hold:
    * - 4
      - u[p] < min[p], or partition p is not in memory debt (see Bandwidth
        regulation)
+   * - 5
+     - partition p is not reserved for another class (see below)
 
 The four entries above the pool are therefore usable by class 3 alone.
 The arithmetic saturates, and since every admission needs a free ID, quotas
@@ -1996,6 +1990,32 @@ a credit is still accepted on the ID its credit holds, and PCrdReturn still
 releases a held credit. Credited requests therefore still join wait chains
 while their partition is in debt, but its credits and transactions together
 never exceed max[p].
+
+A partition at its maximum shares the IDs it frees between the classes
+that wait in it, one ID per class in turn. Partition p is capped in cycle t
+if it has a waiting retry in cycle t and either u[p] >= max[p] in cycle t or
+p was capped in cycle t-1. While p is capped and below its maximum, its room
+is reserved for one class, and for every other class p fails rule 5, so
+their new requests of p are retried and queued and their retries of p are
+not offered to the credit arbiter. The reservation is set at the end of a
+cycle t in which p is capped, has no reservation that carries on, and has
+u[p] < max[p] after the events of cycle t. It goes to the first class at or
+after p's turn pointer (wrapping from 3 to 0) with a waiting retry of p in
+cycle t, and the pointer moves to the class after it. A reservation of
+class c carries on into cycle t+1 unless class c took an ID of p in cycle t
+(by a grant, or by a new request accepted without a credit) or had no
+waiting retry of p in cycle t. After reset no partition is capped or
+reserved and every turn pointer is class 0.
+
+For example, partition Q has a maximum of 2 and is full, class 0 and class 1
+both have retries of Q waiting, and Q's pointer is at class 0. A Q tracker
+retires in cycle T, so Q is reserved for class 0 from cycle T+1. A new
+request of class 1 to Q in cycle T+1 is retried, and the ID waits for class
+0's next grant that carries Q, after which Q is full again. The next ID that
+Q frees is reserved for class 1. Between two grants of Q to one waiting
+class, the other classes therefore take at most three IDs of Q. A shared
+pool that is full is not reserved in this way, so an entry it frees goes to
+whichever class takes it first.
 
 Like a partition at its maximum quota, a partition in debt waits for
 itself. A test that lets a partition fall into debt holds it back, and the
