@@ -23,16 +23,29 @@ package ingress_model_pkg;
     err_code_e err_code;
   } expect_t;
 
-  // A waiting retry. The wait counts are those of the Starvation section:
-  // `shared` for the wait up to the requester's next grant of the class and
-  // partition, `class_stamp` for the wait until the grant spent on it.
+  // A waiting retry, with the count of its open starvation segment (see the
+  // Starvation section) and the class grant count at its RetryAck
   typedef struct {
     int part;
     int uid;
-    int shared;
-    bit served;
+    int segment;
     int class_stamp;
   } retry_t;
+
+  // A requester may be granted a younger retry of a class ahead of its oldest
+  // this many times, by the Credit arbiter section
+  localparam int BYPASS_GRANTS = 1;
+
+  // A reservation of a capped partition lasts at most this many cycles, by
+  // the Admission section
+  localparam int RESERVE_CYCLES = 8192;
+
+  // Weighted round robin with aging over the classes
+  typedef struct {
+    int current;
+    int run;
+    int age[NUM_CLASS];
+  } class_pick_t;
 
   class ingress_model;
     // Configuration as seen by the ingress
@@ -60,23 +73,52 @@ package ingress_model_pkg;
     // Retries and credit arbitration
     retry_t queue[NUM_RN][NUM_CLASS][$];
     int next_uid;
-    int current_class;
-    int turn;
-    int skipped[NUM_CLASS];
-    int class_next[NUM_CLASS];
-    int part_next[NUM_CLASS][NUM_PART];
+    int order[NUM_CLASS][$];
+    int skips[NUM_RN][NUM_CLASS];
+    class_pick_t pick_state;
+    bit debt[NUM_PART];
 
-    // Retries each queue could offer, in queue order, as seen in the previous
-    // cycle and in this one
-    int offer_list[NUM_CLASS][NUM_RN][$];
-    int offer_list_now[NUM_CLASS][NUM_RN][$];
+    // Reservations of capped partitions, and what the cycle started with
+    bit capped[NUM_PART];
+    bit reserved[NUM_PART];
+    int reserved_class[NUM_PART];
+    int turn[NUM_PART];
+    int reserve_age[NUM_PART];
+    bit capped_now[NUM_PART];
+    bit waiting_start[NUM_CLASS][NUM_PART];
+    bit below_max_start[NUM_PART];
+    bit below_min_start[NUM_PART];
+    bit took[NUM_CLASS][NUM_PART];
+
+    // Offers each queue makes from the start of a cycle, used in the next:
+    // its first choice, its choice once the first is granted, and whether the
+    // first stays offered after a grant of a younger retry
+    int first_now[NUM_CLASS][NUM_RN];
+    int second_now[NUM_CLASS][NUM_RN];
+    bit stays_now[NUM_CLASS][NUM_RN];
+    int first_then[NUM_CLASS][NUM_RN];
+    int second_then[NUM_CLASS][NUM_RN];
+    bit stays_then[NUM_CLASS][NUM_RN];
+    int granted_cycle[NUM_CLASS][NUM_RN];
+    int granted_uid[NUM_CLASS][NUM_RN];
     bit offers_known;
     int now;
 
+    // Partitions the test holds back, for the starvation measure, and those
+    // held at their maximum, for the check of IDs taken by other classes
+    bit held_back[NUM_PART];
+    bit capped_back[NUM_PART];
+    bit order_check;
+
     // Measurements
     int class_grants[NUM_CLASS];
-    int counted_grants[NUM_CLASS][NUM_PART];
     int worst_wait;
+    int worst_free_wait;
+    int worst_held_wait;
+    int worst_hold_wait;
+    int segments;
+    int other_takes[NUM_CLASS][NUM_PART];
+    int worst_other_takes;
     int worst_retry_wait;
     int strict_grants;
     int grants;
@@ -103,28 +145,52 @@ package ingress_model_pkg;
       for (int r = 0; r < NUM_RN; r++) begin
         for (int c = 0; c < NUM_CLASS; c++) begin
           queue[r][c].delete();
+          skips[r][c] = 0;
+          first_now[c][r] = -1;
+          second_now[c][r] = -1;
+          stays_now[c][r] = 0;
+          first_then[c][r] = -1;
+          second_then[c][r] = -1;
+          stays_then[c][r] = 0;
+          granted_cycle[c][r] = -10;
+          granted_uid[c][r] = -1;
         end
       end
       for (int c = 0; c < NUM_CLASS; c++) begin
         class_grants[c] = 0;
-        skipped[c] = 0;
-        class_next[c] = 0;
         weight[c] = 1;
+        order[c].delete();
+        for (int r = 0; r < NUM_RN; r++) order[c].push_back(r);
         for (int p = 0; p < NUM_PART; p++) begin
-          part_next[c][p] = 0;
-          counted_grants[c][p] = 0;
-        end
-        for (int r = 0; r < NUM_RN; r++) begin
-          offer_list[c][r].delete();
-          offer_list_now[c][r].delete();
+          other_takes[c][p] = 0;
+          took[c][p] = 0;
+          waiting_start[c][p] = 0;
         end
       end
+      pick_state = '{current: 0, run: 0, age: '{default: 0}};
+      for (int p = 0; p < NUM_PART; p++) begin
+        debt[p] = 0;
+        capped[p] = 0;
+        reserved[p] = 0;
+        reserved_class[p] = 0;
+        turn[p] = 0;
+        reserve_age[p] = 0;
+        capped_now[p] = 0;
+        below_max_start[p] = 1;
+        below_min_start[p] = 0;
+        held_back[p] = 0;
+        capped_back[p] = 0;
+      end
+      order_check = 1;
       offers_known = 0;
       next_uid = 0;
       age_limit = 0;
-      current_class = 0;
-      turn = 0;
       worst_wait = 0;
+      worst_free_wait = 0;
+      worst_held_wait = 0;
+      worst_hold_wait = 0;
+      segments = 0;
+      worst_other_takes = 0;
       worst_retry_wait = 0;
       strict_grants = 0;
       grants = 0;
@@ -157,8 +223,9 @@ package ingress_model_pkg;
       end
     endfunction
 
-    // Offers are registered: the arbiter of the next cycle sees the queues
-    // and quota rules 2 and 3 as they are at the start of this cycle.
+    // Offers are registered: the arbiter of the next cycle sees the queues,
+    // the quota rules and the skip counts as they are at the start of this
+    // cycle. Capped partitions follow from the state at the start of the cycle.
     function void begin_cycle(int cycle);
       offers_known = (cycle == now + 1);
       now = cycle;
@@ -166,15 +233,52 @@ package ingress_model_pkg;
         for (int p = 0; p < NUM_PART; p++) min_quota[p] = next_min[p];
         min_due = -1;
       end
+      for (int p = 0; p < NUM_PART; p++) begin
+        bit any = 0;
+        for (int c = 0; c < NUM_CLASS; c++) begin
+          waiting_start[c][p] = waiting(c, p) != 0;
+          took[c][p] = 0;
+          if (waiting_start[c][p]) any = 1;
+        end
+        below_max_start[p] = used[p] < max_quota[p];
+        below_min_start[p] = used[p] < min_quota[p];
+        capped_now[p] = any && (capped[p] || !below_max_start[p]);
+      end
       for (int c = 0; c < NUM_CLASS; c++) begin
         for (int r = 0; r < NUM_RN; r++) begin
-          offer_list[c][r] = offer_list_now[c][r];
-          offer_list_now[c][r].delete();
-          foreach (queue[r][c][i]) begin
-            if (quota_ok(c, queue[r][c][i].part)) offer_list_now[c][r].push_back(queue[r][c][i].uid);
-          end
+          first_then[c][r] = first_now[c][r];
+          second_then[c][r] = second_now[c][r];
+          stays_then[c][r] = stays_now[c][r];
+          queue_offers(c, r, first_now[c][r], second_now[c][r], stays_now[c][r]);
         end
       end
+    endfunction
+
+    // A queue's oldest retry whose partition passes rules 2 to 5, limited by
+    // its skips, and the same once that retry is granted
+    function int oldest_offer(int c, int r, int skip_count, int leave_out);
+      int first_entry = (leave_out == 0) ? 1 : 0;
+      foreach (queue[r][c][i]) begin
+        if (i != leave_out && quota_ok(c, queue[r][c][i].part)) begin
+          if (i != first_entry && skip_count >= BYPASS_GRANTS) return -1;
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
+    function void queue_offers(int c, int r, output int first_uid, output int second_uid,
+                               output bit stays);
+      int first = oldest_offer(c, r, skips[r][c], -1);
+      int second = -1;
+      first_uid = -1;
+      second_uid = -1;
+      stays = 0;
+      if (first < 0) return;
+      first_uid = queue[r][c][first].uid;
+      stays = (first == 0) || (skips[r][c] + 1 < BYPASS_GRANTS);
+      second = oldest_offer(c, r, (first == 0) ? 0 : skips[r][c] + 1, first);
+      if (second >= 0) second_uid = queue[r][c][second].uid;
     endfunction
 
     // Admission rules
@@ -208,9 +312,16 @@ package ingress_model_pkg;
       return shared_in_use() < limit;
     endfunction
 
+    // Rule 5: a capped partition at or above its minimum is open only to the
+    // class it is reserved for, judged by the usage the cycle started with
+    function bit class_open(int c, int p);
+      return !capped_now[p] || below_min_start[p] || (reserved[p] && reserved_class[p] == c);
+    endfunction
+
     function bit quota_ok(int c, int p);
+      if (!class_open(c, p)) return 0;
       if (used[p] >= max_quota[p]) return 0;
-      return (used[p] < min_quota[p]) || shared_room(c);
+      return (used[p] < min_quota[p]) || (!debt[p] && shared_room(c));
     endfunction
 
     function bit admissible(int c, int p);
@@ -222,7 +333,9 @@ package ingress_model_pkg;
       if (free_count() == 0)
         return (used[p] < min_quota[p]) ? "retry_below_min_no_id" : "retry_no_id";
       if (used[p] >= max_quota[p]) return "retry_at_max";
+      if (!class_open(c, p)) return "retry_reserved";
       if (used[p] < min_quota[p]) return "accept_below_min";
+      if (debt[p]) return "retry_debt";
       if (shared_room(c)) begin
         if (c == TOP_CLASS && !shared_room(0)) return "accept_top_held";
         return "accept_shared";
@@ -345,6 +458,7 @@ package ingress_model_pkg;
         e.below_min = used[p] < min_quota[p];
         free_id[e.id] = 0;
         used[p]++;
+        take(c, p);
         return e;
       end
 
@@ -360,8 +474,7 @@ package ingress_model_pkg;
       e.rsp.pcrd_type = class_t'(c);
       e.rsp.part_id = f.part_id;
       if (queue[rn][c].size() < RETRY_DEPTH) begin
-        queue[rn][c].push_back('{part: p, uid: next_uid, shared: counted_grants[c][p], served: 0,
-                                 class_stamp: class_grants[c]});
+        queue[rn][c].push_back('{part: p, uid: next_uid, segment: 0, class_stamp: class_grants[c]});
         next_uid++;
       end else begin
         e.has_err  = 1;
@@ -408,26 +521,74 @@ package ingress_model_pkg;
       released.push_back(id);
     endfunction
 
+    // Reservations move at the end of the cycle, from the state it started
+    // with and the IDs taken during it
     function void end_cycle();
       foreach (released[i]) begin
         free_id[released[i]] = 1;
         used[held_part[released[i]]]--;
       end
       released.delete();
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (reserved[p]) begin
+          reserve_age[p]++;
+          if (took[reserved_class[p]][p] || !waiting_start[reserved_class[p]][p] ||
+              reserve_age[p] == RESERVE_CYCLES)
+            reserved[p] = 0;
+        end else if (capped_now[p] && below_max_start[p]) begin
+          reserve_age[p] = 0;
+          for (int k = 0; k < NUM_CLASS; k++) begin
+            int c = (turn[p] + k) % NUM_CLASS;
+            if (waiting_start[c][p]) begin
+              reserved[p] = 1;
+              reserved_class[p] = c;
+              turn[p] = (c + 1) % NUM_CLASS;
+              break;
+            end
+          end
+        end
+        capped[p] = capped_now[p];
+      end
     endfunction
 
-    // Class order: weighted round robin, with classes skipped too often first
-    function int pick_class(bit has[NUM_CLASS]);
+    // An ID of a partition taken by a class, by a grant or a new request,
+    // and the check of the IDs of a capped partition taken by other classes
+    function void take(int c, int p);
+      took[c][p] = 1;
+      for (int k = 0; k < NUM_CLASS; k++) begin
+        if (waiting(k, p) == 0 || k == c) other_takes[k][p] = 0;
+        else begin
+          other_takes[k][p]++;
+          if (capped_back[p] && other_takes[k][p] > worst_other_takes) worst_other_takes = other_takes[k][p];
+        end
+      end
+    endfunction
+
+    // Class pick: the aged classes first, highest first, then the current
+    // class while its run is below its weight, then the next class up
+    function int pick_class(class_pick_t state, bit has[NUM_CLASS]);
       int w;
       for (int c = NUM_CLASS - 1; c >= 0; c--) begin
-        if (has[c] && age_limit != 0 && skipped[c] >= age_limit) return c;
+        if (has[c] && age_limit != 0 && state.age[c] >= age_limit) return c;
       end
-      w = (weight[current_class] == 0) ? 1 : weight[current_class];
-      if (has[current_class] && turn < w) return current_class;
+      w = (weight[state.current] == 0) ? 1 : weight[state.current];
+      if (has[state.current] && state.run < w) return state.current;
       for (int k = 1; k <= NUM_CLASS; k++) begin
-        if (has[(current_class+k)%NUM_CLASS]) return (current_class + k) % NUM_CLASS;
+        if (has[(state.current+k)%NUM_CLASS]) return (state.current + k) % NUM_CLASS;
       end
       return -1;
+    endfunction
+
+    function void count_class_grant(ref class_pick_t state, input int c, input bit has[NUM_CLASS]);
+      if (c == state.current) state.run = (state.run < 15) ? state.run + 1 : 15;
+      else begin
+        state.current = c;
+        state.run = 1;
+      end
+      for (int k = 0; k < NUM_CLASS; k++) begin
+        if (k == c || !has[k]) state.age[k] = 0;
+        else if (state.age[k] < 255) state.age[k]++;
+      end
     endfunction
 
     bit adm[NUM_CLASS][NUM_PART];
@@ -438,58 +599,86 @@ package ingress_model_pkg;
     endfunction
 
     function int find_uid(int r, int c, int uid);
+      if (uid < 0) return -1;
       foreach (queue[r][c][i]) if (queue[r][c][i].uid == uid) return i;
       return -1;
     endfunction
 
-    // Offer of a requester: its oldest retry of the previous cycle's list
-    // that is still waiting, which leaves out the retry granted then. Returns
-    // the queue index or -1.
+    // Offer of a requester in this cycle, as a queue index or -1. A queue
+    // granted in the previous cycle offers its second choice when the grant
+    // took its first, and otherwise keeps its first only if that survives
+    // the skip.
     function int offer(int c, int r);
-      foreach (offer_list[c][r][k]) begin
-        int index = find_uid(r, c, offer_list[c][r][k]);
-        if (index >= 0) return index;
+      if (granted_cycle[c][r] == now - 1) begin
+        if (granted_uid[c][r] == first_then[c][r]) return find_uid(r, c, second_then[c][r]);
+        return stays_then[c][r] ? find_uid(r, c, first_then[c][r]) : -1;
       end
+      return find_uid(r, c, first_then[c][r]);
+    endfunction
+
+    // Offers of this cycle
+    int offer_index[NUM_CLASS][NUM_RN];
+    bit class_has[NUM_CLASS];
+
+    function void find_offers();
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        class_has[c] = 0;
+        for (int r = 0; r < NUM_RN; r++) begin
+          offer_index[c][r] = offer(c, r);
+          if (offer_index[c][r] >= 0) class_has[c] = 1;
+        end
+      end
+    endfunction
+
+    // First requester in the class order with an offer
+    function int pick_requester(int c);
+      foreach (order[c][k]) if (offer_index[c][order[c][k]] >= 0) return order[c][k];
       return -1;
     endfunction
 
-    // Requester pick within a class: every partition exposes its first
-    // offering requester from its own pointer, the class pointer picks among
-    // the exposed ones
-    function int pick_requester(int c, output int part);
-      bit exposed[NUM_RN];
-      int offer_part[NUM_RN];
+    // Mode of a retry's segment at a grant: 2 while its requester is held by
+    // its oldest retry in a partition held back, 1 in a partition held back,
+    // 0 otherwise
+    function int segment_mode(int r, int c, int i);
+      if (i > 0 && skips[r][c] >= BYPASS_GRANTS && held_back[queue[r][c][0].part]) return 2;
+      return held_back[queue[r][c][i].part] ? 1 : 0;
+    endfunction
+
+    function void end_segment(int mode, int count);
+      segments++;
+      if (count > worst_wait) worst_wait = count;
+      if (mode == 0 && count > worst_free_wait) worst_free_wait = count;
+      if (mode == 1 && count > worst_held_wait) worst_held_wait = count;
+      if (mode == 2 && count > worst_hold_wait) worst_hold_wait = count;
+    endfunction
+
+    // Segments count a grant of class c to rn carrying p, then the grant
+    // ends the segments of the retry it is spent on and of rn's younger ones
+    function void count_segments(int c, int rn, int p, int spent);
       for (int r = 0; r < NUM_RN; r++) begin
-        int index = offer(c, r);
-        exposed[r] = 0;
-        offer_part[r] = (index >= 0) ? queue[r][c][index].part : -1;
-      end
-      for (int p = 0; p < NUM_PART; p++) begin
-        for (int k = 0; k < NUM_RN; k++) begin
-          int r = (part_next[c][p] + k) % NUM_RN;
-          if (offer_part[r] == p) begin
-            exposed[r] = 1;
-            break;
-          end
+        foreach (queue[r][c][i]) begin
+          int mode = segment_mode(r, c, i);
+          bit counts;
+          if (r == rn && i >= spent) continue;
+          case (mode)
+            2: counts = r != rn && p == queue[r][c][0].part;
+            1: counts = r != rn && p == queue[r][c][i].part;
+            default: counts = 1;
+          endcase
+          if (counts) queue[r][c][i].segment++;
         end
       end
-      part = -1;
-      for (int k = 0; k < NUM_RN; k++) begin
-        int r = (class_next[c] + k) % NUM_RN;
-        if (exposed[r]) begin
-          part = offer_part[r];
-          return r;
+      foreach (queue[rn][c][i]) begin
+        if (i >= spent) begin
+          end_segment(segment_mode(rn, c, i), queue[rn][c][i].segment);
+          queue[rn][c][i].segment = 0;
         end
       end
-      return -1;
     endfunction
 
     // A PCrdGrant made in the current cycle. Returns an empty string when legal.
     function string grant(int c, int rn, int p);
-      bit has[NUM_CLASS];
-      bit offered[NUM_PART];
-      int index = -1;
-      int expect_part;
+      int index;
       int expect_rn;
       int id;
 
@@ -498,6 +687,9 @@ package ingress_model_pkg;
       snapshot_admission();
       if (!adm[c][p])
         return $sformatf("grant to class %0d partition %0d which is not admissible", c, p);
+      if (!offers_known) return $sformatf("grant in cycle %0d without the offers of the cycle before", now);
+      find_offers();
+      index = -1;
       foreach (queue[rn][c][i]) begin
         if (queue[rn][c][i].part == p) begin
           index = i;
@@ -506,47 +698,28 @@ package ingress_model_pkg;
       end
       if (index < 0)
         return $sformatf("grant to rn %0d class %0d partition %0d with no waiting retry", rn, c, p);
-      if (!offers_known) return $sformatf("grant in cycle %0d without the offers of the cycle before", now);
+      if (order_check && offer_index[c][rn] != index)
+        return $sformatf("grant to rn %0d class %0d partition %0d, which it does not offer", rn, c, p);
 
       // Order
-      for (int k = 0; k < NUM_CLASS; k++) begin
-        int part;
-        has[k] = pick_requester(k, part) >= 0;
-      end
-      for (int q = 0; q < NUM_PART; q++) offered[q] = 0;
-      for (int r = 0; r < NUM_RN; r++) begin
-        int offered_index = offer(c, r);
-        if (offered_index >= 0) offered[queue[r][c][offered_index].part] = 1;
-      end
       strict_grants++;
-      if (pick_class(has) != c)
-        return $sformatf("grant to class %0d, expected class %0d", c, pick_class(has));
-      expect_rn = pick_requester(c, expect_part);
-      if (expect_rn != rn || expect_part != p)
-        return $sformatf(
-            "grant in class %0d to rn %0d partition %0d, expected rn %0d partition %0d",
-            c,
-            rn,
-            p,
-            expect_rn,
-            expect_part
-        );
+      if (order_check) begin
+        if (pick_class(pick_state, class_has) != c)
+          return $sformatf("grant to class %0d, expected class %0d", c, pick_class(pick_state, class_has));
+        expect_rn = pick_requester(c);
+        if (expect_rn != rn)
+          return $sformatf("grant in class %0d to rn %0d partition %0d, expected rn %0d", c, rn, p,
+                           expect_rn);
+      end
 
-      // Waits: every retry of the requester, class and partition is served,
-      // and the oldest one is spent
-      for (int q = 0; q < NUM_PART; q++) begin
-        if (adm[c][q]) counted_grants[c][q]++;
-      end
-      foreach (queue[rn][c][i]) begin
-        if (queue[rn][c][i].part == p && !queue[rn][c][i].served) begin
-          int waited = counted_grants[c][p] - 1 - queue[rn][c][i].shared;
-          if (waited > worst_wait) worst_wait = waited;
-          queue[rn][c][i].served = 1;
-        end
-      end
+      // Starvation segments
+      count_segments(c, rn, p, index);
       if (class_grants[c] - queue[rn][c][index].class_stamp > worst_retry_wait)
         worst_retry_wait = class_grants[c] - queue[rn][c][index].class_stamp;
+      granted_cycle[c][rn] = now;
+      granted_uid[c][rn] = queue[rn][c][index].uid;
       queue[rn][c].delete(index);
+      skips[rn][c] = (index == 0) ? 0 : ((skips[rn][c] < BYPASS_GRANTS) ? skips[rn][c] + 1 : BYPASS_GRANTS);
 
       id = highest_free();
       free_id[id] = 0;
@@ -557,23 +730,26 @@ package ingress_model_pkg;
       held_below_min[id] = used[p] < min_quota[p];
       used[p]++;
 
-      // Class turn, aging and pointers
-      if (c == current_class) turn = (turn < 15) ? turn + 1 : 15;
-      else begin
-        current_class = c;
-        turn = 1;
+      // Order and class picks
+      foreach (order[c][k]) begin
+        if (order[c][k] == rn) begin
+          order[c].delete(k);
+          break;
+        end
       end
-      for (int k = 0; k < NUM_CLASS; k++) begin
-        if (k == c || !has[k]) skipped[k] = 0;
-        else if (skipped[k] < 255) skipped[k]++;
-      end
-      class_next[c] = (rn + 1) % NUM_RN;
-      for (int q = 0; q < NUM_PART; q++) begin
-        if (offered[q]) part_next[c][q] = (rn + 1) % NUM_RN;
-      end
+      order[c].push_back(rn);
+      count_class_grant(pick_state, c, class_has);
+      take(c, p);
       class_grants[c]++;
       grants++;
       return "";
+    endfunction
+
+    // Open segments, checked like closed ones at the end of a test
+    function void close_segments();
+      for (int r = 0; r < NUM_RN; r++)
+      for (int c = 0; c < NUM_CLASS; c++)
+      foreach (queue[r][c][i]) end_segment(segment_mode(r, c, i), queue[r][c][i].segment);
     endfunction
 
     function string retire(int id, int p);
@@ -585,27 +761,32 @@ package ingress_model_pkg;
     endfunction
 
     function void dump(int c);
-      $display("model at %0d: shared %0d pool %0d free %0d pause %0d..%0d, class pointer %0d", now,
-               shared_in_use(), pool(), free_count(), pause_from, pause_until, class_next[c]);
+      $display("model at %0d: shared %0d pool %0d free %0d pause %0d..%0d, class pick %p", now,
+               shared_in_use(), pool(), free_count(), pause_from, pause_until, pick_state);
+      $display("  order of class %0d: %p", c, order[c]);
       for (int p = 0; p < NUM_PART; p++)
       $display(
-          "  part %0d used %0d min %0d max %0d adm %0d pointer %0d",
+          "  part %0d used %0d min %0d max %0d adm %0d capped %0d reserved %0d for %0d debt %0d",
           p,
           used[p],
           min_quota[p],
           max_quota[p],
           adm[c][p],
-          part_next[c][p]
+          capped_now[p],
+          reserved[p],
+          reserved_class[p],
+          debt[p]
       );
       for (int r = 0; r < NUM_RN; r++)
       foreach (queue[r][c][i])
       $display(
-          "  rn %0d entry %0d part %0d uid %0d offered %0d",
+          "  rn %0d entry %0d part %0d uid %0d offered %0d skips %0d",
           r,
           i,
           queue[r][c][i].part,
           queue[r][c][i].uid,
-          offer(c, r) == i
+          offer(c, r) == i,
+          skips[r][c]
       );
     endfunction
 

@@ -7,6 +7,7 @@ module tb_ingress;
   localparam int INIT_CYCLES = 24;
   localparam int TEST_CYCLE_LIMIT = 400000;
   localparam int WAIT_LIMIT = 64;
+  localparam int OTHER_TAKES_LIMIT = 3;
   localparam node_t HOME_NID = 8'hc0;
   localparam node_t RN_BASE = 8'h40;
   localparam logic [SLICE_W-1:0] SLICE = 4'h5;
@@ -28,6 +29,7 @@ module tb_ingress;
     err_event_t err;
     ingress_stat_t stat;
     bit head_done;
+    logic [NUM_PART-1:0] debt;
   } cycle_rec_t;
 
   typedef struct {
@@ -71,6 +73,7 @@ module tb_ingress;
   dat_send_t dat;
   logic dat_ready;
   cfg_t cfg;
+  logic [NUM_PART-1:0] debt;
   ingress_stat_t stat;
   err_event_t err;
 
@@ -110,6 +113,7 @@ module tb_ingress;
       .o_dat_send      (dat),
       .i_dat_send_ready(dat_ready),
       .i_cfg           (cfg),
+      .i_debt          (debt),
       .o_stat          (stat),
       .o_err           (err)
   );
@@ -191,6 +195,7 @@ module tb_ingress;
   bit retire_gate;
   int last_retire;
   int retire_part_request;
+  int part_latency[NUM_PART];
 
   // Scoreboard
   cycle_rec_t pending[$];
@@ -208,12 +213,15 @@ module tb_ingress;
   int class_grants[NUM_CLASS];
   int credits_seen;
   int last_retire_seen;
-  int grants_two_after_retire;
+  int grants_on_time;
+  int last_retire_part;
+  bit capped_late[NUM_PART];
   int grants_seen;
 
   int passed;
   int failed;
   bit enforce_wait_limit;
+  bit order_check;
 
   function automatic int urange(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -433,7 +441,7 @@ module tb_ingress;
     entry.rn = rn;
     entry.part = int'(a.part_id);
     entry.grant_class = int'(a.qos[3:2]);
-    entry.due = cycle + urange(latency_min, latency_max);
+    entry.due = cycle + urange(latency_min, latency_max) + part_latency[entry.part];
     live.push_back(entry);
   endtask
 
@@ -562,7 +570,11 @@ module tb_ingress;
           fail(message);
         end
         if (enforce_wait_limit && model.worst_wait > WAIT_LIMIT)
-          fail($sformatf("requester waited %0d grants of its class for a credit", model.worst_wait));
+          fail($sformatf("a retry waited %0d grants of its class in one segment, above the limit of %0d",
+                         model.worst_wait, WAIT_LIMIT));
+        if (enforce_wait_limit && model.worst_other_takes > OTHER_TAKES_LIMIT)
+          fail($sformatf("other classes took %0d IDs of a capped partition between two grants of a waiting class",
+                         model.worst_other_takes));
         grant_log_rn.push_back(rn);
         grant_log_part.push_back(int'(a.part_id));
         grant_log_class.push_back(e.grant_class);
@@ -583,12 +595,15 @@ module tb_ingress;
           quota_event_t q = quota_events.pop_front();
           model.set_quotas(q.cycle, q.mins, q.maxes);
         end
+        for (int p = 0; p < NUM_PART; p++) model.debt[p] = pending[0].debt[p];
         model.begin_cycle(pending[0].cycle);
         check_head(pending[0]);
         if (pending[0].stat.grant) begin
           grants_seen++;
           grant_cycles.push_back(pending[0].cycle);
-          if (pending[0].cycle - last_retire_seen == 2) grants_two_after_retire++;
+          if (pending[0].cycle - last_retire_seen == 2 ||
+              (pending[0].cycle - last_retire_seen == 3 && capped_late[last_retire_part]))
+            grants_on_time++;
         end
         if (pending[0].stat.grant)
           expect_rsp.push_back('{grant: 1, grant_class: int'(pending[0].stat.grant_class),
@@ -599,6 +614,7 @@ module tb_ingress;
       if (expect_rsp.size() > 0 && expect_rsp[$].grant) break;
       if (pending[0].retire) begin
         last_retire_seen = pending[0].cycle;
+        last_retire_part = int'(pending[0].retire_info.part_id);
         retire_cycles.push_back(pending[0].cycle);
       end
       if (pending[0].retire) begin
@@ -691,6 +707,7 @@ module tb_ingress;
       r.err = '0;
       r.stat = '0;
       r.head_done = 0;
+      r.debt = debt;
       pending.push_back(r);
 
       if (rsp_valid && rsp_ready) begin
@@ -726,7 +743,9 @@ module tb_ingress;
     rsp_ready = 1'b1;
     dat_ready = 1'b1;
     cfg = '0;
+    debt = '0;
     model = new();
+    model.order_check = order_check;
     model.slice = int'(SLICE);
     model.rn_base = int'(RN_BASE);
     model.home = int'(HOME_NID);
@@ -775,6 +794,7 @@ module tb_ingress;
     retire_gate = 1;
     last_retire = 0;
     retire_part_request = -1;
+    for (int p = 0; p < NUM_PART; p++) part_latency[p] = 0;
     pending.delete();
     expect_rsp.delete();
     arrived_rsp.delete();
@@ -790,7 +810,9 @@ module tb_ingress;
     for (int c = 0; c < NUM_CLASS; c++) class_grants[c] = 0;
     credits_seen = 0;
     last_retire_seen = -100;
-    grants_two_after_retire = 0;
+    grants_on_time = 0;
+    last_retire_part = 0;
+    for (int p = 0; p < NUM_PART; p++) capped_late[p] = 0;
     grants_seen = 0;
     set_weights(1, 1, 1, 1, 0);
     for (int p = 0; p < NUM_PART; p++) begin
@@ -867,10 +889,21 @@ module tb_ingress;
   endtask
 
   task automatic end_test(string detail);
+    string how;
     running = 0;
-    $display("%s: passed (%0d grants, %0d checked in order, worst wait %0d, worst per-retry wait %0d)%s",
-             test_name, model.grants, model.strict_grants, model.worst_wait, model.worst_retry_wait,
-             detail);
+    how = "in order";
+    if (!order_check) how = "for legality";
+    model.close_segments();
+    if (enforce_wait_limit && model.worst_wait > WAIT_LIMIT)
+      fail($sformatf("a retry waited %0d grants of its class in one segment, above the limit of %0d",
+                     model.worst_wait, WAIT_LIMIT));
+    if (enforce_wait_limit && model.worst_other_takes > OTHER_TAKES_LIMIT)
+      fail($sformatf("other classes took %0d IDs of a capped partition between two grants of a waiting class",
+                     model.worst_other_takes));
+    $display("%s: passed (%0d grants, %0d checked %s, worst segment %0d over %0d segments: %0d not held back, %0d held back, %0d held by the oldest retry; charged-retry wait %0d, IDs taken by other classes %0d)%s",
+             test_name, model.grants, model.strict_grants, how,
+             model.worst_wait, model.segments, model.worst_free_wait, model.worst_held_wait,
+             model.worst_hold_wait, model.worst_retry_wait, model.worst_other_takes, detail);
     passed++;
   endtask
 
@@ -888,9 +921,12 @@ module tb_ingress;
   initial begin
     string only;
     string names[$];
+    int check_order;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", only)) only = "";
+    if ($value$plusargs("order_check=%d", check_order)) order_check = check_order != 0;
+    else order_check = 1;
     running = 0;
     passed = 0;
     failed = 0;
@@ -907,6 +943,13 @@ module tb_ingress;
         "ingress_reset_first_grant",
         "ingress_mixed_partition_retry",
         "ingress_starvation_partitions",
+        "ingress_rare_window",
+        "ingress_capped_one_at_a_time",
+        "ingress_flood_miniature",
+        "ingress_two_classes_held",
+        "ingress_rare_partition_oldest",
+        "ingress_debt_first_in_order",
+        "ingress_new_request_after_retire",
         "ingress_pcrd_return",
         "ingress_malformed",
         "ingress_random"

@@ -205,6 +205,8 @@ task automatic test_credit_order();
   maxes[4] = 6;
   mins[5]  = 4;
   set_quotas(mins, maxes);
+  capped_late[2] = 1;
+  capped_late[4] = 1;
   for (int rn = 0; rn < NUM_RN; rn++) begin
     rn_part[rn]  = rn % 6;
     rn_class[rn] = 0;
@@ -225,12 +227,13 @@ task automatic test_credit_order();
   end
   if (model.strict_grants < 150)
     fail($sformatf("only %0d grants checked in order", model.strict_grants));
-  // Retires are far apart here, so each grant should follow its retire by two cycles
-  if (grants_two_after_retire * 10 < grants_seen * 9)
-    fail($sformatf(
-         "only %0d of %0d grants two cycles after a retire", grants_two_after_retire, grants_seen));
-  end_test($sformatf(
-           ", %0d of %0d grants two cycles after a retire", grants_two_after_retire, grants_seen));
+  // Retires are far apart here, so each grant should follow its retire by two
+  // cycles, or three in partitions 2 and 4, which are capped at their maximum
+  if (grants_on_time * 10 < grants_seen * 9)
+    fail($sformatf("only %0d of %0d grants two cycles after a retire (three when capped)",
+                   grants_on_time, grants_seen));
+  end_test($sformatf(", %0d of %0d grants two cycles after a retire (three when capped)",
+                     grants_on_time, grants_seen));
 endtask
 
 // Class weights, then aging
@@ -739,6 +742,330 @@ task automatic test_random();
   end_test("");
 endtask
 
+// Grants per partition and per requester in a partition, from the log
+function automatic int grants_to(int rn, int part, int first);
+  int n = 0;
+  for (int i = first; i < grant_log_rn.size(); i++)
+    if ((rn < 0 || grant_log_rn[i] == rn) && grant_log_part[i] == part) n++;
+  return n;
+endfunction
+
+// A partition that passes its rules for two cycles in every 32, while 31
+// requesters of another partition are granted every freed ID in between.
+// The window drifts against the rounds of the other partition, so it meets
+// the rare requester at many places in a round.
+task automatic test_rare_window();
+  localparam int RARE = 3;
+  localparam int PERIOD = 32;
+  int windows;
+  int first;
+  int rare_grants;
+  start_test("ingress_rare_window");
+  enforce_wait_limit = 1;
+  model.held_back[RARE] = 1;
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = 0;
+    rn_part[rn]  = (rn == NUM_RN - 1) ? RARE : 2;
+    rn_limit[rn] = 8;
+  end
+  debt[RARE]    = 1'b1;
+  issue_budget  = 1000000;
+  issue_percent = 60;
+  latency_min   = 120;
+  latency_max   = 130;
+  wait_cycles(600);
+
+  windows = 0;
+  first   = grant_log_rn.size();
+  for (int w = 0; w < 4 * 31; w++) begin
+    wait_cycles(PERIOD - 2);
+    debt[RARE] = 1'b0;
+    wait_cycles(2);
+    debt[RARE] = 1'b1;
+    windows++;
+  end
+  wait_cycles(20);
+  rare_grants = grants_to(NUM_RN - 1, RARE, first);
+  issue_budget = issued;
+  debt[RARE] = 1'b0;
+  drain();
+
+  // The rare requester keeps its place while it cannot offer, so it is first
+  // in the order within a few windows every time
+  if (rare_grants * 4 < windows)
+    fail($sformatf("requester %0d granted in %0d of %0d windows of partition %0d", NUM_RN - 1,
+                   rare_grants, windows, RARE));
+  end_test($sformatf(", partition %0d granted in %0d of %0d windows", RARE, rare_grants, windows));
+endtask
+
+// A partition at its maximum frees one ID at a time while the requesters of
+// another partition offer throughout
+task automatic test_capped_one_at_a_time();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int count[4];
+  int low;
+  int high;
+  int capped;
+  start_test("ingress_capped_one_at_a_time");
+  enforce_wait_limit = 1;
+  model.held_back[1] = 1;
+  model.capped_back[1] = 1;
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[1] = 2;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = 0;
+    rn_part[rn]  = (rn < 4) ? 1 : 2;
+    rn_limit[rn] = 4;
+  end
+  part_latency[1] = 100;
+  part_latency[2] = 150;
+  issue_budget    = 6000;
+  issue_percent   = 50;
+  latency_min     = 20;
+  latency_max     = 60;
+  while (issued < issue_budget) @(negedge clk);
+  capped = 0;
+  for (int k = 0; k < 4; k++) begin
+    count[k] = grants_to(k, 1, 0);
+    capped += count[k];
+  end
+  drain();
+  low  = count[0];
+  high = count[0];
+  for (int k = 1; k < 4; k++) begin
+    if (count[k] < low) low = count[k];
+    if (count[k] > high) high = count[k];
+  end
+  if (capped < 40) fail($sformatf("only %0d grants in partition 1", capped));
+  if (high - low > 1)
+    fail($sformatf("partition 1 grants by requester %0d %0d %0d %0d, not in turn", count[0],
+                   count[1], count[2], count[3]));
+  end_test($sformatf(", partition 1 grants by requester %0d %0d %0d %0d", count[0], count[1],
+                     count[2], count[3]));
+endtask
+
+// The shape of partition_flood: a protected partition below its minimum and
+// fifteen equal partitions sharing a pool that stays full
+task automatic test_flood_miniature();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int first;
+  int low;
+  int high;
+  int per_part[NUM_PART];
+  start_test("ingress_flood_miniature");
+  enforce_wait_limit = 1;
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+    model.held_back[p] = p != 0;
+  end
+  mins[0] = 16;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = (rn < 2) ? rn : 0;
+    rn_part[rn]  = (rn < 2) ? 0 : 1 + (rn - 2) % 15;
+    rn_limit[rn] = 8;
+  end
+  issue_budget  = 1000000;
+  issue_percent = 80;
+  latency_min   = 100;
+  latency_max   = 160;
+  wait_cycles(2000);
+  first = grant_log_rn.size();
+  wait_cycles(20000);
+  for (int p = 1; p < NUM_PART; p++) per_part[p] = grants_to(-1, p, first);
+  issue_budget = issued;
+  drain();
+  low  = per_part[1];
+  high = per_part[1];
+  for (int p = 2; p < NUM_PART; p++) begin
+    if (per_part[p] < low) low = per_part[p];
+    if (per_part[p] > high) high = per_part[p];
+  end
+  if (low < 100) fail($sformatf("a flood partition had only %0d grants", low));
+  if (high * 100 > low * 115)
+    fail($sformatf("flood partitions granted %0d to %0d times, ratio above 1.15", low, high));
+  end_test($sformatf(", flood partitions granted %0d to %0d times", low, high));
+endtask
+
+// Two classes retry into one partition held at its maximum. Class 0 always
+// has offers in another partition, class 1 only in the held one.
+task automatic test_two_classes_held();
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int held_grants[NUM_CLASS];
+  int waiter;
+  start_test("ingress_two_classes_held");
+  enforce_wait_limit = 1;
+  model.held_back[1] = 1;
+  model.capped_back[1] = 1;
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[1] = 2;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = (rn == 5) ? 1 : 0;
+    rn_part[rn]  = (rn == 0 || rn == 5) ? 1 : 2;
+    rn_limit[rn] = 8;
+  end
+  part_latency[1] = 150;
+  part_latency[2] = 150;
+  issue_budget    = 8000;
+  issue_percent   = 60;
+  latency_min     = 20;
+  latency_max     = 60;
+  while (issued < issue_budget) @(negedge clk);
+  for (int c = 0; c < NUM_CLASS; c++) held_grants[c] = 0;
+  foreach (grant_log_part[i]) if (grant_log_part[i] == 1) held_grants[grant_log_class[i]]++;
+  waiter = grants_to(0, 1, 0);
+  drain();
+  if (held_grants[0] < 10 || held_grants[1] < 10)
+    fail($sformatf("partition 1 grants by class %0d and %0d", held_grants[0], held_grants[1]));
+  if (held_grants[0] * 100 < 40 * (held_grants[0] + held_grants[1]) ||
+      held_grants[1] * 100 < 40 * (held_grants[0] + held_grants[1]))
+    fail($sformatf("partition 1 grants by class %0d and %0d, not shared", held_grants[0],
+                   held_grants[1]));
+  end_test($sformatf(", partition 1 grants by class %0d and %0d, %0d of them to requester 0",
+                     held_grants[0], held_grants[1], waiter));
+endtask
+
+// A requester's oldest retry waits in a partition at its maximum that frees
+// an ID rarely, while its newer retries of another partition keep winning
+// grants, and two requesters wait only in the rare partition
+task automatic test_rare_partition_oldest();
+  localparam int RARE = 1;
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int rare_grants;
+  start_test("ingress_rare_partition_oldest");
+  enforce_wait_limit = 1;
+  model.held_back[RARE] = 1;
+  model.capped_back[RARE] = 1;
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[RARE] = 2;
+  set_quotas(mins, maxes);
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_class[rn] = 0;
+    rn_part[rn]  = (rn == 1 || rn == 2) ? RARE : 2;
+    rn_limit[rn] = (rn == 1 || rn == 2) ? 4 : 8;
+  end
+  rn_active[0] = 0;
+  part_latency[RARE] = 400;
+  part_latency[2] = 150;
+  issue_budget = 8000;
+  issue_percent = 60;
+  latency_min = 20;
+  latency_max = 60;
+  wait_cycles(300);
+  issue_new(0, RARE, 0);
+  for (int k = 0; k < 2000 && retried[0][0][RARE].size() == 0; k++) @(negedge clk);
+  if (retried[0][0][RARE].size() != 1) fail("requester 0's request of the rare partition was not retried");
+  rn_active[0] = 1;
+  while (issued < issue_budget) @(negedge clk);
+  rare_grants = grants_to(0, RARE, 0);
+  drain();
+  if (rare_grants == 0) fail("requester 0 was never granted the rare partition while it flooded");
+  end_test($sformatf(", %0d grants of partition %0d to requester 0, %0d to requesters 1 and 2",
+                     rare_grants, RARE, grants_to(1, RARE, 0) + grants_to(2, RARE, 0)));
+endtask
+
+// The first requester in every class order retries only into a partition in
+// memory debt, while the other requesters retry into three partitions
+task automatic test_debt_first_in_order();
+  localparam int DEBTOR = 4;
+  int release_mark;
+  start_test("ingress_debt_first_in_order");
+  enforce_wait_limit = 1;
+  model.held_back[DEBTOR] = 1;
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_part[rn]  = (rn == 0) ? DEBTOR : 5 + rn % 3;
+    rn_limit[rn] = 6;
+  end
+  debt[DEBTOR]  = 1'b1;
+  issue_budget  = 1000000;
+  issue_percent = 60;
+  latency_min   = 60;
+  latency_max   = 200;
+  wait_cycles(2000);
+  release_mark = grant_log_rn.size();
+  wait_cycles(2000);
+  if (grant_log_rn.size() - release_mark < 200)
+    fail($sformatf("only %0d grants in 2000 cycles while partition %0d is in debt",
+                   grant_log_rn.size() - release_mark, DEBTOR));
+  for (int c = 0; c < TOP_CLASS; c++)
+    if (class_grants[c] < 20) fail($sformatf("only %0d grants of class %0d while partition %0d is in debt",
+                                             class_grants[c], c, DEBTOR));
+  if (grants_to(0, DEBTOR, 0) != 0) fail("grant to a partition in debt");
+  if (model.waiting(0, DEBTOR) + model.waiting(1, DEBTOR) + model.waiting(2, DEBTOR) +
+      model.waiting(3, DEBTOR) == 0)
+    fail("no retries wait in the partition in debt");
+  release_mark = grant_log_rn.size();
+  debt[DEBTOR] = 1'b0;
+  wait_cycles(2000);
+  issue_budget = issued;
+  drain();
+  if (grants_to(0, DEBTOR, release_mark) == 0) fail("partition in debt not granted after the debt ended");
+  end_test($sformatf(", grants by class %0d %0d %0d %0d", class_grants[0], class_grants[1],
+                     class_grants[2], class_grants[3]));
+endtask
+
+// A requester of class 1 sends a new request to a capped partition right as
+// each of its IDs retires, while a retry of class 0 waits there
+task automatic test_new_request_after_retire();
+  localparam int CAPPED = 6;
+  localparam int WAITER = 3;
+  localparam int ARRIVER = 9;
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  start_test("ingress_new_request_after_retire");
+  enforce_wait_limit = 1;
+  model.held_back[CAPPED] = 1;
+  model.capped_back[CAPPED] = 1;
+  quiet_requesters();
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[CAPPED] = 2;
+  set_quotas(mins, maxes);
+  retire_mode = RETIRE_GATED;
+  retire_gate = 0;
+  wait_cycles(20);
+  issue_new(ARRIVER, CAPPED, 1);
+  issue_new(ARRIVER, CAPPED, 1);
+  wait_answered();
+  issue_new(WAITER, CAPPED, 0);
+  wait_answered();
+  if (retried[WAITER][0][CAPPED].size() != 1) fail("the class 0 request was not retried");
+
+  // Each retire frees an ID that the next request of class 1 reaches first
+  for (int k = 0; k < 6 && retried[WAITER][0][CAPPED].size() != 0; k++) begin
+    next_cycle();
+    retire_part_request = CAPPED;
+    issue_new(ARRIVER, CAPPED, 1);
+    wait_answered();
+    wait_cycles(10);
+  end
+  if (grants_to(WAITER, CAPPED, 0) == 0)
+    fail("the class 0 retry was not granted while class 1 kept sending new requests");
+  require_hit("retry_reserved", 1);
+  retire_gate = 1;
+  retire_gap  = 2;
+  drain();
+  end_test($sformatf(", %0d grants of partition %0d to class 0", grants_to(WAITER, CAPPED, 0), CAPPED));
+endtask
+
 task automatic run_case(string name);
   enforce_wait_limit = 0;
   case (name)
@@ -754,6 +1081,13 @@ task automatic run_case(string name);
     "ingress_reset_first_grant": test_reset_first_grant();
     "ingress_mixed_partition_retry": test_mixed_partition_retry();
     "ingress_starvation_partitions": test_starvation_partitions();
+    "ingress_rare_window": test_rare_window();
+    "ingress_capped_one_at_a_time": test_capped_one_at_a_time();
+    "ingress_flood_miniature": test_flood_miniature();
+    "ingress_two_classes_held": test_two_classes_held();
+    "ingress_rare_partition_oldest": test_rare_partition_oldest();
+    "ingress_debt_first_in_order": test_debt_first_in_order();
+    "ingress_new_request_after_retire": test_new_request_after_retire();
     "ingress_pcrd_return": test_pcrd_return();
     "ingress_malformed": test_malformed();
     "ingress_random": test_random();
