@@ -5,7 +5,8 @@
 // top class. A partition in memory debt is admitted below its minimum only.
 // We rebuild that sum every cycle from partial sums two cycles old plus the
 // changes since, so a rewritten minimum pauses shared admission for two
-// cycles and nothing else.
+// cycles and nothing else. A partition that reached its maximum with retries
+// waiting hands its freed room to one waiting class at a time, in turn.
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -15,10 +16,12 @@ module ahn_admission
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_min,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_max,
     input  logic       [NUM_PART-1:0]           i_debt,
+    input  part_mask_t                          i_waiting         [NUM_CLASS],
     output part_mask_t                          o_admissible      [NUM_CLASS],
     output part_mask_t                          o_quota_ok        [NUM_CLASS],
     output part_mask_t                          o_admissible_after[NUM_CLASS],
     input  part_t                               i_head_part,
+    input  class_t                              i_head_class,
     output logic                                o_head_below_min,
     output id_t                                 o_head_id,
     input  node_t                               i_credit_node,
@@ -44,6 +47,8 @@ module ahn_admission
   localparam int unsigned SUM_W = ID_W + 4;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
+  localparam int unsigned RESERVE_CYCLES = 8192;
+  localparam int unsigned RESERVE_W = $clog2(RESERVE_CYCLES);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -110,6 +115,13 @@ module ahn_admission
   count_t [NUM_PART-1:0] used_r;
   count_t excess_r;
 
+  // Reservations of capped partitions
+  logic [NUM_PART-1:0] capped_r;
+  logic [NUM_PART-1:0] reserved_r;
+  class_t [NUM_PART-1:0] reserved_class_r;
+  class_t [NUM_PART-1:0] turn_r;
+  logic [NUM_PART-1:0][RESERVE_W-1:0] reserve_age_r;
+
   // Quota bookkeeping
   count_t [NUM_PART-1:0] min_r;
   sum_t [GROUPS-1:0] excess_part_r;
@@ -127,6 +139,9 @@ module ahn_admission
   logic [NUM_PART-1:0] reach_minus1;
   logic [NUM_PART-1:0] reach_zero;
   logic [NUM_PART-1:0] reach_plus1;
+  logic [NUM_PART-1:0] any_waiting;
+  logic [NUM_PART-1:0] capped;
+  part_mask_t class_open[NUM_CLASS];
   logic any_free;
   logic two_free;
   logic room_low;
@@ -175,6 +190,63 @@ module ahn_admission
                          (SUM_W'(excess_r) + 1 < SUM_W'(pool_r) + SUM_W'(TOP_CLASS_HELD));
   assign head_shared = !below_min[i_head_part];
 
+  // Capped partitions and the class each one is open to
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      any_waiting[p] = 1'b0;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        any_waiting[p] = any_waiting[p] || i_waiting[c][p];
+      end
+      capped[p] = any_waiting[p] && (capped_r[p] || !below_max[p]);
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        class_open[c][p] = !capped[p] || below_min[p] ||
+                           (reserved_r[p] && (reserved_class_r[p] == class_t'(c)));
+      end
+    end
+  end
+
+  // A reservation ends when its class takes an ID of the partition or stops
+  // waiting in it. A new one is made only in a cycle without one, from the
+  // registered usage, so nothing here waits for the head decision. A class
+  // whose waiting requesters all offer only older retries held in another
+  // reserved partition could never take the ID, so a reservation also ends
+  // after RESERVE_CYCLES to rule out a deadlock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capped_r <= '0;
+      reserved_r <= '0;
+      reserved_class_r <= '0;
+      turn_r <= '0;
+      reserve_age_r <= '0;
+    end else begin
+      capped_r <= capped;
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (reserved_r[p]) begin
+          reserve_age_r[p] <= reserve_age_r[p] + 1'b1;
+          if ((i_grant && (i_grant_part == part_t'(p)) && (i_grant_class == reserved_class_r[p])) ||
+              (i_head_alloc && (i_head_part == part_t'(p)) &&
+               (i_head_class == reserved_class_r[p])) ||
+              !i_waiting[reserved_class_r[p]][p] || (reserve_age_r[p] == '1)) begin
+            reserved_r[p] <= 1'b0;
+          end
+        end else if (capped[p] && below_max[p]) begin
+          reserve_age_r[p] <= '0;
+          for (int k = NUM_CLASS - 1; k >= 0; k--) begin
+            class_t next;
+            next = turn_r[p] + class_t'(k);
+            if (i_waiting[next][p]) begin
+              reserved_r[p] <= 1'b1;
+              reserved_class_r[p] <= next;
+              turn_r[p] <= next + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Admissible partitions per class, now and after a head allocation. The
   // quota part alone, without the free-ID check, is what the retry queues
   // offer by. Debt closes the shared pool and the maximum to its partition,
@@ -190,9 +262,10 @@ module ahn_admission
         room_after = !i_debt[p] && ((c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
                                                        (head_shared ? room_low_next : room_low));
         same = part_t'(p) == i_head_part;
-        o_quota_ok[c][p] = below_max[p] && (below_min[p] || room);
+        o_quota_ok[c][p] = class_open[c][p] && below_max[p] && (below_min[p] || room);
         o_admissible[c][p] = o_quota_ok[c][p] && any_free;
-        o_admissible_after[c][p] = (same ? below_max_next[p] : below_max[p]) && two_free &&
+        o_admissible_after[c][p] = class_open[c][p] &&
+                                   (same ? below_max_next[p] : below_max[p]) && two_free &&
                                    ((same ? below_min_next[p] : below_min[p]) || room_after);
       end
     end

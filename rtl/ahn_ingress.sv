@@ -100,6 +100,7 @@ module ahn_ingress
   retry_cand_t queue_first[NUM_CLASS][NUM_RN];
   retry_cand_t queue_second[NUM_CLASS][NUM_RN];
   logic [WAIT_COUNT_W-1:0] waiting_r[NUM_CLASS][NUM_PART];
+  part_mask_t waiting_any[NUM_CLASS];
   logic grant_enable;
   logic grant;
   class_t grant_class;
@@ -276,10 +277,12 @@ module ahn_ingress
       .i_quota_min       (i_cfg.quota_min),
       .i_quota_max       (i_cfg.quota_max),
       .i_debt            (i_debt),
+      .i_waiting         (waiting_any),
       .o_admissible      (admissible),
       .o_quota_ok        (quota_ok),
       .o_admissible_after(admissible_after),
       .i_head_part       (head_part),
+      .i_head_class      (head_class),
       .o_head_below_min  (head_below_min),
       .o_head_id         (head_id),
       .i_credit_node     (i_req.src_id),
@@ -370,6 +373,14 @@ module ahn_ingress
               WAIT_COUNT_W'(retry_push && (head_class == class_t'(c)) && (head_part == part_t'(p))) -
               WAIT_COUNT_W'(grant && (grant_class == class_t'(c)) && (grant_part == part_t'(p)));
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        waiting_any[c][p] = waiting_r[c][p] != '0;
       end
     end
   end
