@@ -16,7 +16,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test model formal mutants clean
 
 all: lint elab test
 
@@ -38,6 +38,15 @@ elab:
 # One test: make test TEST=name [VARIANT=MESH|AXI] [SEED=n]; all tests: make test
 test:
 	@BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
+
+# Proofs at small sizes; anything but a pass (a failure, an undecided proof or
+# a time-out) fails the target
+formal:
+	@mkdir -p $(BUILD)/formal
+	@cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/ahn_credit_arb ahn_credit_arb.sby \
+	  >$(abspath $(BUILD))/formal/ahn_credit_arb.log 2>&1 || \
+	  (tail -20 $(abspath $(BUILD))/formal/ahn_credit_arb.log; exit 1)
+	@grep -q "DONE (PASS" $(BUILD)/formal/ahn_credit_arb.log && echo "formal: ahn_credit_arb PASS"
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)

@@ -1,132 +1,163 @@
-// Credit arbiter. The retry queues offer the first two retries of every
-// requester and class whose partition is within its quota, and we register
-// the offers. In the next cycle we patch the queue granted last cycle, pick a
-// class by weighted round robin with aging, and take the class winner of a
-// two-level round robin: each partition exposes one requester from its own
-// pointer, and the class pointer picks among the exposed ones. Every queue's
-// candidate is registered twice, as offered and as patched for a grant of
-// that queue, so that the patch is a select on the queue's grant flag.
+// Credit arbiter. The retry queues offer, per requester and class, the retry
+// to grant next and the one to grant after it, and we register both. Each
+// class serves its requesters least recently granted first, by a precedence
+// matrix that a grant rewrites so that the winner goes behind every other
+// requester, and a class is picked by weighted round robin with aging.
 module ahn_credit_arb
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
-(
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  retry_cand_t                      i_first          [NUM_CLASS][NUM_RN],
-    input  retry_cand_t                      i_second         [NUM_CLASS][NUM_RN],
-    input  part_mask_t                       i_admissible     [NUM_CLASS],
-    input  logic                             i_enable,
-    input  logic        [NUM_CLASS-1:0][3:0] i_class_weight,
-    input  logic        [          7:0]      i_class_age_limit,
-    output logic                             o_grant_valid,
-    output class_t                           o_grant_class,
-    output rn_t                              o_grant_rn,
-    output retry_idx_t                       o_grant_idx,
-    output part_t                            o_grant_part
+#(
+    parameter int unsigned REQUESTERS = NUM_RN,
+    parameter int unsigned PARTITIONS = NUM_PART,
+    parameter int unsigned CLASSES    = NUM_CLASS
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  retry_cand_t                       i_first          [CLASSES][REQUESTERS],
+    input  retry_cand_t                       i_second         [CLASSES][REQUESTERS],
+    input  logic        [PARTITIONS-1:0]      i_admissible     [CLASSES],
+    input  logic                              i_enable,
+    input  logic        [   CLASSES-1:0][3:0] i_class_weight,
+    input  logic        [           7:0]      i_class_age_limit,
+    output logic                              o_grant_valid,
+    output class_t                            o_grant_class,
+    output rn_t                               o_grant_rn,
+    output retry_idx_t                        o_grant_idx,
+    output part_t                             o_grant_part
 );
 
-  localparam int unsigned TURN_W = 4;
+  localparam int unsigned RUN_W = 4;
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned PAIRS = REQUESTERS * (REQUESTERS - 1) / 2;
 
-  logic [NUM_CLASS-1:0][NUM_RN-1:0] last_queue_r;
-  class_t current_r;
-  logic [TURN_W-1:0] turn_r;
-  logic [NUM_CLASS-1:0][AGE_W-1:0] age_r;
-  rn_t [NUM_CLASS-1:0] class_next_r;
-  rn_t [NUM_CLASS-1:0][NUM_PART-1:0] part_next_r;
-  retry_cand_t kept_r[NUM_CLASS][NUM_RN];
-  retry_cand_t patched_r[NUM_CLASS][NUM_RN];
-  logic [NUM_CLASS-1:0] offered_r;
-  logic [NUM_CLASS-1:0] single_gone_r;
-  logic [NUM_CLASS-1:0][3:0] weight_r;
+  typedef logic [REQUESTERS-1:0] queue_mask_t;
+  typedef logic [CLASSES-1:0] class_mask_t;
+
+  // State of the class pick
+  typedef struct packed {
+    class_t current;
+    logic [RUN_W-1:0] run;
+    logic [CLASSES-1:0][AGE_W-1:0] age;
+  } pick_state_t;
+
+  // Precedence bit of requesters i < j, set while i goes first
+  function automatic int pair(input int i, input int j);
+    pair = i * REQUESTERS - i * (i + 1) / 2 + (j - i - 1);
+  endfunction
+
+  function automatic logic [RUN_W-1:0] weight(input logic [3:0] value);
+    weight = (value == '0) ? RUN_W'(1) : value;
+  endfunction
+
+  // Aged classes first, the highest of them, then the current class while
+  // its run is below its weight, then the next class up that has an offer
+  function automatic class_t pick_class(input pick_state_t state, input class_mask_t has,
+                                        input logic [CLASSES-1:0][3:0] weights,
+                                        input logic [AGE_W-1:0] limit);
+    class_mask_t aged;
+    pick_class = state.current;
+    for (int c = 0; c < CLASSES; c++) begin
+      aged[c] = has[c] && (limit != '0) && (state.age[c] >= limit);
+    end
+    if (aged != '0) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (aged[c]) begin
+          pick_class = class_t'(c);
+        end
+      end
+    end else if (!(has[state.current] && (state.run < weight(weights[state.current])))) begin
+      for (int k = CLASSES; k >= 1; k--) begin
+        int next;
+        next = int'(state.current) + k;
+        if (next >= CLASSES) begin
+          next = next - CLASSES;
+        end
+        if (has[next]) begin
+          pick_class = class_t'(next);
+        end
+      end
+    end
+  endfunction
+
+  function automatic pick_state_t count_grant(input pick_state_t state, input class_t pick,
+                                              input class_mask_t has);
+    count_grant = state;
+    if (pick == state.current) begin
+      if (state.run != '1) begin
+        count_grant.run = state.run + 1'b1;
+      end
+    end else begin
+      count_grant.current = pick;
+      count_grant.run = RUN_W'(1);
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      if ((class_t'(c) == pick) || !has[c]) begin
+        count_grant.age[c] = '0;
+      end else if (state.age[c] != '1) begin
+        count_grant.age[c] = state.age[c] + 1'b1;
+      end
+    end
+  endfunction
+
+  // Arbiter state
+  queue_mask_t [CLASSES-1:0] last_queue_r;
+  logic [CLASSES-1:0][PAIRS-1:0] precede_r;
+  pick_state_t class_state_r;
+  retry_cand_t kept_r[CLASSES][REQUESTERS];
+  retry_cand_t patched_r[CLASSES][REQUESTERS];
+  class_mask_t offered_r;
+  logic [CLASSES-1:0][3:0] weight_r;
   logic [AGE_W-1:0] age_limit_r;
 
-  logic [NUM_CLASS-1:0][NUM_RN-1:0] offer_in;
-  logic [NUM_CLASS-1:0] offered_in;
-  logic [NUM_CLASS-1:0] single_in;
-  rn_t [NUM_CLASS-1:0] single_rn_in;
-  retry_idx_t [NUM_CLASS-1:0] single_idx_in;
+  // Offers as registered
+  retry_cand_t kept_in[CLASSES][REQUESTERS];
+  retry_cand_t patched_in[CLASSES][REQUESTERS];
+  class_mask_t offered_kept;
+  class_mask_t offered_granted;
 
-  retry_cand_t kept_in[NUM_CLASS][NUM_RN];
-  retry_cand_t patched_in[NUM_CLASS][NUM_RN];
-  retry_cand_t cand[NUM_CLASS][NUM_RN];
-  logic [NUM_CLASS-1:0][NUM_RN-1:0] cand_admissible;
-  logic [NUM_CLASS-1:0][NUM_RN-1:0] present;
-  logic [NUM_CLASS-1:0] has;
-  logic [NUM_CLASS-1:0] aged;
+  // Offers of this cycle
+  retry_cand_t cand[CLASSES][REQUESTERS];
+  queue_mask_t [CLASSES-1:0] present;
+  queue_mask_t [CLASSES-1:0] cand_admissible;
+  class_mask_t has;
   class_t pick;
   logic pick_valid;
 
-  logic [NUM_CLASS-1:0][NUM_PART-1:0][NUM_RN-1:0] part_offer;
-  logic [NUM_CLASS-1:0][NUM_PART-1:0][NUM_RN-1:0] part_exposed;
-  logic [NUM_CLASS-1:0][NUM_PART-1:0] part_offered;
-  logic [NUM_CLASS-1:0][NUM_RN-1:0] exposed;
-  logic [NUM_CLASS-1:0][NUM_RN-1:0] class_winner;
-  rn_t [NUM_CLASS-1:0] class_winner_rn;
-  retry_idx_t [NUM_CLASS-1:0] class_winner_idx;
-  part_t [NUM_CLASS-1:0] class_winner_part_id;
-  logic [NUM_CLASS-1:0] class_admissible;
-
-  logic [NUM_RN-1:0] winner;
+  // Winners
+  queue_mask_t [CLASSES-1:0] class_winner;
+  rn_t [CLASSES-1:0] class_winner_rn;
+  retry_idx_t [CLASSES-1:0] class_winner_idx;
+  part_t [CLASSES-1:0] class_winner_part_id;
+  class_mask_t class_admissible;
+  queue_mask_t winner;
   rn_t winner_rn;
   retry_idx_t winner_idx;
   part_t winner_part;
   logic grant;
 
-  function automatic retry_cand_t patch(input retry_cand_t entry, input logic taken,
-                                        input logic above);
-    patch = entry;
-    if (taken) begin
-      patch.valid = 1'b0;
-    end else if (above) begin
-      patch.idx = entry.idx - 1'b1;
-    end
-  endfunction
-
-  function automatic logic [TURN_W-1:0] weight(input logic [3:0] value);
-    weight = (value == '0) ? TURN_W'(1) : value;
-  endfunction
-
-  function automatic logic [NUM_RN-1:0] lowest(input logic [NUM_RN-1:0] bits);
-    logic [NUM_RN-1:0] below;
-    below = bits << 1;
-    for (int shift = 1; shift < NUM_RN; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    lowest = bits & ~below;
-  endfunction
-
-  // First request at or after the pointer, wrapping, as a one-hot vector
-  function automatic logic [NUM_RN-1:0] round_robin(input logic [NUM_RN-1:0] request,
-                                                    input rn_t next);
-    logic [NUM_RN-1:0] upper;
-    for (int r = 0; r < NUM_RN; r++) begin
-      upper[r] = request[r] && (rn_t'(r) >= next);
-    end
-    round_robin = (upper != '0) ? lowest(upper) : lowest(request);
-  endfunction
-
-  // Candidates of the retry queues, as offered and as patched
-  // A granted queue loses exactly its own candidate, so every queue compares
-  // its offers with its candidate of this cycle, whichever queue is granted.
+  // Candidates of the retry queues, as offered and as patched for a grant
+  // A granted queue loses exactly its own candidate. Its second offer stands
+  // in when the candidate was its first; otherwise an older retry became
+  // offerable, and it stays offered only if the skip of this grant allows.
   always_comb begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      for (int r = 0; r < NUM_RN; r++) begin
-        retry_cand_t first;
-        retry_cand_t second;
-        kept_in[c][r] = i_first[c][r].valid ? i_first[c][r] : i_second[c][r];
-        first = patch(i_first[c][r], i_first[c][r].idx == cand[c][r].idx,
-                      i_first[c][r].idx > cand[c][r].idx);
-        second = patch(i_second[c][r], i_second[c][r].idx == cand[c][r].idx,
-                       i_second[c][r].idx > cand[c][r].idx);
-        patched_in[c][r] = first.valid ? first : second;
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        kept_in[c][r] = i_first[c][r];
+        patched_in[c][r] = '0;
+        if (i_first[c][r].valid && (i_first[c][r].idx == cand[c][r].idx)) begin
+          patched_in[c][r] = i_second[c][r];
+          patched_in[c][r].idx = i_second[c][r].idx - 1'b1;
+        end else if (i_first[c][r].valid && i_first[c][r].stays &&
+                     (i_first[c][r].idx < cand[c][r].idx)) begin
+          patched_in[c][r] = i_first[c][r];
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      for (int r = 0; r < NUM_RN; r++) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
         if (!i_rst_n) begin
           kept_r[c][r].valid    <= 1'b0;
           patched_r[c][r].valid <= 1'b0;
@@ -134,46 +165,39 @@ module ahn_credit_arb
           kept_r[c][r].valid    <= kept_in[c][r].valid;
           patched_r[c][r].valid <= patched_in[c][r].valid;
         end
+        kept_r[c][r].stays      <= kept_in[c][r].stays;
         kept_r[c][r].idx        <= kept_in[c][r].idx;
         kept_r[c][r].part_id    <= kept_in[c][r].part_id;
+        patched_r[c][r].stays   <= patched_in[c][r].stays;
         patched_r[c][r].idx     <= patched_in[c][r].idx;
         patched_r[c][r].part_id <= patched_in[c][r].part_id;
       end
     end
   end
 
-  // Class summaries of the offers
-  // A class still has an offer after the patch below unless its only offer
-  // is the retry granted in this cycle. We find that single offer a cycle
-  // ahead, so that the class pick does not wait for the patch and a 32-way OR.
+  // Classes with an offer in the next cycle
+  // The queue granted in this cycle offers its patched candidate next. Both
+  // are formed from the winner before the grant is known, so that the late
+  // grant only selects one of them, and the class pick of the next cycle
+  // does not wait for the patch and a 32-way OR.
   always_comb begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      logic second_any;
-      for (int r = 0; r < NUM_RN; r++) begin
-        offer_in[c][r] = i_first[c][r].valid;
+    for (int c = 0; c < CLASSES; c++) begin
+      offered_kept[c] = 1'b0;
+      offered_granted[c] = 1'b0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        offered_kept[c] = offered_kept[c] || kept_in[c][r].valid;
+        offered_granted[c] = offered_granted[c] ||
+                             (class_winner[c][r] ? patched_in[c][r].valid : kept_in[c][r].valid);
       end
-      offered_in[c] = |offer_in[c];
-      single_rn_in[c] = '0;
-      single_idx_in[c] = '0;
-      second_any = 1'b0;
-      for (int r = 0; r < NUM_RN; r++) begin
-        single_rn_in[c] = single_rn_in[c] | (offer_in[c][r] ? rn_t'(r) : '0);
-        single_idx_in[c] = single_idx_in[c] | (offer_in[c][r] ? i_first[c][r].idx : '0);
-        second_any = second_any | i_second[c][r].valid;
-      end
-      single_in[c] = offered_in[c] && ((offer_in[c] & (offer_in[c] - 1'b1)) == '0) && !second_any;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offered_r <= '0;
-      single_gone_r <= '0;
-    end else begin
-      offered_r <= offered_in;
-      for (int c = 0; c < NUM_CLASS; c++) begin
-        single_gone_r[c] <= grant && (pick == class_t'(c)) && single_in[c] &&
-                            (single_rn_in[c] == winner_rn) && (single_idx_in[c] == winner_idx);
+    for (int c = 0; c < CLASSES; c++) begin
+      if (!i_rst_n) begin
+        offered_r[c] <= 1'b0;
+      end else begin
+        offered_r[c] <= (grant && (pick == class_t'(c))) ? offered_granted[c] : offered_kept[c];
       end
     end
   end
@@ -189,77 +213,52 @@ module ahn_credit_arb
     end
   end
 
-  // Patch the queue granted last cycle
+  // Offers of this cycle, with the queue granted last cycle patched
   // The partition of a requester is checked against the admission masks here,
   // beside the search, so that the winner only selects the result.
   always_comb begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      for (int r = 0; r < NUM_RN; r++) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
         cand[c][r] = last_queue_r[c][r] ? patched_r[c][r] : kept_r[c][r];
         present[c][r] = cand[c][r].valid;
         cand_admissible[c][r] = i_admissible[c][cand[c][r].part_id];
       end
-      has[c] = offered_r[c] && !single_gone_r[c];
     end
   end
 
   // Class by weighted round robin, aged classes first
-  always_comb begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      aged[c] = has[c] && (age_limit_r != '0) && (age_r[c] >= age_limit_r);
-    end
-    pick_valid = |has;
-    pick = current_r;
-    if (|aged) begin
-      for (int c = 0; c < NUM_CLASS; c++) begin
-        if (aged[c]) begin
-          pick = class_t'(c);
-        end
-      end
-    end else if (!(has[current_r] && (turn_r < weight(weight_r[current_r])))) begin
-      for (int k = NUM_CLASS; k >= 1; k--) begin
-        if (has[current_r+class_t'(k)]) begin
-          pick = current_r + class_t'(k);
-        end
-      end
-    end
-  end
+  assign has = offered_r;
+  assign pick_valid = has != '0;
+  assign pick = pick_class(class_state_r, has, weight_r, age_limit_r);
 
-  // Exposed requester of every partition, from the partition's own pointer
-  // The search runs for all four classes beside the class pick, so that the
-  // pick only selects a finished winner.
-  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_search
-    for (genvar p = 0; p < NUM_PART; p++) begin : g_part
-      always_comb begin
-        for (int r = 0; r < NUM_RN; r++) begin
-          part_offer[c][p][r] = last_queue_r[c][r] ?
-              patched_r[c][r].valid && (patched_r[c][r].part_id == part_t'(p)) :
-              kept_r[c][r].valid && (kept_r[c][r].part_id == part_t'(p));
-        end
-        part_offered[c][p] = |part_offer[c][p];
-        part_exposed[c][p] = round_robin(part_offer[c][p], part_next_r[c][p]);
-      end
-    end
-
-    // Class winner among the exposed requesters, from the class pointer
-    // Fields are read from the one-hot winner by OR, so that no 32-step
-    // priority chain follows the search.
+  // Least recently granted requester of every class
+  // The search runs for all classes beside the class pick, so that the pick
+  // only selects a finished winner. Fields are read from the one-hot winner
+  // by OR.
+  for (genvar c = 0; c < CLASSES; c++) begin : g_search
     always_comb begin
-      exposed[c] = '0;
-      for (int p = 0; p < NUM_PART; p++) begin
-        exposed[c] = exposed[c] | part_exposed[c][p];
+      for (int r = 0; r < REQUESTERS; r++) begin
+        logic beaten;
+        beaten = 1'b0;
+        for (int j = 0; j < REQUESTERS; j++) begin
+          if (j < r) begin
+            beaten = beaten | (present[c][j] && precede_r[c][pair(j, r)]);
+          end else if (j > r) begin
+            beaten = beaten | (present[c][j] && !precede_r[c][pair(r, j)]);
+          end
+        end
+        class_winner[c][r] = present[c][r] && !beaten;
       end
-      class_winner[c] = round_robin(exposed[c], class_next_r[c]);
       class_winner_rn[c] = '0;
       class_winner_idx[c] = '0;
       class_winner_part_id[c] = '0;
-      for (int r = 0; r < NUM_RN; r++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
         class_winner_rn[c] = class_winner_rn[c] | (class_winner[c][r] ? rn_t'(r) : '0);
         class_winner_idx[c] = class_winner_idx[c] | (class_winner[c][r] ? cand[c][r].idx : '0);
         class_winner_part_id[c] = class_winner_part_id[c] |
                                   (class_winner[c][r] ? cand[c][r].part_id : '0);
       end
-      class_admissible[c] = |(class_winner[c] & cand_admissible[c]);
+      class_admissible[c] = (class_winner[c] & cand_admissible[c]) != '0;
     end
   end
 
@@ -278,60 +277,140 @@ module ahn_credit_arb
   assign o_grant_idx = winner_idx;
   assign o_grant_part = winner_part;
 
-  // Arbiter state
+  // Granted queue and class pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_queue_r <= '0;
-      current_r    <= '0;
-      turn_r       <= '0;
-      age_r        <= '0;
-      class_next_r <= '0;
-      part_next_r  <= '0;
+      last_queue_r  <= '0;
+      class_state_r <= '0;
     end else begin
-      for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int c = 0; c < CLASSES; c++) begin
         last_queue_r[c] <= (grant && (pick == class_t'(c))) ? winner : '0;
       end
       if (grant) begin
-        class_next_r[pick] <= winner_rn + 1'b1;
-        for (int p = 0; p < NUM_PART; p++) begin
-          if (part_offered[pick][p]) begin
-            part_next_r[pick][p] <= winner_rn + 1'b1;
-          end
-        end
-        if (pick == current_r) begin
-          if (turn_r != '1) begin
-            turn_r <= turn_r + 1'b1;
-          end
-        end else begin
-          current_r <= pick;
-          turn_r    <= TURN_W'(1);
-        end
-        for (int c = 0; c < NUM_CLASS; c++) begin
-          if ((class_t'(c) == pick) || !has[c]) begin
-            age_r[c] <= '0;
-          end else if (age_r[c] != '1) begin
-            age_r[c] <= age_r[c] + 1'b1;
+        class_state_r <= count_grant(class_state_r, pick, has);
+      end
+    end
+  end
+
+  // Precedence matrices, reset to requester 0 first and 31 last
+  // The winner goes behind every other requester, whether it offered or not.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int i = 0; i < REQUESTERS; i++) begin
+        for (int j = i + 1; j < REQUESTERS; j++) begin
+          if (!i_rst_n) begin
+            precede_r[c][pair(i, j)] <= 1'b1;
+          end else if (grant && (pick == class_t'(c)) && (winner[i] || winner[j])) begin
+            precede_r[c][pair(i, j)] <= winner[j];
           end
         end
       end
     end
   end
 
+  function automatic logic precedes(input logic [PAIRS-1:0] matrix, input int i, input int j);
+    precedes = (i < j) ? matrix[pair(i, j)] : !matrix[pair(j, i)];
+  endfunction
+
 `ifndef SYNTHESIS
+  // Other requesters granted in a class since a requester began to offer,
+  // cleared when it is granted or stops offering
+  queue_mask_t [CLASSES-1:0][REQUESTERS-1:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (!i_rst_n || !present[c][r] || (grant && (pick == class_t'(c)) && winner[r])) begin
+          passed_r[c][r] <= '0;
+        end else if (grant && (pick == class_t'(c))) begin
+          passed_r[c][r] <= passed_r[c][r] | winner;
+        end
+      end
+    end
+  end
+
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant |-> pick_valid && cand[pick][winner_rn].valid && i_admissible[pick][winner_part]);
-  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_class_check
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
+    logic [REQUESTERS-1:0] first_in_order;
+    always_comb begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        first_in_order[r] = 1'b1;
+        for (int j = 0; j < REQUESTERS; j++) begin
+          if (j != r) begin
+            first_in_order[r] = first_in_order[r] && precedes(precede_r[c], r, j);
+          end
+        end
+      end
+    end
     a_one_winner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(class_winner[c]));
     a_winner_when_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (class_winner[c] != '0) == (present[c] != '0));
     a_has_matches_offers :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) has[c] == |present[c]);
-    for (genvar p = 0; p < NUM_PART; p++) begin : g_part_check
-      a_one_exposed :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(part_exposed[c][p]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) has[c] == (present[c] != '0));
+    a_one_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(first_in_order));
+    for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester_check
+      a_granted_once_while_offered :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(grant && (pick == class_t'(c)) && present[c][r] && !winner[r] &&
+          ((passed_r[c][r] & winner) != '0)));
+    end
+  end
+`endif
+
+`ifdef FORMAL
+  // The same check for the proof, with the order kept a strict total order
+  logic [CLASSES-1:0][REQUESTERS-1:0][REQUESTERS-1:0] formal_passed_r;
+  logic [CLASSES-1:0][REQUESTERS-1:0][REQUESTERS-1:0] formal_ahead;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (!i_rst_n || !present[c][r] || (grant && (pick == class_t'(c)) && winner[r])) begin
+          formal_passed_r[c][r] <= '0;
+        end else if (grant && (pick == class_t'(c))) begin
+          formal_passed_r[c][r] <= formal_passed_r[c][r] | winner;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        for (int s = 0; s < REQUESTERS; s++) begin
+          formal_ahead[c][r][s] = (r != s) && precedes(precede_r[c], r, s);
+        end
+      end
+    end
+  end
+
+  f_class_state :
+  assert property (@(posedge i_clk) !i_rst_n || (32'(class_state_r.current) < CLASSES));
+  for (genvar c = 0; c < CLASSES; c++) begin : g_formal_class
+    for (genvar r = 0; r < REQUESTERS; r++) begin : g_formal_requester
+      f_granted_once_while_offered :
+      assert property (@(posedge i_clk) !i_rst_n ||
+        !(grant && (pick == class_t'(c)) && present[c][r] && !winner[r] &&
+          ((formal_passed_r[c][r] & winner) != '0)));
+      for (genvar s = 0; s < REQUESTERS; s++) begin : g_formal_other
+        if (s != r) begin : g_pair
+          f_passed_is_behind :
+          assert property (@(posedge i_clk) !i_rst_n ||
+            !formal_passed_r[c][r][s] || formal_ahead[c][r][s]);
+          for (genvar t = 0; t < REQUESTERS; t++) begin : g_third
+            if ((t != r) && (t != s)) begin : g_order
+              f_order_transitive :
+              assert property (@(posedge i_clk) !i_rst_n ||
+                !(formal_ahead[c][r][s] && formal_ahead[c][s][t]) || formal_ahead[c][r][t]);
+            end
+          end
+        end
+      end
     end
   end
 `endif

@@ -17,11 +17,14 @@ module ahn_retry_queue
 
   part_t [RETRY_DEPTH-1:0] part_r;
   retry_count_t count_r;
+  logic [BYPASS_W-1:0] bypass_r;
 
   part_t [RETRY_DEPTH-1:0] part_nxt;
   retry_idx_t push_slot;
   logic [RETRY_DEPTH-1:0] eligible;
   logic [RETRY_DEPTH-1:0] eligible_rest;
+  logic exhausted;
+  logic second_allowed;
   retry_cand_t first;
   retry_cand_t second;
 
@@ -55,33 +58,58 @@ module ahn_retry_queue
     end
   end
 
-  assign o_count = count_r;
+  // Grants of younger retries while the oldest waits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_r <= '0;
+    end else if (i_remove) begin
+      if (i_remove_idx == '0) begin
+        bypass_r <= '0;
+      end else if (!exhausted) begin
+        bypass_r <= bypass_r + 1'b1;
+      end
+    end
+  end
 
-  // First two entries whose partition can be admitted
+  assign o_count   = count_r;
+  assign exhausted = bypass_r == BYPASS_W'(BYPASS_GRANTS);
+
+  // Oldest entry whose partition passes its quota rules, or only the very
+  // oldest once the skips are used up. The second offer is the one to make
+  // after the first is granted.
   always_comb begin
     for (int i = 0; i < RETRY_DEPTH; i++) begin
       eligible[i] = (retry_count_t'(i) < count_r) && i_admissible[part_r[i]];
     end
 
     first = '0;
-    for (int i = RETRY_DEPTH - 1; i >= 0; i--) begin
-      if (eligible[i]) begin
-        first.valid = 1'b1;
-        first.idx   = RETRY_IDX_W'(i);
+    if (exhausted) begin
+      first.valid = eligible[0];
+    end else begin
+      for (int i = RETRY_DEPTH - 1; i >= 0; i--) begin
+        if (eligible[i]) begin
+          first.valid = 1'b1;
+          first.idx   = RETRY_IDX_W'(i);
+        end
       end
     end
-    first.part_id            = part_r[first.idx];
+    first.part_id = part_r[first.idx];
+    first.stays = (first.idx == '0) || (32'(bypass_r) + 1 < BYPASS_GRANTS);
 
-    eligible_rest            = eligible;
-    eligible_rest[first.idx] = 1'b0;
-    second                   = '0;
+    second_allowed = first.valid && first.stays;
+    eligible_rest = '0;
+    for (int i = 0; i < RETRY_DEPTH; i++) begin
+      eligible_rest[i] = eligible[i] && (RETRY_IDX_W'(i) > first.idx);
+    end
+    second = '0;
     for (int i = RETRY_DEPTH - 1; i >= 0; i--) begin
       if (eligible_rest[i]) begin
-        second.valid = 1'b1;
+        second.valid = second_allowed;
         second.idx   = RETRY_IDX_W'(i);
       end
     end
     second.part_id = part_r[second.idx];
+    second.stays   = 1'b1;
   end
 
   // The credit arbiter registers the candidates
@@ -97,6 +125,8 @@ module ahn_retry_queue
   a_remove_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_remove |-> retry_count_t'(i_remove_idx) < count_r);
+  a_exhausted_offers_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exhausted && first.valid |-> first.idx == '0);
 `endif
 
 endmodule
