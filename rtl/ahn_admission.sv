@@ -6,7 +6,8 @@
 // We rebuild that sum every cycle from partial sums two cycles old plus the
 // changes since, so a rewritten minimum pauses shared admission for two
 // cycles and nothing else. A partition that reached its maximum with retries
-// waiting hands its freed room to one waiting class at a time, in turn.
+// waiting is open to one class at a time, which moves on in turn among the
+// waiting classes each time it takes an ID there.
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -47,8 +48,8 @@ module ahn_admission
   localparam int unsigned SUM_W = ID_W + 4;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
-  localparam int unsigned RESERVE_CYCLES = 8192;
-  localparam int unsigned RESERVE_W = $clog2(RESERVE_CYCLES);
+  localparam int unsigned TURN_CYCLES = 8192;
+  localparam int unsigned TURN_AGE_W = $clog2(TURN_CYCLES);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -115,12 +116,10 @@ module ahn_admission
   count_t [NUM_PART-1:0] used_r;
   count_t excess_r;
 
-  // Reservations of capped partitions
+  // Turns of capped partitions
   logic [NUM_PART-1:0] capped_r;
-  logic [NUM_PART-1:0] reserved_r;
-  class_t [NUM_PART-1:0] reserved_class_r;
   class_t [NUM_PART-1:0] turn_r;
-  logic [NUM_PART-1:0][RESERVE_W-1:0] reserve_age_r;
+  logic [NUM_PART-1:0][TURN_AGE_W-1:0] turn_age_r;
 
   // Quota bookkeeping
   count_t [NUM_PART-1:0] min_r;
@@ -201,45 +200,38 @@ module ahn_admission
     end
     for (int c = 0; c < NUM_CLASS; c++) begin
       for (int p = 0; p < NUM_PART; p++) begin
-        class_open[c][p] = !capped[p] || below_min[p] ||
-                           (reserved_r[p] && (reserved_class_r[p] == class_t'(c)));
+        class_open[c][p] = !capped[p] || below_min[p] || (turn_r[p] == class_t'(c));
       end
     end
   end
 
-  // A reservation ends when its class takes an ID of the partition or stops
-  // waiting in it. A new one is made only in a cycle without one, from the
-  // registered usage, so nothing here waits for the head decision. A class
-  // whose waiting requesters all offer only older retries held in another
-  // reserved partition could never take the ID, so a reservation also ends
-  // after RESERVE_CYCLES to rule out a deadlock.
+  // The turn moves on when its class takes an ID of the partition or does
+  // not wait in it, to the next class that waits there. A class whose waiting
+  // requesters all offer only older retries held in another capped partition
+  // could never take the ID, so a turn also ends after TURN_CYCLES to rule
+  // out two partitions waiting on each other.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capped_r <= '0;
-      reserved_r <= '0;
-      reserved_class_r <= '0;
       turn_r <= '0;
-      reserve_age_r <= '0;
+      turn_age_r <= '0;
     end else begin
       capped_r <= capped;
       for (int p = 0; p < NUM_PART; p++) begin
-        if (reserved_r[p]) begin
-          reserve_age_r[p] <= reserve_age_r[p] + 1'b1;
-          if ((i_grant && (i_grant_part == part_t'(p)) && (i_grant_class == reserved_class_r[p])) ||
-              (i_head_alloc && (i_head_part == part_t'(p)) &&
-               (i_head_class == reserved_class_r[p])) ||
-              !i_waiting[reserved_class_r[p]][p] || (reserve_age_r[p] == '1)) begin
-            reserved_r[p] <= 1'b0;
-          end
-        end else if (capped[p] && below_max[p]) begin
-          reserve_age_r[p] <= '0;
-          for (int k = NUM_CLASS - 1; k >= 0; k--) begin
+        if (!capped[p]) begin
+          turn_age_r[p] <= '0;
+        end else if (!(
+            (i_grant && (i_grant_part == part_t'(p)) && (i_grant_class == turn_r[p])) ||
+            (i_head_alloc && (i_head_part == part_t'(p)) && (i_head_class == turn_r[p])) ||
+            !i_waiting[turn_r[p]][p] || (turn_age_r[p] == '1))) begin
+          turn_age_r[p] <= turn_age_r[p] + 1'b1;
+        end else begin
+          turn_age_r[p] <= '0;
+          for (int k = NUM_CLASS; k >= 1; k--) begin
             class_t next;
             next = turn_r[p] + class_t'(k);
             if (i_waiting[next][p]) begin
-              reserved_r[p] <= 1'b1;
-              reserved_class_r[p] <= next;
-              turn_r[p] <= next + 1'b1;
+              turn_r[p] <= next;
             end
           end
         end
