@@ -36,9 +36,9 @@ package ingress_model_pkg;
   // this many times, by the Credit arbiter section
   localparam int BYPASS_GRANTS = 1;
 
-  // A reservation of a capped partition lasts at most this many cycles, by
+  // A class's turn at a capped partition lasts at most this many cycles, by
   // the Admission section
-  localparam int RESERVE_CYCLES = 8192;
+  localparam int TURN_CYCLES = 8192;
 
   // Weighted round robin with aging over the classes
   typedef struct {
@@ -78,12 +78,10 @@ package ingress_model_pkg;
     class_pick_t pick_state;
     bit debt[NUM_PART];
 
-    // Reservations of capped partitions, and what the cycle started with
+    // Turns of capped partitions, and what the cycle started with
     bit capped[NUM_PART];
-    bit reserved[NUM_PART];
-    int reserved_class[NUM_PART];
     int turn[NUM_PART];
-    int reserve_age[NUM_PART];
+    int turn_age[NUM_PART];
     bit capped_now[NUM_PART];
     bit waiting_start[NUM_CLASS][NUM_PART];
     bit below_max_start[NUM_PART];
@@ -171,10 +169,8 @@ package ingress_model_pkg;
       for (int p = 0; p < NUM_PART; p++) begin
         debt[p] = 0;
         capped[p] = 0;
-        reserved[p] = 0;
-        reserved_class[p] = 0;
         turn[p] = 0;
-        reserve_age[p] = 0;
+        turn_age[p] = 0;
         capped_now[p] = 0;
         below_max_start[p] = 1;
         below_min_start[p] = 0;
@@ -313,9 +309,9 @@ package ingress_model_pkg;
     endfunction
 
     // Rule 5: a capped partition at or above its minimum is open only to the
-    // class it is reserved for, judged by the usage the cycle started with
+    // class whose turn it is, judged by the usage the cycle started with
     function bit class_open(int c, int p);
-      return !capped_now[p] || below_min_start[p] || (reserved[p] && reserved_class[p] == c);
+      return !capped_now[p] || below_min_start[p] || turn[p] == c;
     endfunction
 
     function bit quota_ok(int c, int p);
@@ -521,8 +517,8 @@ package ingress_model_pkg;
       released.push_back(id);
     endfunction
 
-    // Reservations move at the end of the cycle, from the state it started
-    // with and the IDs taken during it
+    // Turns move at the end of the cycle, from the state it started with and
+    // the IDs taken during it
     function void end_cycle();
       foreach (released[i]) begin
         free_id[released[i]] = 1;
@@ -530,19 +526,15 @@ package ingress_model_pkg;
       end
       released.delete();
       for (int p = 0; p < NUM_PART; p++) begin
-        if (reserved[p]) begin
-          reserve_age[p]++;
-          if (took[reserved_class[p]][p] || !waiting_start[reserved_class[p]][p] ||
-              reserve_age[p] == RESERVE_CYCLES)
-            reserved[p] = 0;
-        end else if (capped_now[p] && below_max_start[p]) begin
-          reserve_age[p] = 0;
-          for (int k = 0; k < NUM_CLASS; k++) begin
+        if (!capped_now[p]) turn_age[p] = 0;
+        else if (!took[turn[p]][p] && waiting_start[turn[p]][p] && turn_age[p] != TURN_CYCLES - 1)
+          turn_age[p]++;
+        else begin
+          turn_age[p] = 0;
+          for (int k = 1; k <= NUM_CLASS; k++) begin
             int c = (turn[p] + k) % NUM_CLASS;
             if (waiting_start[c][p]) begin
-              reserved[p] = 1;
-              reserved_class[p] = c;
-              turn[p] = (c + 1) % NUM_CLASS;
+              turn[p] = c;
               break;
             end
           end
@@ -766,15 +758,14 @@ package ingress_model_pkg;
       $display("  order of class %0d: %p", c, order[c]);
       for (int p = 0; p < NUM_PART; p++)
       $display(
-          "  part %0d used %0d min %0d max %0d adm %0d capped %0d reserved %0d for %0d debt %0d",
+          "  part %0d used %0d min %0d max %0d adm %0d capped %0d turn %0d debt %0d",
           p,
           used[p],
           min_quota[p],
           max_quota[p],
           adm[c][p],
           capped_now[p],
-          reserved[p],
-          reserved_class[p],
+          turn[p],
           debt[p]
       );
       for (int r = 0; r < NUM_RN; r++)

@@ -213,9 +213,7 @@ module tb_ingress;
   int class_grants[NUM_CLASS];
   int credits_seen;
   int last_retire_seen;
-  int grants_on_time;
-  int last_retire_part;
-  bit capped_late[NUM_PART];
+  int grants_two_after_retire;
   int grants_seen;
 
   int passed;
@@ -601,9 +599,7 @@ module tb_ingress;
         if (pending[0].stat.grant) begin
           grants_seen++;
           grant_cycles.push_back(pending[0].cycle);
-          if (pending[0].cycle - last_retire_seen == 2 ||
-              (pending[0].cycle - last_retire_seen == 3 && capped_late[last_retire_part]))
-            grants_on_time++;
+          if (pending[0].cycle - last_retire_seen == 2) grants_two_after_retire++;
         end
         if (pending[0].stat.grant)
           expect_rsp.push_back('{grant: 1, grant_class: int'(pending[0].stat.grant_class),
@@ -614,7 +610,6 @@ module tb_ingress;
       if (expect_rsp.size() > 0 && expect_rsp[$].grant) break;
       if (pending[0].retire) begin
         last_retire_seen = pending[0].cycle;
-        last_retire_part = int'(pending[0].retire_info.part_id);
         retire_cycles.push_back(pending[0].cycle);
       end
       if (pending[0].retire) begin
@@ -810,9 +805,7 @@ module tb_ingress;
     for (int c = 0; c < NUM_CLASS; c++) class_grants[c] = 0;
     credits_seen = 0;
     last_retire_seen = -100;
-    grants_on_time = 0;
-    last_retire_part = 0;
-    for (int p = 0; p < NUM_PART; p++) capped_late[p] = 0;
+    grants_two_after_retire = 0;
     grants_seen = 0;
     set_weights(1, 1, 1, 1, 0);
     for (int p = 0; p < NUM_PART; p++) begin

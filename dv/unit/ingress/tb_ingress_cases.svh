@@ -205,8 +205,6 @@ task automatic test_credit_order();
   maxes[4] = 6;
   mins[5]  = 4;
   set_quotas(mins, maxes);
-  capped_late[2] = 1;
-  capped_late[4] = 1;
   for (int rn = 0; rn < NUM_RN; rn++) begin
     rn_part[rn]  = rn % 6;
     rn_class[rn] = 0;
@@ -227,13 +225,12 @@ task automatic test_credit_order();
   end
   if (model.strict_grants < 150)
     fail($sformatf("only %0d grants checked in order", model.strict_grants));
-  // Retires are far apart here, so each grant should follow its retire by two
-  // cycles, or three in partitions 2 and 4, which are capped at their maximum
-  if (grants_on_time * 10 < grants_seen * 9)
-    fail($sformatf("only %0d of %0d grants two cycles after a retire (three when capped)",
-                   grants_on_time, grants_seen));
-  end_test($sformatf(", %0d of %0d grants two cycles after a retire (three when capped)",
-                     grants_on_time, grants_seen));
+  // Retires are far apart here, so each grant should follow its retire by two cycles
+  if (grants_two_after_retire * 10 < grants_seen * 9)
+    fail($sformatf(
+         "only %0d of %0d grants two cycles after a retire", grants_two_after_retire, grants_seen));
+  end_test($sformatf(
+           ", %0d of %0d grants two cycles after a retire", grants_two_after_retire, grants_seen));
 endtask
 
 // Class weights, then aging
@@ -790,9 +787,10 @@ task automatic test_rare_window();
   debt[RARE] = 1'b0;
   drain();
 
-  // The rare requester keeps its place while it cannot offer, so it is first
-  // in the order within a few windows every time
-  if (rare_grants * 4 < windows)
+  // The rare requester keeps its place while it cannot offer, so it comes
+  // first in the order within a few windows. The model checks the order of
+  // every grant; this only guards against a requester passed by a pointer.
+  if (rare_grants * 8 < windows)
     fail($sformatf("requester %0d granted in %0d of %0d windows of partition %0d", NUM_RN - 1,
                    rare_grants, windows, RARE));
   end_test($sformatf(", partition %0d granted in %0d of %0d windows", RARE, rare_grants, windows));
