@@ -758,14 +758,37 @@ partition's requesters keep 16 requests outstanding, matching its 16
 reserved trackers, which at a lifetime of about 178 cycles carry 0.09 lines
 per cycle, 30% of memory.
 
-The credit arbiter serves the requesters of a class in round robin, so
-in the saturation test (32 requesters with 4 requests outstanding each, one
-partition and 84 usable IDs) every requester gets a grant once per round of
-at most 32 grants. A requester therefore waits at most 33 grants for its
-next credit, counting the two grants decided before its offer reaches the
-arbiter, against the limit of 64. A single retry behind older retries of
-its own requester waits a round for each of them, which is the per-retry
-figure that the tests print with no target.
+The credit arbiter serves the requesters of a class least recently granted
+first. A grant sends its requester to the end of the class's order, so once
+a requester has been granted it cannot win again in that class while a
+requester ahead of it keeps an offer. In the saturation test (32 requesters
+with 4 requests outstanding each, one partition and 84 usable IDs) every
+requester therefore gets a grant once per round of at most 32 grants, and
+waits at most 33 grants of its class for its next credit, counting the two
+grants decided before a new retry reaches the arbiter. A requester that
+cannot offer for a while keeps its place and is served first when it offers
+again, which is what a partition at its maximum quota or behind a full
+shared pool needs. In the isolation test the 15 flood partitions are in
+exactly that position, and they share the freed pool entries evenly instead
+of by partition number. ``make formal`` proves the property the bounds rest
+on, that while a requester offers, no other requester of its class is
+granted twice before it, on the same RTL at four requesters, two partitions
+and two classes. The proof is by k-induction, so it holds at every depth,
+and the same property is an assertion of the arbiter in every simulation.
+
+Two further rules keep a rarely admitted partition from starving. A
+requester may take only one grant for a younger retry while its oldest retry
+of the class waits, after which it offers only the oldest one, so its other
+partitions cannot keep it recently granted forever. We pay for this with the
+requester's other retries, which then wait with its oldest one. And a
+partition that reached its maximum with retries waiting is capped, and
+admission opens it to one waiting class at a time, which passes the turn on each time
+it takes an ID there, and refuses the grants and new requests of the other
+classes. A class that always has offers elsewhere would otherwise use up its
+run of grants before the partition's freed ID shows in its offers, and a
+class that offers only there, or sends a new request right after each
+retire, would take every freed ID. The Starvation section of the Interface
+chapter gives the counting argument and its limits.
 
 Timing
 ------
@@ -775,7 +798,7 @@ its insert bypass, the 16-way tag compare with bypass and victim choice (2.7
 to 3.5 ns if done serially in S3, which is why the counts move to S2 and
 the minimum is an all-pairs comparison), the one-cycle accept or retry
 decision, the 96-way schedulers in the tracker, the credit arbiter's
-two-level round robin over 32 requesters (two cycles allowed), the 64-bit add and
+search over 32 requesters (two cycles allowed), the 64-bit add and
 compare in the ALU, and the data buffer read path. Each is split across
 stages where synthesis shows it short.
 
@@ -799,36 +822,39 @@ The credit arbiter keeps the admission masks off its requester search. The
 masks depend on the accept decision of the ingress head in the same cycle
 (its checks, its credit lookup and its partition), and the search over 32
 requesters would otherwise start only after it. The retry queues therefore
-offer their first two retries whose partition is within its quota (minimum,
-maximum and shared pool, but not the free-ID check), the arbiter searches
-registered offers, and only the winner's partition is checked against the
-masks of the cycle. When a head allocation has just made that partition
-inadmissible, nothing is granted in that cycle and the queue offers by the
-new masks in the next. Because the free-ID check stays out of the queues, a
-retry is still granted two cycles after the retire that frees an ID, as in
-the latency table.
+offer retries whose partition passes the quota, pool and debt rules, but
+not the free-ID check, the arbiter searches registered offers, and only the
+winner's partition is checked against the masks of the cycle. When a head
+allocation has just made that partition inadmissible, nothing is granted in
+that cycle and the queue offers by the new masks in the next. Because the
+free-ID check stays out of the queues, a retry is still granted two cycles
+after the retire that frees an ID, as in the latency table.
 
-The register between the queues and the arbiter sits in the arbiter, so
-that the arbiter's whole cycle starts from its own flops and the queues
-compute their offers in the cycle before. The arbiter patches the offers of
-the queue it granted in the previous cycle, whose second offer then stands
-in for the first. That keeps back-to-back grants to a lone requester with
-two admissible retries. The class pick must not wait for the patch and a
-32-way OR of the patched offers, so the arbiter registers, per class,
-whether any queue offers and whether the grant of this cycle takes the only
-retry offered in that class. A class then has an offer in the next cycle
-unless that flag is set. The class weights and age limit are registered
-too, so a new weight takes effect one cycle later than a new quota.
+The register between the queues and the arbiter sits in the arbiter, so that
+the arbiter's whole cycle starts from its own flops and the queues compute
+their offers in the cycle before. Each queue offers two retries, the one to
+grant next and the one to grant after it, and the arbiter registers both, as
+offered and as patched for a grant of that queue. The patch in the next
+cycle is then a select on the queue's grant flag, which keeps back-to-back
+grants to a lone requester with two admissible retries. The arbiter also
+registers, per class, whether any queue offers in the next cycle. It forms
+that flag both with and without the patch of the winner of every class, and
+the late grant only selects one, so the class pick of the next cycle starts
+from flops and does not wait for the patch and a 32-way OR. The class
+weights and age limit are registered too, so a new weight takes effect one
+cycle later than a new quota.
 
 The requester search runs for all four classes at once, beside the class
-pick, and the pick then selects one of four winners. In each class every
-partition finds its exposed requester with a round robin search from its
-own pointer over the requesters whose offer is in that partition, and a
-second round robin search from the class pointer picks among the exposed
-requesters. Each search is a masked prefix OR of log depth, and the
-winner's requester and partition are read out of the one-hot result by OR.
-The pointers move only on a grant, so the thermometer masks that start each
-search are decoded from registers.
+pick, and the pick then selects one of four winners. Each class keeps its
+order as a precedence matrix of 496 bits, one for each pair of requesters,
+and a requester wins when no other requester with an offer precedes it. That
+is one AND of 31 terms per requester, much shallower than the two chained
+round-robin searches it replaces, and a grant rewrites only the 31 bits of
+the winner's row and column. The winner's requester and partition are read
+out of the one-hot result by OR. The turn of a capped partition lives in
+admission and reaches the arbiter only through the quota and admission
+masks. It is a register per partition, so it adds one gate to those masks,
+and the head decision only selects its next value.
 
 Admission finds the lowest free ID, the highest free ID and the lowest
 matching credit with a prefix OR of log depth and reads the ID and the
@@ -837,15 +863,15 @@ the IDs, these were 88-step priority chains.
 
 Every queue compares its two offers with its own candidate in the cycle
 they are registered, because a grant to that queue removes exactly that
-candidate. The arbiter registers each queue's candidate twice, as offered
-and as patched for a grant of the queue, and the patch in the next cycle is
-a select on the queue's grant flag. The partition of every candidate is
-checked against the admission masks beside the search, and the winner
-selects the result. As a unit (``make synth UNITS=ahn_credit_arb``), the
-arbiter meets the period with 49 ps of slack, with 49,631 cells and 2,586
-flops. Its worst path runs from the admission masks at the input through
-that check, the one-hot select of the class winner and the class pick to
-the grant at the output, so it carries both port budgets. Admission still
+candidate. The partition of every candidate is checked against the
+admission masks beside the search, and the winner selects the result. As a
+unit (``make synth UNITS=ahn_credit_arb``), the arbiter meets the period
+with 228 ps of slack, with 21,947 cells and 4,226 flops, of which 1,984 hold
+the four precedence matrices. Its worst path runs from the admission masks
+at the input through that check, the one-hot select of the class winner and
+the class pick to the grant at the output, so it carries both port budgets.
+The two-level round robin it replaced met the period with 49 ps of slack
+and 49,631 cells. Admission still
 fails as a unit. Its worst path is the credit lookup from the head's node, class and partition
 to the credit's ID. It runs from input to output, so it carries both port
 budgets, and synthesis feeds each of these inputs to the 88 compares

@@ -13,7 +13,11 @@ and the AXI memory port, held while they were built. Rows C1 to C6 come
 from a review of the change of the credit arbiter to round robin over
 requesters within a class, and rows M1 to M8 from a review of the memory
 debt hold change, which moved the hold of row L5 from the debtor's lookups
-to admission. The architecture and the Interface chapter carry every fix.
+to admission. Rows C7 to C12 come from a review of the change that serves
+the requesters of a class least recently granted first and checks every
+retry's wait against 64 grants, by reviewers who had not seen its RTL. Rows
+C13 to C19 are faults found earlier in the plan of the same change. The
+architecture and the Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -431,6 +435,149 @@ fails is marked "fails", and the README lists it as a known issue.
        class hands over once its run of grants reaches its weight, so a
        lowered weight applies at once.
      - ``ingress_reset_first_grant`` in the ingress unit test
+   * - C7
+     - Partition Q has a maximum of 2 and both IDs are held for 3,000
+       cycles. Requester R's oldest retry of class c waits in Q, and its
+       newer retries X1 to X3 wait in partition P, which is admissible
+       throughout. R takes its one grant of a younger retry (X1) and then
+       offers only its retry of Q, so X2 and X3 wait about 1,350 grants of
+       the class.
+     - starvation of retries of a partition not held back
+     - Accepted as a requester hold, like the debt hold of row M7. The
+       Starvation section counts such a segment under the held rule of
+       the oldest retry's partition (bound 31, or 33 from a RetryAck) and
+       checks it against 64.
+     - ``ingress_rare_partition_oldest`` in the ingress unit test, whose
+       model counts the hold segments
+   * - C8
+     - The held measure ended only at a grant of the retry's own
+       partition, so it also counted the grants of Q to other requesters
+       made while R was served its own older retries of other partitions
+       (120 in a worked case).
+     - false failure of the target
+     - The wait is counted in segments. A segment ends at a grant to R
+       spent on the retry or on an older retry of R of the class, and a
+       new one starts if the retry still waits. Every segment is checked
+       against 64.
+     - the model of the ingress unit test, which counts segments in every
+       case, and the top-level starvation check, not built to this
+       measure yet
+   * - C9
+     - The measure for a partition not held back ended at R's next grant
+       of the class whatever it was spent on, and never restarted, so the
+       wait of C7 after the younger-retry grant was never counted.
+     - missed target hidden by the metric
+     - The segment rule of row C8.
+     - as row C8
+   * - C10
+     - The held measure counts only grants of the retry's own class, so W
+       of row C13 starving while another class takes every freed ID of Q
+       shows a wait of 0.
+     - starvation hidden by the metric
+     - A second check for a partition held at its maximum: while class c
+       has a waiting retry of it, other classes take at most 3 of its IDs
+       between two grants of class c that carry it.
+     - ``ingress_two_classes_held`` and ``ingress_capped_one_at_a_time``
+       in the ingress unit test, whose model counts the IDs taken by other
+       classes
+   * - C11
+     - Requester V's new requests of class 1 to Q reach the head one cycle
+       after each retire of Q. Q has no waiting retry of class 1, so each
+       is accepted before class 0's retry of Q can be granted, and that
+       retry is never served.
+     - starvation
+     - A partition that reached its maximum with retries waiting is
+       capped, and at or above its minimum it is open to one waiting class
+       at a time, which passes the turn on to the next waiting class each
+       time it takes an ID there (rule 5 of Admission). New requests and
+       grants of every other class are refused. A turn also ends after
+       8,192 cycles, so that two capped partitions whose classes wait on
+       each other's requester holds cannot deadlock. A full shared pool has
+       no turn, so the bound of row C10 is not given for a partition held
+       back only by the pool.
+     - ``ingress_new_request_after_retire`` and ``ingress_two_classes_held``
+       in the ingress unit test
+   * - C12
+     - Each queue offers a second retry for the cycle after a grant. If it
+       were chosen like the first, a requester could take a second
+       younger-retry grant right after the one it is allowed.
+     - unverifiable order
+     - The queue forms its second offer as if the first had been granted,
+       counting that grant toward the limit, and the arbiter keeps a
+       first offer that an older retry displaced only if the limit still
+       allows it.
+     - the model of the ingress unit test, which forms both offers the
+       same way and checks every grant
+   * - C13
+     - In class 0, requester W's retry waits in partition Q (maximum 2,
+       full) and 31 requesters retry into partition P. A Q tracker retires
+       in cycle T. In T+1 the offers still show T, so class 0 grants a P
+       requester while Q is admissible, and in T+2 class 1 holds the class
+       pick and its retry of Q takes the ID. Repeated, W is never served.
+     - starvation
+     - Waits are counted from the ports, and a capped partition's freed
+       IDs go to the waiting classes in turn (row C11).
+     - ``ingress_two_classes_held`` in the ingress unit test
+   * - C14
+     - Requester R has an older retry Y in partition Q (maximum 2, full) and
+       newer retries in partition P. R keeps winning P grants, so it is
+       always recently granted when Q frees an ID, and S1 and S2, which
+       wait only in Q, win every freed Q ID. Y never gets a credit while a
+       per-requester wait stays at or below 33.
+     - starvation
+     - A requester takes at most ``BYPASS_GRANTS`` (1) grants of younger
+       retries of a class while its oldest retry waits, and then offers
+       only the oldest one until it is granted (row C7).
+     - ``ingress_rare_partition_oldest`` in the ingress unit test. The
+       top-level case belongs to the top-level testbench and was not run
+       with this change
+   * - C15
+     - The wait counted only grants made while the retry's partition was
+       admissible, which depends on state inside the home that the ports
+       cannot show. The partitions held back on purpose, exactly the ones
+       at risk, were left out of the 64-grant check.
+     - unchecked target
+     - For a partition the test holds back, a segment counts the grants of
+       the class that carry that partition to other requesters, so every
+       retry is checked against 64.
+     - as row C8
+   * - C16
+     - A grant charged to the partition of the requester's oldest retry
+       would take a partition at its maximum past it.
+     - broken isolation
+     - A grant is charged to, and carries, the partition of the retry
+       offered.
+     - ``ingress_mixed_partition_retry`` in the ingress unit test, and the
+       arbiter's assertion that the granted partition is admissible
+   * - C17
+     - With offers filtered by quota rules 2 and 3 only, a requester first
+       in the order whose partition is in debt wins every cycle and fails
+       the grant check, so no class is granted until the debt is repaid.
+     - stall of every class for up to thousands of cycles
+     - Offers are filtered by the quota, pool, debt and turn rules
+       together. The retry queues already filtered debt through the quota
+       mask of row M4, and the Credit arbiter section now says so too.
+     - ``ingress_debt_first_in_order`` in the ingress unit test
+   * - C18
+     - The order of a class had no stated reset value, and a precedence
+       matrix that is not a strict total order leaves a class with no
+       winner or with two.
+     - hang or double grant
+     - Every matrix resets to requester 0 first and 31 last, and a grant
+       only moves the winner to the end, which keeps the order total.
+     - ``make formal``, which proves the order transitive at four
+       requesters, and the arbiter's assertion of one first requester per
+       class in every simulation
+   * - C19
+     - The two-grant lag term of the bound assumed that grants leave TXRSP
+       in the order they were decided, also while TXRSP credits are
+       withheld.
+     - unproven bound
+     - RetryAcks and PCrdGrants leave through one queue of the ingress,
+       and no grant is decided without room in it, so TXRSP shows them in
+       decision order and the lag stays at two grants.
+     - ``ingress_random`` in the ingress unit test, which holds the
+       response output back at random and matches every response in order
    * - M1
      - Requests of another partition waiting behind a head sent the head's
        memory requests at level 1, as a back-invalidation slot does. Two

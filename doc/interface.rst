@@ -1778,19 +1778,19 @@ The arbiter issues at most one PCrdGrant per cycle. It picks a class, then a
 requester within the class, and grants if the partition of the retry that
 requester offers is admissible.
 
-In every class, each requester offers one of its waiting retries, the
-oldest one whose partition passes rules 2 to 5 of Admission (the maximum
-quota, the shared pool, memory debt and the reservation of a capped
-partition). A partition that fails them is skipped, so its retries do not
-block a later retry of another partition from the same requester. The skip
-is limited. Once a requester has been granted younger retries of the class
-``BYPASS_GRANTS`` times (1 in this release) while its oldest retry of the
-class kept waiting, it offers only that oldest retry, and nothing while the
-oldest retry's partition fails those rules, until the oldest retry is
-granted. Its count then starts again from zero. Without the limit, grants
-in other partitions would keep such a requester near the end of the order
-below, and requesters waiting only in the rarely admissible partition would
-take every ID freed there.
+In every class, each requester offers one of its waiting retries, the oldest
+one whose partition passes rules 2 to 5 of Admission (the maximum quota, the
+shared pool, memory debt and the turn of a capped partition). A partition
+that fails them is skipped, so its retries do not block a later retry of
+another partition from the same requester. The skip is limited. Once a
+requester has been granted younger retries of the class ``BYPASS_GRANTS``
+times (1 in this release) while its oldest retry of the class kept waiting,
+it offers only that oldest retry, and nothing while the oldest retry's
+partition fails those rules, until the oldest retry is granted. Its count
+then starts again from zero. Without the limit, grants in other partitions
+would keep such a requester near the end of the order below, and requesters
+waiting only in the rarely admissible partition would take every ID freed
+there.
 
 1. A class is picked by weighted round robin among the classes with an
    offer. The current class keeps the grant until it has had at least
@@ -1821,7 +1821,7 @@ the end, behind requesters 0 to 3, so a freed partition 1 ID goes to
 whichever of requesters 0 to 3 was granted longest ago, and they take the
 freed IDs in turn.
 
-A partition at its maximum is shared between classes by the reservation of
+A partition at its maximum is shared between classes by the turns of
 Admission, which the queues see through rule 5. Without it, a class that
 always has offers elsewhere would use up its run of grants before the offer
 of a freed partition appears, and a class that offers only there would take
@@ -1839,17 +1839,16 @@ partition ahead of an older one.
 When a freed ID and a new arrival could both take the last free ID in one
 cycle, the arrival takes it and the grant waits (see Admission).
 
-Offers are registered, so the arbiter works one cycle behind the queues.
-The offers used in cycle t are those the retry queues make from their
-contents in cycle t-1 less the retry granted in cycle t-1, by the quota
-rules of cycle t-1 and the skip counts after the grant of cycle t-1. A
-retry answered with RetryAck in cycle t can be granted from cycle t+2. An
-ID freed by a retire in cycle t can carry a grant in cycle t+1 when
-the offered partition already passed rules 2 to 5, and in cycle t+2 when
-the retire brought the partition below its maximum. A winner whose
-partition has stopped being admissible in cycle t costs that cycle without
-a grant, and the queues offer by the new quota masks from the next cycle
-on.
+Offers are registered, so the arbiter works one cycle behind the queues. The
+offers used in cycle t are those the retry queues make from their contents
+in cycle t-1 less the retry granted in cycle t-1, by the quota rules of
+cycle t-1 and the skip counts after the grant of cycle t-1. A retry answered
+with RetryAck in cycle t can be granted from cycle t+2. An ID freed by a
+retire in cycle t can carry a grant in cycle t+1 when the offered partition
+already passed rules 2 to 5, and in cycle t+2 when the retire brought the
+partition below its maximum. A winner whose partition has stopped being admissible in
+cycle t costs that cycle without a grant, and the queues offer by the new
+quota masks from the next cycle on.
 
 After reset every order is requester 0 first to requester 31 last, the
 current class is 0 with no grants counted, every age counter is 0 and every
@@ -1881,8 +1880,8 @@ segment. A segment counts:
 * for a partition p that the test holds back (at its maximum quota, in
   memory debt, or behind a full shared pool), the PCrdGrants of class c
   that carry p to requesters other than R,
-* while R holds its skips used up and its oldest retry of class c waits in
-  a partition q that the test holds back (R then offers only that retry),
+* while R has used up its skips and its oldest retry of class c waits in a
+  partition q that the test holds back (R then offers only that retry),
   the PCrdGrants of class c that carry q to requesters other than R,
   whatever the partition of the retry measured.
 
@@ -1902,9 +1901,10 @@ For a partition p that the test holds back, a second check covers the IDs
 that other classes take. While class c has a waiting retry of p, the IDs of
 p taken by other classes between two PCrdGrants of class c that carry p
 (their PCrdGrants with PartID p, and their requests of p accepted without a
-credit) are at most 3. The reservation of a capped partition gives this
-bound (see Admission). It is not given for a partition held back only by a
-full shared pool, whose freed entries are not reserved.
+credit) are at most 3. The turn of a capped partition gives this
+bound (see Admission), except after a turn that ran out after 8,192
+cycles. It is not given for a partition held back only by a full shared
+pool, which has no turn.
 
 The bounds follow from the order. A requester S that has been granted in
 class c is behind R until R is granted, so S cannot win again in class c
@@ -1925,9 +1925,9 @@ requester, even to one already granted once, and they add 2 to the bounds.
   R, and R takes at most ``BYPASS_GRANTS`` grants of younger retries before
   it offers only its oldest. A segment is at most 31 x (1 + 1) + 2 = 64.
 * Requester held by its oldest retry. R offers only that retry, so each
-  other requester takes at most one grant carrying its partition before R
-  is granted, and the segment is at most 31, or 33 when it starts at a
-  RetryAck.
+  other requester takes at most one grant carrying the oldest retry's
+  partition before R is granted, and the segment is at most 31, or 33 when
+  it starts at a RetryAck.
 
 The bound for a partition p not held back needs R to have an offer in every
 cycle, which holds while one of its retries of class c passes rules 2 to 5.
@@ -1972,7 +1972,8 @@ of these hold:
      - u[p] < min[p], or partition p is not in memory debt (see Bandwidth
        regulation)
    * - 5
-     - partition p is not reserved for another class (see below)
+     - u[p] < min[p], or partition p is not capped, or it is class c's
+       turn at p (see below)
 
 The four entries above the pool are therefore usable by class 3 alone.
 The arithmetic saturates, and since every admission needs a free ID, quotas
@@ -1994,28 +1995,30 @@ never exceed max[p].
 A partition at its maximum shares the IDs it frees between the classes
 that wait in it, one ID per class in turn. Partition p is capped in cycle t
 if it has a waiting retry in cycle t and either u[p] >= max[p] in cycle t or
-p was capped in cycle t-1. While p is capped and below its maximum, its room
-is reserved for one class, and for every other class p fails rule 5, so
-their new requests of p are retried and queued and their retries of p are
-not offered to the credit arbiter. The reservation is set at the end of a
-cycle t in which p is capped, has no reservation that carries on, and has
-u[p] < max[p] after the events of cycle t. It goes to the first class at or
-after p's turn pointer (wrapping from 3 to 0) with a waiting retry of p in
-cycle t, and the pointer moves to the class after it. A reservation of
-class c carries on into cycle t+1 unless class c took an ID of p in cycle t
-(by a grant, or by a new request accepted without a credit) or had no
-waiting retry of p in cycle t. After reset no partition is capped or
-reserved and every turn pointer is class 0.
+p was capped in cycle t-1. Each partition has a turn, which names one
+class. While p is capped and u[p] >= min[p], it fails rule 5 for every
+class but the one whose turn it is, so the new requests of the other
+classes to p are retried and queued, and their retries of p are not offered
+to the credit arbiter. At the end of a cycle t in which p is capped, the
+turn moves on if its class took an ID of p in cycle t (by a grant, or by a
+new request accepted without a credit), had no waiting retry of p in cycle
+t, or has held the turn for 8,192 capped cycles. It moves to the first
+class after it (wrapping from 3 to 0) with a waiting retry of p in cycle t,
+which is the same class when no other waits. The last of the three cases
+only arises when every waiting requester of the class offers only an older
+retry held in another capped partition, and it keeps two such partitions
+from waiting for each other forever. After reset no partition is capped and
+every turn is class 0.
 
 For example, partition Q has a maximum of 2 and is full, class 0 and class 1
-both have retries of Q waiting, and Q's pointer is at class 0. A Q tracker
-retires in cycle T, so Q is reserved for class 0 from cycle T+1. A new
-request of class 1 to Q in cycle T+1 is retried, and the ID waits for class
-0's next grant that carries Q, after which Q is full again. The next ID that
-Q frees is reserved for class 1. Between two grants of Q to one waiting
-class, the other classes therefore take at most three IDs of Q. A shared
-pool that is full is not reserved in this way, so an entry it frees goes to
-whichever class takes it first.
+both have retries of Q waiting, and Q's turn is class 0. A Q tracker retires
+in cycle T, so from cycle T+1 Q is below its maximum and open to class 0
+only. A new request of class 1 to Q is retried, and the ID waits for class
+0's next grant that carries Q, after which the turn goes to class 1 and Q
+is full again. The next ID that Q frees goes to class 1. Between two grants
+of Q to one waiting class, the other classes therefore take at most three
+IDs of Q. A shared pool that is full has no turn, so an entry it frees goes
+to whichever class takes it first.
 
 Like a partition at its maximum quota, a partition in debt waits for
 itself. A test that lets a partition fall into debt holds it back, and the
