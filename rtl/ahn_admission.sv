@@ -18,6 +18,7 @@ module ahn_admission
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_max,
     input  logic       [NUM_PART-1:0]           i_debt,
     input  part_mask_t                          i_waiting         [NUM_CLASS],
+    input  part_mask_t                          i_offered         [NUM_CLASS],
     output part_mask_t                          o_admissible      [NUM_CLASS],
     output part_mask_t                          o_quota_ok        [NUM_CLASS],
     output part_mask_t                          o_admissible_after[NUM_CLASS],
@@ -48,8 +49,8 @@ module ahn_admission
   localparam int unsigned SUM_W = ID_W + 4;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
-  localparam int unsigned TURN_CYCLES = 8192;
-  localparam int unsigned TURN_AGE_W = $clog2(TURN_CYCLES);
+  localparam int unsigned TURN_IDLE_CYCLES = 16;
+  localparam int unsigned TURN_IDLE_W = $clog2(TURN_IDLE_CYCLES);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -119,7 +120,7 @@ module ahn_admission
   // Turns of capped partitions
   logic [NUM_PART-1:0] capped_r;
   class_t [NUM_PART-1:0] turn_r;
-  logic [NUM_PART-1:0][TURN_AGE_W-1:0] turn_age_r;
+  logic [NUM_PART-1:0][TURN_IDLE_W-1:0] turn_idle_r;
 
   // Quota bookkeeping
   count_t [NUM_PART-1:0] min_r;
@@ -141,6 +142,8 @@ module ahn_admission
   logic [NUM_PART-1:0] any_waiting;
   logic [NUM_PART-1:0] capped;
   part_mask_t class_open[NUM_CLASS];
+  part_mask_t quota_rules[NUM_CLASS];
+  logic [NUM_PART-1:0] turn_idle;
   logic any_free;
   logic two_free;
   logic room_low;
@@ -206,27 +209,30 @@ module ahn_admission
   end
 
   // The turn moves on when its class takes an ID of the partition or does
-  // not wait in it, to the next class that waits there. A class whose waiting
-  // requesters all offer only older retries held in another capped partition
-  // could never take the ID, so a turn also ends after TURN_CYCLES to rule
-  // out two partitions waiting on each other.
+  // not wait in it, to the next class that waits there. It also moves on
+  // after TURN_IDLE_CYCLES in which the partition had room for the class but
+  // no requester of the class offered it, which happens when they all offer
+  // only older retries held in another capped partition. Without that, two
+  // capped partitions could wait on each other's turns for good.
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      turn_idle[p] = capped[p] && quota_rules[turn_r[p]][p] && !i_offered[turn_r[p]][p];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capped_r <= '0;
       turn_r <= '0;
-      turn_age_r <= '0;
+      turn_idle_r <= '0;
     end else begin
       capped_r <= capped;
       for (int p = 0; p < NUM_PART; p++) begin
-        if (!capped[p]) begin
-          turn_age_r[p] <= '0;
-        end else if (!(
+        if (capped[p] && (
             (i_grant && (i_grant_part == part_t'(p)) && (i_grant_class == turn_r[p])) ||
             (i_head_alloc && (i_head_part == part_t'(p)) && (i_head_class == turn_r[p])) ||
-            !i_waiting[turn_r[p]][p] || (turn_age_r[p] == '1))) begin
-          turn_age_r[p] <= turn_age_r[p] + 1'b1;
-        end else begin
-          turn_age_r[p] <= '0;
+            !i_waiting[turn_r[p]][p] || (turn_idle[p] && (turn_idle_r[p] == '1)))) begin
+          turn_idle_r[p] <= '0;
           for (int k = NUM_CLASS; k >= 1; k--) begin
             class_t next;
             next = turn_r[p] + class_t'(k);
@@ -234,6 +240,10 @@ module ahn_admission
               turn_r[p] <= next;
             end
           end
+        end else if (turn_idle[p]) begin
+          turn_idle_r[p] <= turn_idle_r[p] + 1'b1;
+        end else begin
+          turn_idle_r[p] <= '0;
         end
       end
     end
@@ -254,7 +264,8 @@ module ahn_admission
         room_after = !i_debt[p] && ((c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
                                                        (head_shared ? room_low_next : room_low));
         same = part_t'(p) == i_head_part;
-        o_quota_ok[c][p] = class_open[c][p] && below_max[p] && (below_min[p] || room);
+        quota_rules[c][p] = below_max[p] && (below_min[p] || room);
+        o_quota_ok[c][p] = class_open[c][p] && quota_rules[c][p];
         o_admissible[c][p] = o_quota_ok[c][p] && any_free;
         o_admissible_after[c][p] = class_open[c][p] &&
                                    (same ? below_max_next[p] : below_max[p]) && two_free &&

@@ -101,6 +101,7 @@ module ahn_ingress
   retry_cand_t queue_second[NUM_CLASS][NUM_RN];
   logic [WAIT_COUNT_W-1:0] waiting_r[NUM_CLASS][NUM_PART];
   part_mask_t waiting_any[NUM_CLASS];
+  part_mask_t offered_any[NUM_CLASS];
   logic grant_enable;
   logic grant;
   class_t grant_class;
@@ -278,6 +279,7 @@ module ahn_ingress
       .i_quota_max       (i_cfg.quota_max),
       .i_debt            (i_debt),
       .i_waiting         (waiting_any),
+      .i_offered         (offered_any),
       .o_admissible      (admissible),
       .o_quota_ok        (quota_ok),
       .o_admissible_after(admissible_after),
@@ -377,10 +379,18 @@ module ahn_ingress
     end
   end
 
+  // Waiting and offered partitions per class, for the turns of capped
+  // partitions in admission
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
+      offered_any[c] = '0;
       for (int p = 0; p < NUM_PART; p++) begin
         waiting_any[c][p] = waiting_r[c][p] != '0;
+      end
+      for (int r = 0; r < NUM_RN; r++) begin
+        if (queue_first[c][r].valid) begin
+          offered_any[c][queue_first[c][r].part_id] = 1'b1;
+        end
       end
     end
   end
