@@ -490,9 +490,12 @@ fails is marked "fails", and the README lists it as a known issue.
        capped, and at or above its minimum it is open to one waiting class
        at a time, which passes the turn on to the next waiting class each
        time it takes an ID there (rule 5 of Admission). New requests and
-       grants of every other class are refused. A turn also ends after
-       8,192 cycles, so that two capped partitions whose classes wait on
-       each other's requester holds cannot deadlock. A full shared pool has
+       grants of every other class are refused. A turn also moves on after
+       16 cycles in which the partition had room for its class and no
+       requester of the class offered it, so that two capped partitions
+       whose classes wait on each other's requester holds cannot deadlock
+       (the stall of about 7,850 cycles that ``retry_flood`` showed with a
+       limit of 8,192 cycles). A full shared pool has
        no turn, so the bound of row C10 is not given for a partition held
        back only by the pool.
      - ``ingress_new_request_after_retire`` and ``ingress_two_classes_held``

@@ -1902,9 +1902,10 @@ that other classes take. While class c has a waiting retry of p, the IDs of
 p taken by other classes between two PCrdGrants of class c that carry p
 (their PCrdGrants with PartID p, and their requests of p accepted without a
 credit) are at most 3. The turn of a capped partition gives this
-bound (see Admission), except after a turn that ran out after 8,192
-cycles. It is not given for a partition held back only by a full shared
-pool, which has no turn.
+bound (see Admission) while the class offers the partition. A turn that
+moves on after 16 cycles without an offer of the class can let a fourth ID
+go, and the bound is not given for a partition held back only by a full
+shared pool, which has no turn.
 
 The bounds follow from the order. A requester S that has been granted in
 class c is behind R until R is granted, so S cannot win again in class c
@@ -1992,23 +1993,25 @@ releases a held credit. Credited requests therefore still join wait chains
 while their partition is in debt, but its credits and transactions together
 never exceed max[p].
 
-A partition at its maximum shares the IDs it frees between the classes
-that wait in it, one ID per class in turn. Partition p is capped in cycle t
-if it has a waiting retry in cycle t and either u[p] >= max[p] in cycle t or
-p was capped in cycle t-1. Each partition has a turn, which names one
-class. While p is capped and u[p] >= min[p], it fails rule 5 for every
-class but the one whose turn it is, so the new requests of the other
-classes to p are retried and queued, and their retries of p are not offered
-to the credit arbiter. At the end of a cycle t in which p is capped, the
-turn moves on if its class took an ID of p in cycle t (by a grant, or by a
-new request accepted without a credit), had no waiting retry of p in cycle
-t, or has held the turn for 8,192 capped cycles. It moves to the first
-class after it (wrapping from 3 to 0) with a waiting retry of p in cycle t,
-which is the same class when no other waits. The last of the three cases
-only arises when every waiting requester of the class offers only an older
-retry held in another capped partition, and it keeps two such partitions
-from waiting for each other forever. After reset no partition is capped and
-every turn is class 0.
+A partition at its maximum shares the IDs it frees between the classes that
+wait in it, one ID per class in turn. Partition p is capped in cycle t if it
+has a waiting retry in cycle t and either u[p] >= max[p] in cycle t or p was
+capped in cycle t-1. Each partition has a turn, which names one class. While
+p is capped and u[p] >= min[p], it fails rule 5 for every class but the one
+whose turn it is, so the new requests of the other classes to p are retried
+and queued, and their retries of p are not offered to the credit arbiter. At
+the end of a cycle t in which p is capped, the turn moves on if its class
+took an ID of p in cycle t (by a grant, or by a new request accepted without
+a credit), or had no waiting retry of p in cycle t, or has gone 16 cycles in
+a row in which p passed rules 2 to 4 for it and no requester of the class
+offered a retry of p in the offers that the queues make in that cycle (which
+the arbiter uses one cycle later). It moves to the first class after it
+(wrapping from 3 to 0) with a waiting retry of p in cycle t, which is the
+same class when no other waits. The last case arises when every waiting
+requester of the class offers an older retry elsewhere, for example one held
+in another capped partition, and it keeps two capped partitions from waiting
+for each other's turns. After reset no partition is capped and every turn is
+class 0.
 
 For example, partition Q has a maximum of 2 and is full, class 0 and class 1
 both have retries of Q waiting, and Q's turn is class 0. A Q tracker retires

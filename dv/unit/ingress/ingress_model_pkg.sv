@@ -36,9 +36,9 @@ package ingress_model_pkg;
   // this many times, by the Credit arbiter section
   localparam int BYPASS_GRANTS = 1;
 
-  // A class's turn at a capped partition lasts at most this many cycles, by
-  // the Admission section
-  localparam int TURN_CYCLES = 8192;
+  // A turn at a capped partition moves on after this many cycles with room
+  // for its class and no offer of it, by the Admission section
+  localparam int TURN_IDLE_CYCLES = 16;
 
   // Weighted round robin with aging over the classes
   typedef struct {
@@ -81,7 +81,8 @@ package ingress_model_pkg;
     // Turns of capped partitions, and what the cycle started with
     bit capped[NUM_PART];
     int turn[NUM_PART];
-    int turn_age[NUM_PART];
+    int turn_idle[NUM_PART];
+    bit turn_idle_now[NUM_PART];
     bit capped_now[NUM_PART];
     bit waiting_start[NUM_CLASS][NUM_PART];
     bit below_max_start[NUM_PART];
@@ -170,7 +171,8 @@ package ingress_model_pkg;
         debt[p] = 0;
         capped[p] = 0;
         turn[p] = 0;
-        turn_age[p] = 0;
+        turn_idle[p] = 0;
+        turn_idle_now[p] = 0;
         capped_now[p] = 0;
         below_max_start[p] = 1;
         below_min_start[p] = 0;
@@ -248,6 +250,14 @@ package ingress_model_pkg;
           queue_offers(c, r, first_now[c][r], second_now[c][r], stays_now[c][r]);
         end
       end
+      for (int p = 0; p < NUM_PART; p++) begin
+        bit offered = 0;
+        for (int r = 0; r < NUM_RN; r++) begin
+          int index = find_uid(r, turn[p], first_now[turn[p]][r]);
+          if (index >= 0 && queue[r][turn[p]][index].part == p) offered = 1;
+        end
+        turn_idle_now[p] = capped_now[p] && quota_rules(turn[p], p) && !offered;
+      end
     endfunction
 
     // A queue's oldest retry whose partition passes rules 2 to 5, limited by
@@ -314,10 +324,14 @@ package ingress_model_pkg;
       return !capped_now[p] || below_min_start[p] || turn[p] == c;
     endfunction
 
-    function bit quota_ok(int c, int p);
-      if (!class_open(c, p)) return 0;
+    // Rules 2 to 4
+    function bit quota_rules(int c, int p);
       if (used[p] >= max_quota[p]) return 0;
       return (used[p] < min_quota[p]) || (!debt[p] && shared_room(c));
+    endfunction
+
+    function bit quota_ok(int c, int p);
+      return class_open(c, p) && quota_rules(c, p);
     endfunction
 
     function bit admissible(int c, int p);
@@ -526,11 +540,9 @@ package ingress_model_pkg;
       end
       released.delete();
       for (int p = 0; p < NUM_PART; p++) begin
-        if (!capped_now[p]) turn_age[p] = 0;
-        else if (!took[turn[p]][p] && waiting_start[turn[p]][p] && turn_age[p] != TURN_CYCLES - 1)
-          turn_age[p]++;
-        else begin
-          turn_age[p] = 0;
+        if (capped_now[p] && (took[turn[p]][p] || !waiting_start[turn[p]][p] ||
+                              (turn_idle_now[p] && turn_idle[p] == TURN_IDLE_CYCLES - 1))) begin
+          turn_idle[p] = 0;
           for (int k = 1; k <= NUM_CLASS; k++) begin
             int c = (turn[p] + k) % NUM_CLASS;
             if (waiting_start[c][p]) begin
@@ -538,7 +550,8 @@ package ingress_model_pkg;
               break;
             end
           end
-        end
+        end else if (turn_idle_now[p]) turn_idle[p]++;
+        else turn_idle[p] = 0;
         capped[p] = capped_now[p];
       end
     endfunction
