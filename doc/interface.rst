@@ -1783,140 +1783,173 @@ after eight PCrdGrants one of its nine reads is still waiting.
 Credit arbiter
 --------------
 
-The arbiter issues at most one PCrdGrant per cycle. It picks a class, then
-a requester within the class, and grants if the partition that requester
-offers is admissible.
+The arbiter issues at most one PCrdGrant per cycle. It picks a class, then a
+requester within the class, and grants if the partition of the retry that
+requester offers is admissible.
 
-In every class, each requester offers its oldest waiting retry whose
-partition passes quota rules 2 and 3 of Admission. A partition held at its
-maximum quota, or refused by the shared pool, is skipped, so a capped
-partition's retry never blocks a later retry of another partition from the
-same requester. A partition has an offer in class c when the offer of some
-requester in class c is in that partition.
+In every class, each requester offers one of its waiting retries, the oldest
+one whose partition passes rules 2 to 5 of Admission (the maximum quota, the
+shared pool, memory debt and the turn of a capped partition). A partition
+that fails them is skipped, so its retries do not block a later retry of
+another partition from the same requester. The skip is limited. Once a
+requester has been granted younger retries of the class ``BYPASS_GRANTS``
+times (1 in this release) while its oldest retry of the class kept waiting,
+it offers only that oldest retry, and nothing while the oldest retry's
+partition fails those rules, until the oldest retry is granted. Its count
+then starts again from zero. Without the limit, grants in other partitions
+would keep such a requester near the end of the order below, and requesters
+waiting only in the rarely admissible partition would take every ID freed
+there.
 
 1. A class is picked by weighted round robin among the classes with an
    offer. The current class keeps the grant until it has had at least
    ``class_weight`` grants in a row (a weight of 0 counts as 1) or has no
-   offer. Then the next class up (wrapping from 3 to 0) that has an offer
-   takes over. Each class also has an age counter of the grants given to
-   other classes while it had an offer. A class whose counter has reached
-   ``class_age_limit`` is granted next, the higher class first if several
+   offer. Then the next class up (wrapping from 3 to 0) that has one takes
+   over. Each class also has an age counter of the grants given to other
+   classes while it had an offer. A class whose counter has reached
+   ``class_age_limit`` is picked first, the higher class first if several
    have, and its counter clears when it is granted. A limit of 0 disables
    aging.
-2. Each class keeps a class pointer and one pointer per partition, each
-   holding a requester number. In the picked class, every partition with
-   an offer exposes one requester, the first at or after the partition's
-   own pointer (wrapping from 31 to 0) whose offer is in that partition.
-   The winner is the first exposed requester at or after the class
-   pointer. Ages are never compared.
+2. Each class keeps an order of the 32 requesters. In the picked class, the
+   winner is the first requester in the order with an offer. Ages of
+   retries are never compared.
 3. The winner is granted if its offered partition is admissible for the
-   class in this cycle by all three rules, after the head request of the
+   class in this cycle by all five rules, after the head request of the
    same cycle. Otherwise no grant is sent in this cycle.
-4. On a grant of class c to requester G, the class pointer of c and the
-   pointer of every partition that had an offer in class c in this cycle
-   are set to G + 1, wrapping from 31 to 0. The pointers of partitions
-   without an offer keep their value, and grants of other classes move no
-   pointer of class c.
+4. On a grant of class c to requester G, G moves to the end of the order of
+   class c and the other requesters keep their order. Grants of other
+   classes do not change the order of class c.
 
-While the same partitions keep their offers, their pointers move with the
-class pointer, and the order is plain round robin over requesters. A
-partition that had no offer keeps its pointer, so it serves its own
-requesters in turn when it is offered again. For example, partition 1 has a
-maximum of 2 and requesters 0 to 3 retry into it, while requesters 8 to 31
-retry into partition 2. Partition 1 has no offer while it sits at its
-maximum, so the grants of partition 2 leave its pointer alone. Each time a
-partition 1 tracker retires, partition 1 exposes the requester after the
-one it served last, and requesters 0, 1, 2 and 3 take its freed IDs in
-turn. In a cycle in which both partitions have offers they share the class
-round robin, and partition 1's pointer follows the grant.
+When every requester offers in every cycle, the order is plain round robin.
+A requester without an offer keeps its place while others are granted and
+sent behind it, so when it offers again it is served ahead of every
+requester granted in the meantime. For example, partition 1 has a maximum of
+2 and requesters 0 to 3 retry into it, while requesters 8 to 31 retry into
+partition 2. Each grant of partition 2 sends one of requesters 8 to 31 to
+the end, behind requesters 0 to 3, so a freed partition 1 ID goes to
+whichever of requesters 0 to 3 was granted longest ago, and they take the
+freed IDs in turn.
+
+A partition at its maximum is shared between classes by the turns of
+Admission, which the queues see through rule 5. Without it, a class that
+always has offers elsewhere would use up its run of grants before the offer
+of a freed partition appears, and a class that offers only there would take
+every freed ID of the partition.
 
 The grant takes a free ID for its partition and class, charged as admission
 would charge a request. The ID stays held until the credited request arrives
 or the credit is returned. The PCrdGrant carries TxnID 0, PCrdType = the
-class, PartID = the retry's partition and QoS = the class in QoS[3:2]. The
-requester spends it on its oldest retried request of that class and
-partition. That is exactly the retry the home charged and removed from its
-queue, because the home offered the requester's oldest retry whose
-partition was admissible, and no older retry of the same partition can
-exist.
+class, PartID = the partition of the retry offered and QoS = the class in
+QoS[3:2]. The requester spends it on its oldest retried request of that
+class and partition. That is exactly the retry the home charged and removed
+from its queue, because a requester never offers a younger retry of a
+partition ahead of an older one.
 
 When a freed ID and a new arrival could both take the last free ID in one
 cycle, the arrival takes it and the grant waits (see Admission).
 
-Offers are registered, so the arbiter works one cycle behind the queues.
-The offers used in cycle t are taken from the retry queues as they were in
-cycle t-1, with the quota rules of cycle t-1, and without the retry granted
-in cycle t-1. The offer of a requester in cycle t is therefore its oldest
-retry of the class that was waiting in cycle t-1 and was not granted in
-that cycle, among those whose partition passed rules 2 and 3 in cycle t-1.
-The class pick, the exposure and the pointer update all use these offers.
-A retry answered with RetryAck in cycle t can be granted from cycle t+2. An
-ID freed by a retire in cycle t can carry a grant in cycle t+1 when the
-offered partition already passed rules 2 and 3, and in cycle t+2 when the
-retire brought the partition below its maximum. A winner
-whose partition has stopped being admissible in cycle t costs that cycle
-without a grant, and the queues offer by the new quota masks from the next
-cycle on.
+Offers are registered, so the arbiter works one cycle behind the queues. The
+offers used in cycle t are those the retry queues make from their contents
+in cycle t-1 less the retry granted in cycle t-1, by the quota rules of
+cycle t-1 and the skip counts after the grant of cycle t-1. A retry answered
+with RetryAck in cycle t can be granted from cycle t+2. An ID freed by a
+retire in cycle t can carry a grant in cycle t+1 when the offered partition
+already passed rules 2 to 5, and in cycle t+2 when the retire brought the
+partition below its maximum. A winner whose partition has stopped being admissible in
+cycle t costs that cycle without a grant, and the queues offer by the new
+quota masks from the next cycle on.
 
-After reset every pointer is 0, the current class is 0 with no grants
-counted, and every age counter is 0. The first grant after reset therefore
-goes to the lowest class with an offer, and within it to the lowest
-numbered requester with an offer. A class weight or age limit written over
-APB is first used by the class pick in the second cycle after the access
-phase of the write, one cycle later than a written quota. Because the
-current class keeps the grant only while its run of grants is below its
-weight, lowering the weight of the current class hands the grant over at
-once.
+After reset every order is requester 0 first to requester 31 last, the
+current class is 0 with no grants counted, every age counter is 0 and every
+skip count is 0. The first grant after reset therefore goes to the lowest
+class with an offer, and within it to the lowest numbered requester with an
+offer. A class weight or age limit written over APB is first used by the
+class pick in the second cycle after
+the access phase of the write, one cycle later than a written quota.
+Because the current class keeps the grant only while its run of grants is
+below its weight, lowering the weight of the current class hands the grant
+over at once.
 
 Starvation
 ----------
 
 A PCrdGrant is a credit for a requester, class and partition, not for one
-transaction, and the requester chooses the retry it spends it on. The
-home's guarantee is therefore to the requester. The wait of a retried
-request of requester R, class c and partition p is the number of PCrdGrants
-of class c, to any requester, sent on TXRSP after its RetryAck and before
-the next PCrdGrant of class c and partition p to R. Only grants sent in
-cycles in which p is admissible for class c count (rules 1 to 3 of
-Admission, and p not held back by memory debt), because grants made while
-p cannot take an ID are no competition for it. The requirement is a wait
-of at most 64 grants.
+transaction, and the requester spends it on its oldest retry of that class
+and partition. The home's guarantee is therefore to the requester. We
+count the wait of a retried request of requester R, class c and partition p
+in PCrdGrants of class c sent on TXRSP, by what the ports show, and in
+segments. The first segment starts at the retry's RetryAck. A segment ends
+at the next PCrdGrant of class c to R that R spends on this retry or on an
+older retry of R of class c. If the retry is still waiting, the next
+segment starts at that grant. Grants to R spent on younger retries end no
+segment. A segment counts:
 
-The tests check 64 on every top-level run that has retries and print the
-worst wait of each class. A retry still waiting when a run ends, or when a
-reset starts, is an open wait, and its count so far is checked under the
-same rule. Where a testbench cannot derive a partition's admissibility, the
-test names the partitions it holds back on purpose (for example at their
-maximum quota), and the waits of their retries are printed apart and not
-checked against 64.
+* for a partition p that the test does not hold back, every PCrdGrant of
+  class c,
+* for a partition p that the test holds back (at its maximum quota, in
+  memory debt, or behind a full shared pool), the PCrdGrants of class c
+  that carry p to requesters other than R,
+* while R has used up its skips and its oldest retry of class c waits in a
+  partition q that the test holds back (R then offers only that retry),
+  the PCrdGrants of class c that carry q to requesters other than R,
+  whatever the partition of the retry measured.
 
-While R's offer in class c is a retry of partition p and p stays
-admissible, every partition with an offer moves with the class pointer
-after the first grant, so every other requester gets at most one grant of
-the class before the pointer reaches R. Two grants (those of the RetryAck's
-cycle and the next) are decided before R's offer reaches the arbiter. The
-wait is therefore at most 31 + 2 = 33 grants.
+The requirement is at most 64 grants in every segment, and every segment of
+every retry is checked against it. A test names the partitions it holds
+back. A retry still waiting when a run ends, or when a reset starts, has an
+open segment, and its count so far is checked by the same rule. The tests
+print the worst segment of each class with the number of segments it was
+measured over, and beside it, with no target, the wait from the RetryAck to
+the grant spent on that very retry. That figure also counts the
+requester's own older retries of the class. When N retries of one class
+wait at once, the last one served waits at least N - 1 grants of the class
+whatever the order, and the requester rule lets up to 32 x 8 = 256 retries
+of one class wait, so it cannot be bounded by 64.
 
-The bound needs the partition to stay admissible. A partition whose
-admissibility comes and goes, such as one held at its maximum quota, loses
-R's turn whenever the class pointer passes R while the partition has no
-offer, and its freed room can be taken first by a retry of another class or
-by a new arrival. Its retries can then wait more than 64 counted grants, so
-the bound of 64 is not given for them, and a test that holds a partition at
-its maximum quota names it as one held back on purpose.
+For a partition p that the test holds back, a second check covers the IDs
+that other classes take. While class c has a waiting retry of p, the IDs of
+p taken by other classes between two PCrdGrants of class c that carry p
+(their PCrdGrants with PartID p, and their requests of p accepted without a
+credit) are at most 3. The turn of a capped partition gives this
+bound (see Admission) while the class offers the partition. A turn that
+moves on after 16 cycles without an offer of the class can let a fourth ID
+go, and the bound is not given for a partition held back only by a full
+shared pool, which has no turn.
 
-A requester with older waiting retries of the class in other admissible
-partitions offers those first, one per round of the class pointer, and its
-retry of p waits for them. A retry behind k such older retries can wait
-about k + 1 rounds of up to 33 grants, so the bound of 64 is not given for
-it. The same effect shows in the per-retry figure below.
+The bounds follow from the order. A requester S that has been granted in
+class c is behind R until R is granted, so S cannot win again in class c
+in a cycle in which R has an offer. A retry answered with RetryAck in cycle
+t reaches R's offer in cycle t+2, and the grants decided in cycles t and
+t+1 leave TXRSP after the RetryAck. Those two lag grants can go to any
+requester, even to one already granted once, and they add 2 to the bounds.
 
-The tests also print, with no target, the wait until the grant charged to
-that very retry (the grant the requester spends on it). That figure also
-counts the requester's own older retries of the class and cannot be bounded
-by 64. When N retries of one class wait at once, the last one served waits
-at least N - 1 grants of the class whatever the order, and the requester
-rule lets up to 32 x 8 = 256 retries of one class wait.
+* Partition p not held back. If R has an offer in every cycle from t+2
+  until the segment ends, each of the other 31 requesters is granted at
+  most once in class c before R, and a segment is at most 31 + 2 = 33.
+  A segment that starts at a grant to R has no lag, because R's next offer
+  is in place in the next cycle, and is at most 31.
+* Partition p held back. A grant of class c carrying p to S needs S's
+  offer of p, and then R offers its retry of p as well whenever that retry
+  is R's oldest retry of the class or R has used up its skips. Each other
+  requester therefore takes at most one such grant between two grants to
+  R, and R takes at most ``BYPASS_GRANTS`` grants of younger retries before
+  it offers only its oldest. A segment is at most 31 x (1 + 1) + 2 = 64.
+* Requester held by its oldest retry. R offers only that retry, so each
+  other requester takes at most one grant carrying the oldest retry's
+  partition before R is granted, and the segment is at most 31, or 33 when
+  it starts at a RetryAck.
+
+The bound for a partition p not held back needs R to have an offer in every
+cycle, which holds while one of its retries of class c passes rules 2 to 5.
+A test that lets such a partition fall to its maximum, into debt or behind a
+full pool must hold it back.
+
+Withheld TXRSP credits change none of this. RetryAcks and PCrdGrants leave
+TXRSP through one queue of the ingress in the order they were decided, so a
+grant decided before a RetryAck always leaves before it, and while that
+queue has no room for a grant no grant is decided. The grants counted
+between a RetryAck and a grant to R on TXRSP are therefore exactly those
+decided between them, and the lag stays at two grants.
 
 Partitions
 ==========
@@ -1948,6 +1981,9 @@ of these hold:
    * - 4
      - u[p] < min[p], or partition p is not in memory debt (see Bandwidth
        regulation)
+   * - 5
+     - u[p] < min[p], or partition p is not capped, or it is class c's
+       turn at p (see below)
 
 The four entries above the pool are therefore usable by class 3 alone.
 The arithmetic saturates, and since every admission needs a free ID, quotas
@@ -1966,9 +2002,40 @@ releases a held credit. Credited requests therefore still join wait chains
 while their partition is in debt, but its credits and transactions together
 never exceed max[p].
 
+A partition at its maximum shares the IDs it frees between the classes that
+wait in it, one ID per class in turn. Partition p is capped in cycle t if it
+has a waiting retry in cycle t and either u[p] >= max[p] in cycle t or p was
+capped in cycle t-1. Each partition has a turn, which names one class. While
+p is capped and u[p] >= min[p], it fails rule 5 for every class but the one
+whose turn it is, so the new requests of the other classes to p are retried
+and queued, and their retries of p are not offered to the credit arbiter. At
+the end of a cycle t in which p is capped, the turn moves on if its class
+took an ID of p in cycle t (by a grant, or by a new request accepted without
+a credit), or had no waiting retry of p in cycle t, or has gone 16 cycles in
+a row in which p passed rules 2 to 4 for it and no requester of the class
+offered a retry of p in the offers that the queues make in that cycle (which
+the arbiter uses one cycle later). It moves to the first class after it
+(wrapping from 3 to 0) with a waiting retry of p in cycle t, which is the
+same class when no other waits. The last case arises when every waiting
+requester of the class offers an older retry elsewhere, for example one held
+in another capped partition, and it keeps two capped partitions from waiting
+for each other's turns. After reset no partition is capped and every turn is
+class 0.
+
+For example, partition Q has a maximum of 2 and is full, class 0 and class 1
+both have retries of Q waiting, and Q's turn is class 0. A Q tracker retires
+in cycle T, so from cycle T+1 Q is below its maximum and open to class 0
+only. A new request of class 1 to Q is retried, and the ID waits for class
+0's next grant that carries Q, after which the turn goes to class 1 and Q
+is full again. The next ID that Q frees goes to class 1. Between two grants
+of Q to one waiting class, the other classes therefore take at most three
+IDs of Q. A shared pool that is full has no turn, so an entry it frees goes
+to whichever class takes it first.
+
 Like a partition at its maximum quota, a partition in debt waits for
-itself, so the tests print the waits of its retries apart and apply the
-64-grant target to the retries of the other partitions (see Starvation).
+itself. A test that lets a partition fall into debt holds it back, and the
+waits of its retries are counted as those of a partition at its maximum
+quota (see Starvation).
 
 A new request takes the lowest free ID and a grant takes the highest. When
 a grant and a new arrival compete for the last free ID in one cycle, the

@@ -5,9 +5,11 @@
 // top class. A partition in memory debt is admitted below its minimum only.
 // We rebuild that sum every cycle from partial sums two cycles old plus the
 // changes since, so a rewritten minimum pauses shared admission for two
-// cycles and nothing else. Each held credit carries a flag that marks the
-// lowest ID of its node, class and partition, so the credit lookup is a
-// compare and a one-hot read.
+// cycles and nothing else. A partition that reached its maximum with retries
+// waiting is open to one class at a time, which moves on in turn among the
+// waiting classes each time it takes an ID there. Each held credit carries a
+// flag that marks the lowest ID of its node, class and partition, so the
+// credit lookup is a compare and a one-hot read.
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -17,10 +19,13 @@ module ahn_admission
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_min,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_max,
     input  logic       [NUM_PART-1:0]           i_debt,
+    input  part_mask_t                          i_waiting         [NUM_CLASS],
+    input  part_mask_t                          i_offered         [NUM_CLASS],
     output part_mask_t                          o_admissible      [NUM_CLASS],
     output part_mask_t                          o_quota_ok        [NUM_CLASS],
     output part_mask_t                          o_admissible_after[NUM_CLASS],
     input  part_t                               i_head_part,
+    input  class_t                              i_head_class,
     output logic                                o_head_below_min,
     output id_t                                 o_head_id,
     input  node_t                               i_credit_node,
@@ -48,6 +53,8 @@ module ahn_admission
   localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
   localparam int unsigned KEY_GROUP = 8;
   localparam int unsigned KEY_GROUPS = (NUM_REQ_ID + KEY_GROUP - 1) / KEY_GROUP;
+  localparam int unsigned TURN_IDLE_CYCLES = 16;
+  localparam int unsigned TURN_IDLE_W = $clog2(TURN_IDLE_CYCLES);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -86,6 +93,11 @@ module ahn_admission
   count_t [NUM_PART-1:0] used_r;
   count_t excess_r;
 
+  // Turns of capped partitions
+  logic [NUM_PART-1:0] capped_r;
+  class_t [NUM_PART-1:0] turn_r;
+  logic [NUM_PART-1:0][TURN_IDLE_W-1:0] turn_idle_r;
+
   // Quota bookkeeping
   count_t [NUM_PART-1:0] min_r;
   sum_t [GROUPS-1:0] excess_part_r;
@@ -103,6 +115,11 @@ module ahn_admission
   logic [NUM_PART-1:0] reach_minus1;
   logic [NUM_PART-1:0] reach_zero;
   logic [NUM_PART-1:0] reach_plus1;
+  logic [NUM_PART-1:0] any_waiting;
+  logic [NUM_PART-1:0] capped;
+  part_mask_t class_open[NUM_CLASS];
+  part_mask_t quota_rules[NUM_CLASS];
+  logic [NUM_PART-1:0] turn_idle;
   logic any_free;
   logic two_free;
   logic room_low;
@@ -159,6 +176,63 @@ module ahn_admission
                          (SUM_W'(excess_r) + 1 < SUM_W'(pool_r) + SUM_W'(TOP_CLASS_HELD));
   assign head_shared = !below_min[i_head_part];
 
+  // Capped partitions and the class each one is open to
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      any_waiting[p] = 1'b0;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        any_waiting[p] = any_waiting[p] || i_waiting[c][p];
+      end
+      capped[p] = any_waiting[p] && (capped_r[p] || !below_max[p]);
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        class_open[c][p] = !capped[p] || below_min[p] || (turn_r[p] == class_t'(c));
+      end
+    end
+  end
+
+  // The turn moves on when its class takes an ID of the partition or does
+  // not wait in it, to the next class that waits there. It also moves on
+  // after TURN_IDLE_CYCLES in which the partition had room for the class but
+  // no requester of the class offered it, which happens when they all offer
+  // only older retries held in another capped partition. Without that, two
+  // capped partitions could wait on each other's turns for good.
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      turn_idle[p] = capped[p] && quota_rules[turn_r[p]][p] && !i_offered[turn_r[p]][p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capped_r <= '0;
+      turn_r <= '0;
+      turn_idle_r <= '0;
+    end else begin
+      capped_r <= capped;
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (capped[p] && (
+            (i_grant && (i_grant_part == part_t'(p)) && (i_grant_class == turn_r[p])) ||
+            (i_head_alloc && (i_head_part == part_t'(p)) && (i_head_class == turn_r[p])) ||
+            !i_waiting[turn_r[p]][p] || (turn_idle[p] && (turn_idle_r[p] == '1)))) begin
+          turn_idle_r[p] <= '0;
+          for (int k = NUM_CLASS; k >= 1; k--) begin
+            class_t next;
+            next = turn_r[p] + class_t'(k);
+            if (i_waiting[next][p]) begin
+              turn_r[p] <= next;
+            end
+          end
+        end else if (turn_idle[p]) begin
+          turn_idle_r[p] <= turn_idle_r[p] + 1'b1;
+        end else begin
+          turn_idle_r[p] <= '0;
+        end
+      end
+    end
+  end
+
   // Admissible partitions per class, now and after a head allocation. The
   // quota part alone, without the free-ID check, is what the retry queues
   // offer by. Debt closes the shared pool and the maximum to its partition,
@@ -174,9 +248,11 @@ module ahn_admission
         room_after = !i_debt[p] && ((c == TOP_CLASS) ? (head_shared ? room_top_next : room_top) :
                                                        (head_shared ? room_low_next : room_low));
         same = part_t'(p) == i_head_part;
-        o_quota_ok[c][p] = below_max[p] && (below_min[p] || room);
+        quota_rules[c][p] = below_max[p] && (below_min[p] || room);
+        o_quota_ok[c][p] = class_open[c][p] && quota_rules[c][p];
         o_admissible[c][p] = o_quota_ok[c][p] && any_free;
-        o_admissible_after[c][p] = (same ? below_max_next[p] : below_max[p]) && two_free &&
+        o_admissible_after[c][p] = class_open[c][p] &&
+                                   (same ? below_max_next[p] : below_max[p]) && two_free &&
                                    ((same ? below_min_next[p] : below_min[p]) || room_after);
       end
     end
