@@ -43,7 +43,7 @@ module ahn_filter_side
     output logic                                         o_found_valid,
     output hazard_found_t                                o_found,
     output logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] o_waiter_part,
-    output logic          [NUM_REQ_ID-1:0]               o_waiter_top
+    output logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] o_waiter_top
 );
 
   logic                          lookup_valid;
