@@ -109,7 +109,8 @@ module ahn_snoop
   id_mask_t                                         has_data_nxt;
   id_mask_t                                         stash_r;
   rn_t         [             NUM_ID-1:0]            stash_rn_r;
-  id_mask_t                                         complete;
+  id_mask_t                                         complete_r;
+  id_mask_t                                         complete_nxt;
   logic                                             done_pick;
   id_t                                              done_pick_id;
 
@@ -476,13 +477,25 @@ module ahn_snoop
     end
   end
 
+  // Completion is registered from the next state, so complete_r always
+  // equals the check on the current state. Left combinational, it is almost
+  // never true under random simulation, and ABC's choice computation then
+  // runs for hours on the done pick and the summary select behind it.
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
-      complete[id] = active_r[id] && (pending_r[id] == '0) && (owing_r[id] == '0);
+      complete_nxt[id] = active_nxt[id] && (pending_nxt[id] == '0) && (owing_nxt[id] == '0);
     end
   end
 
-  assign o_expect_snp_data = active_r & ~complete & has_data_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      complete_r <= '0;
+    end else begin
+      complete_r <= complete_nxt;
+    end
+  end
+
+  assign o_expect_snp_data = active_r & ~complete_r & has_data_r;
 
   // ------------------------------------------------------------------
   // Done
@@ -491,13 +504,13 @@ module ahn_snoop
   always_comb begin
     done_pick_id = '0;
     for (int id = NUM_ID - 1; id >= 0; id--) begin
-      if (complete[id]) begin
+      if (complete_r[id]) begin
         done_pick_id = id_t'(id);
       end
     end
   end
 
-  assign done_pick = (complete != '0);
+  assign done_pick = (complete_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -562,6 +575,14 @@ module ahn_snoop
   end
 
 `ifndef SYNTHESIS
+  id_mask_t complete_check;
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      complete_check[id] = active_r[id] && (pending_r[id] == '0) && (owing_r[id] == '0);
+    end
+  end
+
   a_trk_job_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_trk_job_valid && !o_trk_job_ready |=> i_trk_job_valid && $stable(
@@ -594,7 +615,9 @@ module ahn_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & owing_r) == '0);
   a_done_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_pick |-> active_r[done_pick_id] && complete[done_pick_id]);
+    done_pick |-> active_r[done_pick_id] && complete_r[done_pick_id]);
+  a_complete_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r == complete_check);
 `endif
 
 endmodule
