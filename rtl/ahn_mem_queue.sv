@@ -1,11 +1,10 @@
 // Memory request queue
 //
 // A waiting memory request is a pending bit on its ID with the request kept
-// beside it. An age matrix records, for every pair of waiting IDs, which one
-// arrived first, so the oldest of any eligible subset is found in one cycle
-// without a search. The eligible mask is where a scheduler chooses which IDs
-// may go. A request that the port sends in the cycle it arrives is stored for
-// its line but never becomes pending.
+// beside it. The age matrix in ahn_mem_age finds the oldest of any eligible
+// subset in one cycle without a search. The eligible mask is where a
+// scheduler chooses which IDs may go. A request that the port sends in the
+// cycle it arrives is stored for its line but never becomes pending.
 module ahn_mem_queue
   import ahn_pkg::*;
 (
@@ -30,17 +29,8 @@ module ahn_mem_queue
     output mem_req_t o_request
 );
 
-  localparam int unsigned PAIRS = NUM_ID * (NUM_ID - 1) / 2;
-
-  // Bit of the pair (row, column) for column < row. It is set when the column
-  // ID arrived before the row ID.
-  function automatic int unsigned pair_index(input int unsigned row, input int unsigned column);
-    pair_index = row * (row - 1) / 2 + column;
-  endfunction
-
   id_mask_t              pending_r;
   mem_req_t [NUM_ID-1:0] request_r;
-  logic     [ PAIRS-1:0] older_r;
   id_mask_t              push_hit;
   id_mask_t              wait_hit;
   id_mask_t              eligible;
@@ -77,40 +67,19 @@ module ahn_mem_queue
     end
   end
 
-  // Age matrix. A new ID is younger than every ID already waiting. Pairs with
-  // an idle ID hold stale values, which the pick masks out.
-  for (genvar row = 1; row < NUM_ID; row++) begin : g_age_row
-    for (genvar column = 0; column < row; column++) begin : g_age_column
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          older_r[pair_index(row, column)] <= 1'b0;
-        end else if (wait_hit[row]) begin
-          older_r[pair_index(row, column)] <= 1'b1;
-        end else if (wait_hit[column]) begin
-          older_r[pair_index(row, column)] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // Oldest eligible
+  // The age matrix is a module of its own, which synthesis keeps, because the
+  // oldest flags are almost never true under random simulation and ABC's
+  // choice computation stalls on the request select that they steer.
   assign eligible = pending_r & i_eligible;
 
-  for (genvar row = 0; row < NUM_ID; row++) begin : g_pick
-    id_mask_t arrived_before;
-
-    for (genvar column = 0; column < NUM_ID; column++) begin : g_column
-      if (column < row) begin : g_lower
-        assign arrived_before[column] = older_r[pair_index(row, column)];
-      end else if (column > row) begin : g_upper
-        assign arrived_before[column] = !older_r[pair_index(column, row)];
-      end else begin : g_self
-        assign arrived_before[column] = 1'b0;
-      end
-    end
-
-    assign oldest[row] = eligible[row] && ((eligible & arrived_before) == '0);
-  end
+  ahn_mem_age u_age (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_arrive  (wait_hit),
+      .i_eligible(eligible),
+      .o_oldest  (oldest)
+  );
 
   always_comb begin
     o_pick_id = '0;

@@ -2,6 +2,7 @@ ahn_snoop.sv
 ahn_databuf_merge.sv
 ahn_databuf.sv
 ahn_mem_err.sv
+ahn_mem_age.sv
 ahn_mem_queue.sv
 ahn_bwreg.sv
 ahn_mem_sched.sv

@@ -1,5 +1,6 @@
 -F rtl/common.f
 rtl/ahn_mem_err.sv
+rtl/ahn_mem_age.sv
 rtl/ahn_mem_queue.sv
 rtl/ahn_bwreg.sv
 rtl/ahn_mem_sched.sv
