@@ -779,21 +779,56 @@ two-level round robin over 32 requesters (two cycles allowed), the 64-bit add an
 compare in the ALU, and the data buffer read path. Each is split across
 stages where synthesis shows it short.
 
-We time the design with ``make synth``. It synthesizes the full-size design
-in the ASAP7 flow and keeps every unit, retry queue and tracker entry as its
-own module, so that ABC maps each of them on its own and cells and paths can
-be told apart. It reports, by unit, the cells, flops and macros, the worst
-setup path ending in the unit and the number of failing path ends, and then
-the worst path of the design and the worst path that starts in one unit and
-ends in another, at the slow corner before placement. The ports get 30% of
-the period outside the block, and resets are not timed because they are not
-buffered yet. Synthesis leaves nets such as the row address of the 32
-macros of a filter bank with a weak driver and a large load, which
-placement sizes up or buffers anyway. We judge a unit by its slack after
-the resizer's design repair and keep the unrepaired figure beside it.
-``make synth UNITS=name`` synthesizes one unit as its own top, with the same
-port budgets. The run stops with an error when Yosys, OpenROAD, a library
-or a line of its summary is missing.
+We time the design with ``make synth``, bottom-up in the ASAP7 flow. Every
+unit is synthesized as its own top, several side by side and each within a
+time limit (``SYNTH_TIMEOUT``, 30 minutes by default), and the top is
+synthesized with the units as black boxes. The netlists are then linked and
+timed together under the top SDC, so the paths between units are timed whole
+and only the top ports carry budgets. The ingress is built the same way, with
+admission and the credit arbiter as black boxes, and its linked netlist is
+timed as the ingress unit. A unit whose canonical netlist, flow settings, SDC
+and timing script have not changed since its last complete run keeps its
+results, so after ``make synth VARIANT=MESH`` the AXI build synthesizes only
+its data buffer, its memory port and its top.
+
+Each timed run reports, by unit, the cells, flops and macros, the worst setup
+path ending in the unit and the number of failing path ends, and then the
+worst path and the worst path that starts in one unit and ends in another, at
+the slow corner before placement. A unit on its own gets 30% of the period
+outside its ports. Resets are not timed because they are not buffered yet.
+Synthesis leaves nets such as the row address of the 32 macros of a filter
+bank with a weak driver and a large load, which placement sizes up or buffers
+anyway. We judge a unit by its slack after the resizer's design repair and
+keep the unrepaired figure beside it. ``make synth UNITS="name ..."`` runs the
+named units alone (and the units inside them). The run fails when Yosys,
+OpenROAD, a library, a netlist or a line of a summary is missing, when a step
+fails, or when a run reaches its time limit.
+
+ABC's choice computation slows down badly on logic behind a signal that is
+almost never true under random simulation, because every node it gates looks
+constant and each such guess costs a SAT call. A 96-way pick whose entries
+are each the AND of a wide zero test is the typical case, with the muxes it
+steers. The snoop engine had exactly that: its done pick searched 96
+completion flags, each true only when 64 response bits are all clear, and
+selected a summary and cleared an entry with the result. It stayed in ABC for
+more than 30 minutes. The flags are now registered from the next state, so
+they equal the old flags in every cycle and the pick starts at flops. The
+memory request queue had the same pattern, its oldest flag per ID being the
+AND of a 96-bit zero test that selects a whole request, and both memory ports
+sat in ABC on it. Its age matrix is now the module ``ahn_mem_age``. That
+module, the queue, the scheduler and the error log of the memory port, and
+the filter's S3, parking, next-operation and write-queue logic are kept as
+modules of their own (``syn/keep.tcl``), so a rare pick reaches the logic it
+steers as a free input of that logic's mapping.
+
+The ingress has no such cone. It was slow because one Yosys process mapped
+admission, the credit arbiter and the 128 retry queues one after another,
+and the front end gives every queue a module of its own, so ABC mapped the
+same queue 128 times at about 15 seconds each. Admission and the arbiter are
+now units of their own, and ``syn/keep.tcl`` points all queue instances at
+one module, which is possible because the queue takes no parameters.
+``ABC_AREA=1 make synth`` maps with the flow's faster area script, and every
+result line of such a run says so.
 
 The credit arbiter keeps the admission masks off its requester search. The
 masks depend on the accept decision of the ingress head in the same cycle

@@ -15,9 +15,11 @@ undefine ahn_list
 export VERILOG_DEFINES = -D AHN_ASAP7_MACROS
 export SDC_FILE = $(AHN_ROOT)/syn/ahn.sdc
 
-# Build variant of the whole design
+# Build variant, given to the modules that take it
 ifeq ($(AHN_VARIANT),AXI)
-  export VERILOG_TOP_PARAMS = MEM_PORT ahn_pkg::MEM_PORT_AXI
+  ifneq ($(filter ahn_top ahn_databuf,$(DESIGN_NAME)),)
+    export VERILOG_TOP_PARAMS = MEM_PORT ahn_pkg::MEM_PORT_AXI
+  endif
 endif
 
 # Synthesis
@@ -30,8 +32,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE =
 
-# Units stay separate modules in the whole design, see keep.tcl
+# Submodules kept, see keep.tcl. Source locations are left out of the
+# canonical netlist, so a run that finds its unit unchanged can keep its
+# results.
 export SYNTH_CANONICALIZE_TCL = $(AHN_ROOT)/syn/keep.tcl
+export SYNTH_REPEATABLE_BUILD = 1
 
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
