@@ -830,6 +830,22 @@ one module, which is possible because the queue takes no parameters.
 ``ABC_AREA=1 make synth`` maps with the flow's faster area script, and every
 result line of such a run says so.
 
+The last round ran units of the MESH build with ``make synth UNITS=...`` and
+a one-hour limit while test builds and other syntheses kept the 8-core
+machine at a load average near 30, so each Yosys or ABC process got about a
+sixth of a core. Neither the snoop engine (52 minutes in ABC) nor the filter
+(whose top, parking and next-operation modules mapped, but whose S3 module
+was still in ABC after 32 minutes) finished with the speed script. The AXI
+memory port mapped its age matrix, error log and request queue (the queue in
+23 minutes) and ran out of time in its scheduler. With the area script, the
+ingress took about 14 minutes (107,200 cells with its 128 queues, without admission
+and the arbiter), the top about a minute (676 cells outside the units), and
+admission 17 minutes, with 18,429 cells, 1,798 flops and -54 ps at the
+credit lookup from the partition input to the credit ID output. The linked
+design was not run in either build, because the tracker, the data buffer
+and the memory ports have no complete run yet. The unit figures are in the
+README.
+
 The credit arbiter keeps the admission masks off its requester search. The
 masks depend on the accept decision of the ingress head in the same cycle
 (its checks, its credit lookup and its partition), and the search over 32
