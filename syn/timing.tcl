@@ -19,6 +19,8 @@ proc unit_of { name } {
     return $::top_unit
   }
   set name [string map {"\\" ""} $name]
+  # The filter, data and register wrappers only group units
+  regsub {^u_(filter|data|reg)_side[/.]} $name "" name
   if { [regexp {^(u_ingress)[/.](u_admission|u_arb)[/.]} $name -> outer inner] } {
     return $outer/$inner
   }
