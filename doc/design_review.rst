@@ -414,7 +414,7 @@ fails is marked "fails", and the README lists it as a known issue.
        retry's partition is admissible for its class. Tests name the
        partitions they hold back on purpose where the testbench cannot
        derive admissibility.
-     - the top-level starvation check, not built to this measure yet
+     - the top-level starvation check of every run with retries
    * - C3
      - Under round robin over requesters, a retry behind older retries of
        its own requester waits far more than 64 grants until the grant
@@ -439,7 +439,7 @@ fails is marked "fails", and the README lists it as a known issue.
      - A wait ends only at a grant of the retry's class and partition to
        its requester. A retry still waiting at the end of a run or before
        a reset is an open wait, checked with its count so far.
-     - the top-level starvation check, not built to this measure yet
+     - the top-level starvation check of every run with retries
    * - C5
      - With one offer per queue, a lone requester with two admissible
        retries loses a cycle after each grant while its queue offers again,
@@ -484,8 +484,8 @@ fails is marked "fails", and the README lists it as a known issue.
        new one starts if the retry still waits. Every segment is checked
        against 64.
      - the model of the ingress unit test, which counts segments in every
-       case, and the top-level starvation check, not built to this
-       measure yet
+       case, and the top-level starvation check of every run with
+       retries
    * - C9
      - The measure for a partition not held back ended at R's next grant
        of the class whatever it was spent on, and never restarted, so the

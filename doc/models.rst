@@ -295,17 +295,12 @@ recently granted first, and the filter pipeline model before that.
      - 6,712,739
      - 64
 
-The protocol model's last run shared its machine with other jobs (load
-average near 28), so its time is not comparable with the idle figures. The
-oldest-first version, run right after it on the same machine, took 370 seconds
-for 1,528,382 states, where it had taken 131 seconds on an idle machine.
-Scaled by that ratio, the new version needs about 200 seconds on two idle
-threads. On the loaded machine ``make model`` stopped the protocol model at
-its 300-second limit after 1.66 million states, so the target has not yet
-been seen to pass with the new order, and the filter model was not reached
-in that run. On an idle 8-core machine (rumur's default of one thread per
-core) the oldest-first protocol model took 92 seconds and the filter model
-57, and the whole target 3 minutes 16 seconds with compilation.
+The protocol model's two-thread run shared its machine with other jobs
+(load average near 28), so its time is not comparable with the idle
+figures. ``make model`` on 8 threads, with one CI run sharing the machine,
+found no error in either model: the protocol model explored the same
+2,436,897 states in 68 seconds and the filter model 1,870,552 states in 41
+seconds, both inside the 300-second limit.
 
 Each model was also shown to fail, and each fix below was undone once to
 confirm that the model finds its counterexample. The changed copies live

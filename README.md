@@ -42,25 +42,26 @@ Angler-HN is one home node slice of a coherent mesh: the point of coherence and 
 Built and tested at the top level, in both builds (MESH: memory is a subordinate on the fabric with DMT; AXI: an AXI4 manager, every memory read returns through the home):
 
 - Seven credited flit channels with link credits. RXREQ credits are released only after the 2,048-cycle filter initialization.
-- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class (a requester rule in the specification, checked by the testbench), and a credit arbiter: class by weighted round robin with aging, then round robin over requesters within the class, each requester offering its oldest retry whose partition can be admitted, with a pointer per partition so that a partition held at its maximum quota serves its requesters in turn. PCrdReturn is supported.
-- Partition admission with minimum and maximum quotas, the shared pool and four IDs held for the top class.
+- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class (a requester rule in the specification, checked by the testbench), and a credit arbiter: class by weighted round robin with aging, then within the class the least recently granted requester first, by a precedence matrix per class. Each requester offers its oldest retry whose partition passes the quota, pool and debt rules, and may be granted a younger retry of another partition ahead of it only once. PCrdReturn is supported.
+- Partition admission with minimum and maximum quotas, the shared pool and four IDs held for the top class. A partition at its maximum with retries waiting is open to one waiting class at a time, in turn, so that no class takes all of its freed IDs.
 - Hazard CAM with per-line wait chains in arrival order and insert bypass.
 - Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
 - Eight back-invalidation slots on IDs 88 to 95.
 - Tracker flows for every request in the opcode table: ReadNoSnp, ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteNoSnpFull, WriteNoSnpPtl, WriteUniqueFull, WriteUniquePtl, the three stash requests, the 18 atomics and PCrdReturn, with DMT (MESH), DCT, partial data merged by source rank, and the 32 exclusive monitors with exclusive CleanUnique and WriteNoSnp.
 - Far atomics: AtomicStore and AtomicLoad with all eight operations on 1 to 8 bytes, AtomicSwap and AtomicCompare (2 to 32 bytes), executed once the line is unique at the home, with the operand in a 32-byte store per ID and the ALU (three stages, one operation per cycle) beside the data buffer.
 - Stash: WriteUniqueFullStash, StashOnceUnique and StashOnceShared with the target from the request, the stash snoop and DataPull, delivery to the target by DMT, DCT or the buffer, and the decline fallback.
-- Snoop engine with multicast and response collection, and a data buffer with merge by source rank and beat checks (source, repeat, DataID) before a merge.
+- Snoop engine with multicast and response collection, and a data buffer with merge by source rank and beat checks (source, repeat, DataID) before a merge. The MESH memory port counts each subordinate beat of a home read once, so a repeated beat or one with DataID 2 or 3 is dropped and logged and the read waits for its real beat.
 - Bandwidth regulator with a minimum and a maximum token bucket per partition and one memory scheduler for both ports, under the memory slot limit. Back-invalidation work bypasses the buckets.
 - AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses.
-- Partition monitors (trackers held and their peak, memory lines read and written), read over APB from a snapshot.
-- A partition whose buckets are both in debt is refused IDs above its minimum quota (new requests are retried and its credits withheld) until a refill ends the debt, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on. A request that a request of another partition waits behind on its line is sent at the best token level of its waiters, so inside the home no request waits for another partition's tokens.
+- Partition monitors (trackers held and their peak, memory lines read and written by the partition charged), read over APB from a snapshot.
+- A partition whose buckets are both in debt is refused IDs above its minimum quota (new requests are retried and its credits withheld) until a refill ends the debt, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on. A request that a request of another partition waits behind on its line may be sent on that waiter's tokens, and the send is then charged to the waiter, so inside the home no request waits for another partition's tokens and no partition pays for a send it did not gain from.
 - APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, event counters (retries, grants, filter ECC, exclusive passes and failures, atomics, stashes pulled and declined), error log and interrupt, and the C header `sw/ahn_regs.h`.
-- Error responses with the reserved sink DBID for malformed requests. Memory CompData is taken only from the subordinate node. A snoop error that loses dirty data is followed by SnpCleanInvalid to every requester that kept a clean copy of that data, so no clean copy differs from memory.
+- Error responses with the reserved sink DBID for malformed requests. Memory CompData is taken only from the subordinate node. A snoop error that loses dirty data is followed by SnpCleanInvalid to every requester that kept a clean copy of that data, so no clean copy differs from memory. Broadcast lookups of every request class are specified and tested.
+- Block-level port checks (`ahn_port_checks`): no flit without a link credit, APB and AXI handshake rules, quiet outputs during reset, and known outputs after reset for four-state simulators.
 
 ## Building and testing
 
-The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yosys with `read_slang`, and rumur from Debian for `make model`.
+The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, and rumur from Debian for `make model`.
 
 | Command | What it does |
 | --- | --- |
@@ -68,26 +69,19 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit testbench in `dv/unit/` and every top-level run in `dv/tests/cases/regress.txt` |
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
+| `make formal` | SymbiYosys proof by k-induction (unbounded) that, while a requester offers, no other requester of its class is granted twice before it, on the credit arbiter at four requesters, two partitions and two classes (`dv/formal/`); the same property runs as an assertion in every simulation |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
-| `make model` | the two rumur models in `dv/model/` (outside CI; about 3 minutes, each model bounded to 5 requests or operations, see `doc/models.rst`) |
+| `make model` | the two rumur models in `dv/model/` (outside CI; each model bounded to 5 requests or operations, see `doc/models.rst`) |
 | `bash dv/mutants/prove.sh <id>` | eqy proof that a surviving mutant is equivalent, from `dv/mutants/eqy/<id>.eqy` (outside CI, minutes each); proved rows are listed in `dv/mutants/proved.tsv` |
-| `make synth [VARIANT=MESH\|AXI] [UNITS="name ..."]` | synthesis in the ASAP7 flow of `$FLOW_HOME` with the macros as black boxes, and setup timing at the slow corner before placement, printed by unit (outside CI, see the Timing section of `doc/architecture.rst`) |
+| `make synth [VARIANT=MESH\|AXI] [UNITS="name ..."]` | synthesis in the ASAP7 flow of `$FLOW_HOME` with the macros as black boxes, and setup timing at the slow corner before placement, printed by unit (outside CI, see the Timing section of `doc/architecture.rst`). Without `UNITS` every unit is synthesized as its own top side by side, the top with the units as black boxes, and the netlists are linked and timed together under the top's constraints. `ABC_AREA=1` selects the flow's area script |
 
 A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. Runs listed in `dv/tests/cases/known_failures.txt` are reported as KNOWN and do not fail CI.
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache of the unmutated build.
 
-CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies, while the 146 test runs themselves take a few minutes of CPU time. The mutants cost far less than full rebuilds because most of their compiles are cache hits, except the rows on the tracker package, which every verilated module includes.
+CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make formal`, `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies, while the 165 test runs themselves take a few minutes of CPU time.
 
-The figures below come from `.ci/run` on a fresh clone with an empty HOME on one 8-core Xeon at 2.0 GHz, for the commit before the README's last edits, with synthesis and other test builds running on the same machine for part of the time. That run stopped at the end of the mutants stage because M62 survived, and M62 was then listed as a known survivor, so the total is the sum of the stages. The 2-core run was not repeated for this change; on the previous landing it took 4,414 s (`taskset -c 0,1`), and this change adds 15 top-level runs and four mutant rows (one retired), so it is expected to take longer.
-
-| Stage | Wall time, 8 cores | CPU time |
-| --- | --- | --- |
-| lint (beside elab) | 97 s | 126 s |
-| elab | 229 s | 221 s |
-| test | 945 s | 5,065 s |
-| mutants | 949 s | 6,599 s |
-| total | about 2,130 s | |
+@@CI@@
 
 ## Measured results
 
@@ -98,62 +92,71 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle (MESH) | 0.470 | 0.448 | `throughput_four_class` |
 | Throughput, one class | at least 0.45 lines per cycle (MESH) | 0.451 | 0.438 | `throughput_one_class` |
 | Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | 1367 / 1366 = 1.001 | `fairness_saturate` |
-| Starvation, worst wait of a retried request in counted grants of its class until a grant of its class and partition reaches its requester (Starvation section of the Interface chapter) | at most 64 | 13 | 13 | `fairness_saturate` |
+| Starvation, worst wait of a retried request in counted grants of its class (Starvation section of the Interface chapter) | at most 64 | 31 | 31 | `fairness_saturate` |
 | The same, one requester with 8 retries of class 0 waiting beside 31 with one each | at most 64 | 31 | 31 | `retry_rr_eight_vs_one` |
-| The same, retries in all four classes while class weights and the age limit are rewritten | at most 64 | 31 in every class | 31 in every class | `retry_class_regs_mid_flood` |
-| The same, a declined stash while retries of all four classes wait | at most 64 | 29, 28, 29, 29 (classes 0 to 3) | 27, 29, 28, 24 | `stash_decline_all_classes_retrying` |
-| The same, partitions 0 and 1 held at their maximum quota, retries of partitions 2 and 3 | at most 64 | 16, 17, 10 (classes 0 to 2; class 3 had none) | 20, 22, 22, 17 | `retry_flood` |
-| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% (seeds 1 and 11) | 96.7% | `partition_flood` |
-| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 98.2% | 97.8% | `binv_throttle` |
-| Protected reads on lines that a tenant in memory debt also targets, worst latency against the bound the test derives from the Bandwidth regulation section | within the bound | 634 cycles, 0.08 of the bound | fails, see known issues | `debt_hold_same_line` |
+| The same, a declined stash while retries of all four classes wait | at most 64 | 29, 29, 29, 28 (classes 0 to 3) | 29, 29, 29, 23 | `stash_decline_all_classes_retrying` |
+| The same, partitions 0 and 1 capped at their maximum quota beside retries of partitions 2 and 3, four classes, 10% of credits returned | at most 64 | 16, 24, 17 in partitions 2 and 3 (class 3 had none there); 28, 32, 29, 33 in the capped ones | 26, 23, 22, 12; 42, 34, 38, 32 | `retry_flood` (the run fails its sharing check, see known issues) |
+| The same, retries of classes 0 and 1 into one capped partition beside 30 requesters retrying into an open one | at most 64, and at most 3 IDs of the capped partition to the other class between two grants to a waiting class | 24, and 1 | 24, and 1 | `retry_held_two_classes` |
+| The same, a requester whose oldest retry waits in a rare capped partition while its younger retries are admissible, beside requesters that wait only in the rare one | at most 64, one younger grant ahead of the oldest | 5 grants of the rare partition to others, 1 younger grant, 28 for every retry | 5, 1, 28 | `retry_rare_partition_older` |
+| The same, retries and a reset of the home in mid-traffic | at most 64 | 31, 31, 30, 16 | 31, 29, 31, 13 | `reset_mid_traffic` |
+| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 97.0% | 96.7% | `partition_flood` |
+| The same run, spread of throughput among the 15 equally configured flood partitions | ratio at most 1.15 | 0.0120 / 0.0120 = 1.004 | 0.0135 / 0.0135 = 1.004 | `partition_flood` |
+| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 98.2% | 97.7% | `binv_throttle` |
+| The same run, the tenant's memory lines against its maximum bucket, counted at the memory model | within its maximum rate times the window plus its depth and what it owes | 38 lines in 23,000 cycles against 23.5 tokens (the excess is owed debt, see known issues) | 38 against 23.5 | `binv_throttle` |
+| Protected reads on lines that a tenant in memory debt also targets, worst latency against the bound the test derives from the Bandwidth regulation section | within the bound | 927 cycles, 0.12 of the bound | 604 cycles, 0.08 of the bound | `debt_hold_same_line` (seeds 1 to 10 pass in both builds) |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | | `top_smoke` |
 | CompAck to ID reusable | at most 2 cycles | 2 cycles | | `top_smoke` |
 
-Every top-level run with retries checks the 64-grant target and prints its worst wait per class. Retries of partitions that a test holds back on purpose (at their maximum quota, in memory debt, or the flood partitions of `partition_flood`, which share a pool the test keeps full) are printed apart without a target: up to 110 grants in `retry_flood` on MESH and 103 on AXI, and up to 356 in `partition_flood`. Beside them each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 194 grants in `retry_flood`, 255 in `retry_class_regs_mid_flood`, where 256 retries of one class wait at once, and 1,417 for a flood partition in `partition_flood`).
+Every top-level run with retries counts each retry's wait in segments, as the Starvation section gives it, checks every segment against 64 and prints the worst per class, held partitions included. Beside it each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 309 grants in `retry_flood`, 254 in `retry_rr_eight_vs_one` and 45 in `fairness_saturate`). The protocol model (`make model`) grants least recently granted first only in part, see known issues; its run found no error in 2,436,897 states in 68 s on 8 threads, and the filter pipeline model none in 1,870,552 states in 41 s.
 
-Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, one unit at a time with 30% of the period outside its ports (`make synth UNITS=<unit>`, MESH build, each with a 30-minute limit). Slack is taken after the resizer's design repair. Runs marked as not finished hit the limit while several syntheses and test builds shared the machine.
+Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% of the period outside each port of the unit that is the top (`make synth UNITS=<unit>`, MESH build). Slack is taken after the resizer's design repair. Rows marked "area" used `ABC_AREA=1`. Runs marked as not finished hit their limit (30 minutes, and 1 hour for the newer runs) while several syntheses and test builds shared the machine, so their units got a fraction of a core each.
 
 | Unit | Cells | Flops | Macros | Worst slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
 | `ahn_link` | 47,599 | 9,605 | 0 | +714 ps | TX source valid input to its ready output |
-| `ahn_admission` | 22,410 | 1,989 | 0 | -79 ps | credited request's node input through a chain of six buffers, the 88 compares and the one-hot read to the credit ID output (second attempt, with lowest-credit flags and a gated key; -190 ps with 16,676 cells before, -117 ps after the first) |
-| `ahn_credit_arb` | 49,631 | 2,586 | 0 | +49 ps | admission mask input through the round-robin searches to the grant output (second attempt; the first, with the patch of the last grant on the search path, gave -101 ps) |
-| `ahn_ingress` as a whole | | | | not finished | the 128 retry queues were flattened into it |
+| `ahn_admission` | 22,410 | 1,989 | 0 | -79 ps | credited request's node input through a chain of six buffers, the 88 compares and the one-hot read to the credit ID output (lowest-credit flags and a gated key, before the turn of a capped partition was added; not timed since) |
+| `ahn_admission`, area, before the lowest-credit flags | 18,429 | 1,798 | 0 | -54 ps | credit partition input to the credit ID output |
+| `ahn_credit_arb` | 21,947 | 4,226 | 0 | +228 ps | admission mask input through the candidate check, the class winner and the class pick to the grant output (49,631 cells and +49 ps for the round robin it replaced) |
+| `ahn_ingress` linked with admission and the arbiter, area, before the new arbiter | 194,292 | 10,086 | 0 | -2,010 ps | request input through the ingress head and the arbiter into admission's usage registers, depth 60; not yet analysed |
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
-| `ahn_sf` | | | 64 | not finished | an earlier run of the same S3 logic gave 63,551 cells and +400 ps |
+| `ahn_sf` | | | 64 | not finished | its S3 module was still in ABC after 32 minutes (16-way hit select, bypass of whole entries and victim ranking) |
 | `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
 | `ahn_tracker` (before the output stage moved to `ahn_trk_issue` and the lost-line follow-up was added) | 158,378 | 20,925 | 0 | -284 ps (raw -1,312 ps) | lookup result input through the central first step to an entry's work bits |
-| `ahn_snoop` | | | 0 | not finished | in ABC after 30 minutes, before and after its fold was shared |
+| `ahn_snoop` | | | 0 | not finished | in ABC after an hour, with its completion flags registered |
 | `ahn_databuf` | 151,216 | 21,746 | 8 | +64 ps | RXDAT input to the memory-data ready output |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
-| `ahn_memport_mesh` | 117,817 | 17,757 | 0 | -133 ps | tracker request valid input through the direct send to the issue output |
-| `ahn_memport_axi` | | | 0 | not finished | in ABC after 30 minutes |
+| `ahn_memport_mesh` (before the age matrix left the memory queue) | 117,817 | 17,757 | 0 | -133 ps | tracker request valid input through the direct send to the issue output |
+| `ahn_memport_axi` | | | 0 | not finished | the memory scheduler was in ABC at the 1-hour limit, after the age matrix left the memory queue |
 | `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR |
 | `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
-| `ahn_top`, MESH and AXI | | | | not run | see known issues |
-
-Every failing path starts at an input port, and those of admission and the memory port also end at an output port, so each carries 667 ps or 1,333 ps of port budget. In the whole design the budgets give way to the neighbouring units' own paths, which is not measured until `ahn_top` is timed.
+| `ahn_top`, MESH and AXI, linked | | | | not run | the tracker, data buffer, snoop engine, filter and memory ports have no netlist from the bottom-up flow yet |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and five units fail or were not timed | `ahn_top` was not synthesized in either build: the hierarchical run maps the kept units one after another in one process, and the units alone take up to 30 minutes each, so it was not run. `ahn_snoop`, `ahn_memport_axi`, `ahn_sf` and the ingress as a whole did not finish mapping within 30 minutes (a shared fold per ID in the snoop engine was removed, and it still did not finish); the tracker was timed before its last two changes, and new runs of the tracker and of the MESH memory port did not finish mapping within 90 minutes on a loaded machine. Admission (-79 ps), the MESH memory port (-133 ps) and the tracker (-284 ps, its lookup result broadcast to the entries) fail as units, after four attempts at admission, two at the tracker and none yet at the memory port; `make pnr`, coverage and formal are not set up yet |
-| `debt_hold_same_line` fails on AXI | at the end of the run a back-invalidation (ID 91) still waits for the snoop response of requester 9 when the testbench checks that the home is idle; the MESH run passes. Not diagnosed, so a hang of the back-invalidation path under memory debt in the AXI build is not ruled out |
-| The per-retry wait is not bounded by 64 grants | the credit arbiter serves requesters round robin within a class, as the requirements ask, and its guarantee is to the requester (Starvation section). A retry behind its requester's own older retries of the class waits about one round of up to 33 grants per older retry, up to 255 grants in `retry_class_regs_mid_flood`; the oldest-first order it replaced gave 45 in `fairness_saturate` but failed the flood of `stash_decline_all_classes_retrying` |
-| Partitions whose admissibility comes and goes have no starvation bound | a partition held at its maximum quota, or the flood partitions of `partition_flood`, which only get IDs when the shared pool frees one, lose a requester's turn whenever the class pointer passes it while they cannot be admitted; their waits are printed apart (up to 110 grants in `retry_flood` and 356 in `partition_flood`) |
-| A tenant can exceed its maximum rate by the levels that waiters lend it | a request of another partition that waits behind a tenant's request on one line lends it its own token level, and the charge is taken from the tenant's buckets, which can then overdraw; in `binv_throttle` the tenant ran at 0.0012 lines per cycle against its 1/1024 maximum. A charge that would take a bucket below -256 lines is not taken |
+| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the memory scheduler, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, and the tracker (-284 ps) and MESH memory port (-133 ps) were timed before later changes. `make pnr` and coverage are not set up yet |
+| `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
+| `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
+| Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
+| The bound of 3 IDs to other classes is not given for a partition held back only by a full shared pool, nor after a turn has moved on for lack of an offer | the shared pool has no turn of its own |
+| A requester whose oldest retry of a class waits in a held partition gets no other grant of that class | after its one grant of a younger retry it offers only the oldest until that is granted, which is the price of bounding the oldest retry's wait (review rows C7 and C13 to C19). Its other retries are checked under the held rule of the oldest one's partition. It costs that requester throughput, which no test measures |
+| The starvation bound of a held partition has no margin | it is 31 x 2 + 2 = 64 grants, for one younger grant ahead of the oldest and two grants decided before an offer reaches the arbiter |
+| The starvation measure cannot see a stall in which no grant is sent | a stall of the first form of the capped-partition turn was caught only by the sharing check of `retry_flood`, not by the 64-grant check nor the testbench's progress watchdog |
+| The per-retry wait is not bounded by 64 grants | a PCrdGrant is a credit for a requester, class and partition, and the requester spends it on its oldest retry of that class and partition, so a retry behind its requester's own older retries waits for them (up to 309 grants in `retry_flood`). When N retries of one class wait at once the last one served waits at least N - 1 grants in any order |
+| The protocol model keeps only the requester granted last, not the whole order | the full least-recently-granted order ran past the model's time limit (stopped at 3.6 million states); the reduced model allows every order the RTL can produce and more (see `doc/models.rst`) |
+| A throttled tenant's memory lines exceed its maximum rate times the window plus its bucket depth | a request that a back-invalidation waits on is sent without tokens and charged as debt, as the Bandwidth regulation section gives it, so the tenant of `binv_throttle` read 38 lines against 23.5 tokens; the test's bound adds the lines the partition owes. A partition whose minimum rate is above its maximum can also send beyond its maximum at the minimum-bucket levels |
+| The memory-rate check of `partition_flood` cannot fail on its rate | every maximum rate is at its reset value and memory serves 0.3 lines per cycle; only its checks that each line is charged to exactly one partition can fail there |
+| No top-level test sends on a lender's tokens | a send on lent tokens needs a request of one partition waiting on the line of another partition's request that has no tokens of its own; the memory port unit test covers it (`regulator_lent_charge`, `regulator_lent_class`) |
 | The hold and release cycles of the memory debt are not measured by a test | the Bandwidth regulation section states them (admission held from the third cycle after the send that causes the debt, resumed one cycle after a refill, grants one cycle later); `debt_hold_same_line` infers the debt from the monitors with a 16-cycle margin |
-| The MESH memory port counts a repeated subordinate beat, or one with DataID 2 or 3, toward read completion | the data buffer drops such a beat, so the read can finish with half of the line stale and the real second beat is dropped later; found by reading the port, no test |
+| The AXI port ignores RLAST | a memory that breaks AXI by returning more than two beats for one burst would have its third beat taken as beat 0 of the next read on the same ARID; found by reading the port, no test |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
-| `random` injects snoop answer errors only where the reference model predicts their outcome | left out are the snoops of ReadUnique and of a pulled StashOnce, a read's snoop answered without data or with a full line, and broadcast lookups. A random forwarder never passes its dirty line along with the forward, so the follow-up of a read after a lost dirty line is reached only by `lost_dirty_line`, and seeds 1 to 3 meet a lost dirty line of CleanShared or CleanUnique at most once each; copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` only |
-| Broadcast lookups of reads and dataless requests have no top-level test | `broadcast_atomic_stash` covers the atomics, the stashes, and the copybacks that flush its poisoned set; the reference model stops the run on any other class that meets a broadcast |
-| The follow-up after a lost dirty line has no test for a pulled StashOnceShared, a crossing copyback or a memory write error during its write | `lost_dirty_line` covers CleanShared, CleanUnique (also exclusive), forwarded reads, a holder that writes between its answers and an error in the follow-up answer |
+| Some snoop errors are reached only by directed tests | `random` injects errors on every snoop, but it never poisons a set, so broadcast snoops and a full-line answer to a read are reached only by `broadcast_read_dataless` and `broadcast_snoop_error`. Copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` and `lost_dirty_write_error` only |
+| The reference model stops on a few broadcast cases | a broadcast lookup that hits the line's own entry (the poisoned-way table overflowed), and a broadcast of WriteUnique or WriteNoSnp, are not predicted; no test reaches them. A broadcast read that writes memory before R's CompData is matched to the oldest request waiting for the line, which would be wrong behind an older retried request whose RetryAck has not been seen (no directed test has retries there) |
+| A requester model keeps a line that it received with DERR | it may later upgrade and write it back, while after a lost dirty line the reference model expects memory's value, so such a run would fail in the testbench rather than the design; found by reasoning, seeds 1 to 11 of `random` never reach it |
 | Later steps of a flow take one more cycle since the rules moved to shared decision units | one unit per group of 11 entries picks one entry per cycle; the budgeted read and CompAck paths do not use these steps and keep their figures, and no test measures the extra cycle on writebacks and snooping reads |
 | That every output valid is known after reset has not been checked | the check is in `ahn_port_checks` and compiled only for four-state simulators, because Verilator has two states. The gate-level run from X in Icarus that would run it is not set up yet |
-| `make synth` of `ahn_top` would stop at its unit check | the hazard CAM, filter, back-invalidation, data buffer, registers and partition monitors now sit in `ahn_filter_side`, `ahn_data_side` and `ahn_reg_side`, and the unit list of `syn/synth.sh` and the unit names of `syn/timing.tcl` still expect them directly under the top |
-| The protocol model keeps oldest-first credits | it was not rerun with the round robin over requesters (see `doc/models.rst`) |
-| An atomic against a back-invalidation happens only in the set-overflow phase of `random` | no directed test |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
-| Mutants M37, M45 and M62 survive | M62 makes the retry queue's remove shift run two steps further; the extra steps touch only the slot beyond the count of waiting retries and a write past the array, so it is believed equivalent, and it was not taken to eqy. M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M13, M16, M18, M27 and M28 left the table because their lines are gone (`dv/mutants/retired.tsv`) |
-| Mutants M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun. M61, drawn on the new retry queues, makes the same kind of change and is killed by the ingress unit test |
+| The memory port unit test drops a retire given in the cycle after another | earlier cases leave memory slots held; the lent-charge cases free them first |
+| Mutants M37, M45 and M62 survive | M62 makes the retry queue's remove shift run two steps further; the extra steps touch only the slot beyond the count of waiting retries and a write past the array, so it is believed equivalent, and it was not taken to eqy. M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M12, M13, M16, M18, M27, M28, M59 and M60 left the table because their lines are gone (`dv/mutants/retired.tsv`). No rows have been drawn on the new credit arbiter yet |
+| Mutants M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun. M61, on the retry queues, makes the same kind of change and is killed by the ingress unit test |
