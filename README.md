@@ -81,7 +81,16 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make formal`, `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies, while the 165 test runs themselves take a few minutes of CPU time.
 
-@@CI@@
+The figures below come from `.ci/run` on a fresh clone with an empty HOME on one 8-core Xeon at 2.0 GHz, for the commit before the README's last edits, with `make model` running beside it for its first minutes. The run passed: lint and elab clean, the proof passed, 161 test runs passed with 4 known failures, and the mutants stage read 48 killed, 2 proved equivalent, 1 waived and 3 known survivors. The 2-core run was not repeated for this change. The previous landing took 4,414 s with `taskset -c 0,1`; this run used about 10,600 s of CPU time, so on 2 cores it is expected to take between 5,000 and 6,000 s, inside the 120-minute limit but not well inside it.
+
+| Stage | Wall time, 8 cores | CPU time |
+| --- | --- | --- |
+| lint (beside elab) | 57 s | 90 s |
+| elab | 101 s | 104 s |
+| formal | 2 s | 2 s |
+| test | 648 s | 4,969 s |
+| mutants | 697 s | 5,460 s |
+| total | 1,450 s | |
 
 ## Measured results
 
