@@ -81,7 +81,7 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 CI runs `.ci/run`, which installs ccache with apt if it is missing, runs `make lint` beside `make elab`, then `make formal`, `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies, while the 165 test runs themselves take a few minutes of CPU time.
 
-The figures below come from `.ci/run` on a fresh clone with an empty HOME on one 8-core Xeon at 2.0 GHz, for the commit before the README's last edits, with `make model` running beside it for its first minutes. The run passed: lint and elab clean, the proof passed, 161 test runs passed with 4 known failures, and the mutants stage read 48 killed, 2 proved equivalent, 1 waived and 3 known survivors. The 2-core run was not repeated for this change. The previous landing took 4,414 s with `taskset -c 0,1`; this run used about 10,600 s of CPU time, so on 2 cores it is expected to take between 5,000 and 6,000 s, inside the 120-minute limit but not well inside it.
+The figures below come from `.ci/run` on a fresh clone with an empty HOME on one 8-core Xeon at 2.0 GHz, for the commit before the README's last edits, with `make model` running beside it for its first minutes. The run passed: lint and elab clean, the proof passed, 161 test runs passed with 4 known failures, and the mutants stage read 48 killed, 2 proved equivalent, 1 waived and 3 known survivors. M21 was then found not to be proved on the restructured admission and moved to the known survivors, so the same results read 48 killed, 1 proved, 1 waived and 4 known survivors (the stage was not rerun). The 2-core run was not repeated for this change. The previous landing took 4,414 s with `taskset -c 0,1`; this run used about 10,600 s of CPU time, so on 2 cores it is expected to take between 5,000 and 6,000 s, inside the 120-minute limit but not well inside it.
 
 | Stage | Wall time, 8 cores | CPU time |
 | --- | --- | --- |
@@ -168,5 +168,5 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | The memory port unit test drops a retire given in the cycle after another | earlier cases leave memory slots held; the lent-charge cases free them first |
 | CI time on 2 cores was not measured for this change | the 8-core run took 1,450 s and about 10,600 s of CPU time, so a 2-core run is expected at 5,000 to 6,000 s against the 7,200 s limit; most of it is the C++ compile of the testbenches and mutant copies |
-| Mutants M37, M45 and M62 survive | M62 makes the retry queue's remove shift run two steps further; the extra steps touch only the slot beyond the count of waiting retries and a write past the array, so it is believed equivalent, and it was not taken to eqy. M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M21 and M42 are proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M12, M13, M16, M18, M27, M28, M59 and M60 left the table because their lines are gone (`dv/mutants/retired.tsv`). No rows have been drawn on the new credit arbiter yet |
+| Mutants M21, M37, M45 and M62 survive | M21 now lands on the loop that turns admission's one-hot credit match into an ID, because the loop it was proved on is gone; its extra step reads a bit past the one-hot, which is X in SystemVerilog and 0 in Verilator, so no test can catch it and eqy rightly fails to prove it equivalent. M62 makes the retry queue's remove shift run two steps further; the extra steps touch only the slot beyond the count of waiting retries and a write past the array, so it is believed equivalent, and it was not taken to eqy. M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M42 is proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M12, M13, M16, M18, M27, M28, M59 and M60 left the table because their lines are gone (`dv/mutants/retired.tsv`). No rows have been drawn on the new credit arbiter yet |
 | Mutants M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun. M61, on the retry queues, makes the same kind of change and is killed by the ingress unit test |
