@@ -91,8 +91,9 @@ FORCE:
 clean:
 	rm -rf $(BUILD)
 
+# ROWS="M01 M02" runs only the rows named
 mutants:
-	@bash dv/mutants/run.sh
+	@bash dv/mutants/run.sh $(ROWS)
 
 # Synthesis in the ASAP7 flow with timing before placement (outside CI).
 # UNITS names modules to synthesize on their own instead of the whole design.

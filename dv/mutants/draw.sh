@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Draw mutant lines with shuf and append rows to the mutant table
-# Usage: dv/mutants/draw.sh COUNT FILE...   (half the rows come from control lines)
+# Usage: dv/mutants/draw.sh COUNT FILE[:FIRST-LAST]...   (half the rows come from control lines)
 set -eu
 count=$1
 shift
@@ -13,10 +13,20 @@ control_re='\bif\b|\?|valid|ready|state|pop|push|grant|retire|credit|hit|match|f
 
 # file:line:text of candidate lines: logic before the assertion section, not comments or declarations
 candidates() {
-  for f in "$@"; do
-    awk -v f="$f" '
+  local spec f first last
+  for spec in "$@"; do
+    f=${spec%%:*}
+    first=1
+    last=0
+    if [ "$f" != "$spec" ]; then
+      first=${spec#*:}
+      first=${first%-*}
+      last=${spec##*-}
+    fi
+    awk -v f="$f" -v first="$first" -v last="$last" '
       /ifndef SYNTHESIS/ { stop = 1 }
       stop { next }
+      NR < first || (last > 0 && NR > last) { next }
       /^[[:space:]]*\/\// { next }
       /^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|function|endfunction)([[:space:]]|$)/ { next }
       { print f ":" NR ":" $0 }
@@ -46,9 +56,10 @@ candidates "$@" | while IFS=: read -r file line text; do
   fi
 done >"$all"
 half=$((count / 2))
+# The class is taken from the text alone, since a file name such as ahn_credit_arb.sv matches too
 {
-  grep -E "$control_re" "$all" | shuf -n "$half"
-  grep -Ev "$control_re" "$all" | shuf -n $((count - half))
+  grep -E "^[^:]*:[0-9]+:.*($control_re)" "$all" | shuf -n "$half"
+  grep -Ev "^[^:]*:[0-9]+:.*($control_re)" "$all" | shuf -n $((count - half))
 } | while IFS=: read -r file line text; do
   old=$(printf '%s' "$text" | sed 's/^[[:space:]]*//')
   new=$(mutate "$old")

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its catching test.
+# Usage: dv/mutants/run.sh [ID...]   (all rows, or only the rows named)
 # Rows whose test is "pending" have not joined CI yet. A survivor fails the run unless it is
 # proved equivalent (proved.tsv, by dv/mutants/prove.sh outside CI), waived (waivers.tsv, at most
 # two) or listed as a known survivor (known_survivors.tsv, in the README).
@@ -51,6 +52,9 @@ pending=0
 ids=()
 while IFS=$'\t' read -r id file line old new test; do
   case "$id" in id | \#*) continue ;; esac
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
+    continue
+  fi
   if [ "$test" = pending ]; then
     pending=$((pending + 1))
     continue
@@ -65,6 +69,8 @@ done <"$table"
 touch "$root/order"
 make -s -k -j"$jobs" BUILD="$build" $(sort -rn "$root/order" | cut -d' ' -f2) >"$root/make.log" 2>&1
 
+# A proved row counts as proved whatever its test says. Its test can still fail,
+# but only through Verilator's handling of an out-of-range access.
 results=$(mktemp)
 for id in "${ids[@]}"; do
   copy=$root/$id
@@ -76,12 +82,12 @@ for id in "${ids[@]}"; do
   result=$copy/build/runs/$(cat "$copy/run")
   if [ ! -f "$result" ]; then
     echo "NOBUILD $id $(cat "$copy/line") (log $copy/result.log)"
+  elif [ -f "$proved" ] && grep -q "^$id"$'\t' "$proved"; then
+    echo "PROVED $id equivalent ($test $(cut -c1-4 "$result")): $(grep "^$id"$'\t' "$proved" | cut -f2)"
   elif grep -q "^FAIL (exit 124 " "$result"; then
     echo "TIMEOUT $id $(cat "$copy/line") with $test"
   elif grep -q "^FAIL" "$result"; then
     echo "KILLED $id by $test"
-  elif [ -f "$proved" ] && grep -q "^$id"$'\t' "$proved"; then
-    echo "PROVED $id equivalent: $(grep "^$id"$'\t' "$proved" | cut -f2)"
   elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
     echo "WAIVED $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
   elif [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
