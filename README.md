@@ -168,5 +168,5 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | The memory port unit test drops a retire given in the cycle after another | earlier cases leave memory slots held; the lent-charge cases free them first |
 | CI time on 2 cores was not measured for this change | the 8-core run took 1,450 s and about 10,600 s of CPU time, so a 2-core run is expected at 5,000 to 6,000 s against the 7,200 s limit; most of it is the C++ compile of the testbenches and mutant copies |
-| Mutants M21, M37, M62 and M69 survive | M21 and M69 each make a loop run one step past its array and read the element there, which is X in SystemVerilog. The X reaches the ports (admission's head and credit IDs for M21, the credit arbiter's grant for M69), so neither is equivalent, but Verilator reads a known value there, and no four-state simulation of the RTL is set up because Icarus does not read admission's streaming concatenation. M62 makes the retry queue's remove shift run two steps further. That leaves an unknown value only in the slot past the count of waiting retries, which a push rewrites before it is counted, so it is believed equivalent, but eqy compares the two copies from any state in which their registers agree and cannot prove it. M37 changes a reset value that is rewritten before it is read. Its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes and were not repeated. M69 is one of eight rows (M63 to M70) drawn on the credit arbiter and the turn of a capped partition, of which the ingress unit test kills six and eqy proves M70. M02 is waived, and the lines of M12, M13, M16, M18, M27, M28, M59 and M60 are gone (`dv/mutants/retired.tsv`) |
+| Mutants M21, M37, M62 and M69 survive | M21 and M69 each make a loop run one step past its array and read the element there, which is X in SystemVerilog. The X reaches the ports (admission's head and credit IDs for M21, the credit arbiter's grant for M69), so neither is equivalent, but Verilator reads a known value there, and no four-state simulation of the RTL is set up because Icarus does not read admission's streaming concatenation. M62 makes the retry queue's remove shift run two steps further. That leaves an unknown value only in the slot past the count of waiting retries, which a push rewrites before it is counted, so it is believed equivalent. eqy compares the two copies from any state in which their registers agree, so its run (`bash dv/mutants/prove.sh M62`) fails on the shifted slots. M37 changes a reset value that is rewritten before it is read. Its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes and were not repeated. M69 is one of eight rows (M63 to M70) drawn on the credit arbiter and the turn of a capped partition, of which the ingress unit test kills six and eqy proves M70. M02 is waived, and the lines of M12, M13, M16, M18, M27, M28, M59 and M60 are gone (`dv/mutants/retired.tsv`) |
 | Mutants M23, M41 and M61 fail their tests only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array, which SystemVerilog ignores, so no test catches them. eqy proves them equivalent, as it does M42, M45 and M70 (`dv/mutants/proved.tsv`, `bash dv/mutants/prove.sh <id>`), and `make mutants` counts a proved row as proved whatever its test says |
