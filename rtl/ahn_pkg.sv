@@ -11,9 +11,19 @@ package ahn_pkg;
   } mem_port_e;
 
   // Sizes
-  localparam int unsigned NUM_RN = 32;
-  localparam int unsigned NUM_ID = 96;
-  localparam int unsigned NUM_REQ_ID = 88;
+  // The proofs of make formal shrink these three from the command line.
+`ifndef AHN_NUM_RN
+`define AHN_NUM_RN 32
+`endif
+`ifndef AHN_NUM_ID
+`define AHN_NUM_ID 96
+`endif
+`ifndef AHN_NUM_REQ_ID
+`define AHN_NUM_REQ_ID 88
+`endif
+  localparam int unsigned NUM_RN = `AHN_NUM_RN;
+  localparam int unsigned NUM_ID = `AHN_NUM_ID;
+  localparam int unsigned NUM_REQ_ID = `AHN_NUM_REQ_ID;
   localparam int unsigned NUM_BINV = 8;
   localparam int unsigned BINV_ID_BASE = 88;
   localparam int unsigned NUM_PART = 16;
