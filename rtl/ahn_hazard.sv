@@ -461,4 +461,99 @@ module ahn_hazard
   end
 `endif
 
+  // Arrival order and release
+  // These checks see the ports only. Simulation compiles them, and so does
+  // make formal, which proves them at four entries. A request is behind every entry of its line that is still live
+  // when it arrives, and its lookup may leave only once all of those have
+  // retired. Once free to go, it leaves within ENTRIES cycles of lookup ready,
+  // because the round-robin pick serves every other pending head at most once
+  // before it.
+`ifndef SYNTHESIS
+  `define AHN_HAZARD_ORDER_CHECK
+`endif
+`ifdef FORMAL
+  `define AHN_HAZARD_ORDER_CHECK
+`endif
+`ifdef AHN_HAZARD_ORDER_CHECK
+  localparam int unsigned WAIT_W = $clog2(ENTRIES + 2);
+
+  logic [ENTRIES-1:0] order_live_r;
+  logic [ENTRIES-1:0] order_sent_r;
+  line_t [ENTRIES-1:0] order_line_r;
+  logic [ENTRIES-1:0][ENTRIES-1:0] order_ahead_r;
+  logic [ENTRIES-1:0][WAIT_W-1:0] order_wait_r;
+  logic [ENTRIES-1:0] order_alloc;
+  logic [ENTRIES-1:0] order_retire;
+  logic [ENTRIES-1:0] order_release;
+  logic [ENTRIES-1:0] order_older;
+  logic [ENTRIES-1:0] order_free;
+  line_t order_alloc_line;
+  logic order_handshake;
+
+  assign order_handshake  = o_lookup_valid && i_lookup_ready;
+  assign order_alloc_line = pa_line(i_alloc.addr);
+
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      order_alloc[j] = i_alloc_valid && (i_alloc.id == ID_W'(j));
+      order_retire[j] = i_retire_valid && (i_retire.id == ID_W'(j));
+      order_release[j] = order_handshake && (o_lookup.id == ID_W'(j));
+      order_older[j] = order_live_r[j] && !order_retire[j] && (order_line_r[j] == order_alloc_line);
+      order_free[j] = order_live_r[j] && !order_sent_r[j] && (order_ahead_r[j] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_live_r  <= '0;
+      order_sent_r  <= '0;
+      order_ahead_r <= '0;
+      order_wait_r  <= '0;
+    end else begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        order_ahead_r[j] <= order_ahead_r[j] & ~order_retire;
+        if (order_release[j]) begin
+          order_sent_r[j] <= 1'b1;
+        end
+        if (order_free[j] && i_lookup_ready && !order_release[j]) begin
+          order_wait_r[j] <= order_wait_r[j] + 1'b1;
+        end
+        if (order_retire[j]) begin
+          order_live_r[j] <= 1'b0;
+          order_sent_r[j] <= 1'b0;
+          order_wait_r[j] <= '0;
+        end
+        if (order_alloc[j]) begin
+          order_live_r[j]  <= 1'b1;
+          order_sent_r[j]  <= 1'b0;
+          order_ahead_r[j] <= order_older;
+          order_wait_r[j]  <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (order_alloc[j]) begin
+        order_line_r[j] <= order_alloc_line;
+      end
+    end
+  end
+
+  a_release_known_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !order_handshake || (o_lookup.id < ID_W'(ENTRIES)));
+  for (genvar j = 0; j < ENTRIES; j++) begin : g_order_check
+    a_release_once_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !order_release[j] || order_free[j]);
+    a_release_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !order_release[j] || (o_lookup.line == order_line_r[j]));
+    a_release_within :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) order_wait_r[j] <= WAIT_W'(ENTRIES));
+  end
+  `undef AHN_HAZARD_ORDER_CHECK
+`endif
+
 endmodule
