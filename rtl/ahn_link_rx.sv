@@ -77,4 +77,37 @@ module ahn_link_rx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(owed_r) + 32'(count) <= CREDITS);
 `endif
 
+  // Credits lent at the ports
+  // Credits returned on o_lcrdv and not yet spent by the sender, plus the
+  // flits in the buffer, never pass CREDITS. Counted from the ports only,
+  // in simulation and in make formal. The counters have a spare bit, so an excess
+  // shows before it could wrap.
+`ifndef SYNTHESIS
+  `define AHN_LINK_RX_CREDIT_CHECK
+`endif
+`ifdef FORMAL
+  `define AHN_LINK_RX_CREDIT_CHECK
+`endif
+`ifdef AHN_LINK_RX_CREDIT_CHECK
+  logic [COUNT_W:0] lent_credits_r;
+  logic [COUNT_W:0] buffered_flits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lent_credits_r   <= '0;
+      buffered_flits_r <= '0;
+    end else begin
+      lent_credits_r   <= lent_credits_r + (COUNT_W + 1)'(o_lcrdv) - (COUNT_W + 1)'(i_valid);
+      buffered_flits_r <= buffered_flits_r + (COUNT_W + 1)'(i_valid) - (COUNT_W + 1)'(i_pop);
+    end
+  end
+
+  a_flit_on_lent_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid || (lent_credits_r != '0));
+  a_lent_within_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(lent_credits_r) + 32'(buffered_flits_r) <= CREDITS);
+  `undef AHN_LINK_RX_CREDIT_CHECK
+`endif
+
 endmodule

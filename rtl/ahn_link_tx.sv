@@ -94,4 +94,30 @@ module ahn_link_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ready));
 `endif
 
+  // Credits held at the ports
+  // Every flit on o_valid spends a credit that arrived on i_lcrdv in an
+  // earlier cycle. Counted from the ports only, in simulation and in make
+  // formal.
+`ifndef SYNTHESIS
+  `define AHN_LINK_TX_CREDIT_CHECK
+`endif
+`ifdef FORMAL
+  `define AHN_LINK_TX_CREDIT_CHECK
+`endif
+`ifdef AHN_LINK_TX_CREDIT_CHECK
+  logic [TX_CREDIT_W:0] held_credits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_credits_r <= '0;
+    end else begin
+      held_credits_r <= held_credits_r + (TX_CREDIT_W + 1)'(i_lcrdv) - (TX_CREDIT_W + 1)'(o_valid);
+    end
+  end
+
+  a_flit_on_held_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || (held_credits_r != '0));
+  `undef AHN_LINK_TX_CREDIT_CHECK
+`endif
+
 endmodule
