@@ -620,4 +620,174 @@ module ahn_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r == complete_check);
 `endif
 
+  // Response count at the ports
+  // These checks see the ports only. Simulation compiles them, and so does
+  // make formal, which proves them at three IDs and three requesters. A job
+  // is open from its handshake to its done report. Each target answers once,
+  // with a response or with two data beats of DataID 0 or 1, and we keep the
+  // holders that its answer reports. Anything else from a target is a stray
+  // that must not count. Once every target has answered, o_done may be idle
+  // for at most DONE_IDLE_MAX cycles, which covers the response register and
+  // the registered completion.
+`ifndef SYNTHESIS
+  `define AHN_SNOOP_COUNT_CHECK
+`endif
+`ifdef FORMAL
+  `define AHN_SNOOP_COUNT_CHECK
+`endif
+`ifdef AHN_SNOOP_COUNT_CHECK
+  localparam int unsigned DONE_IDLE_MAX = 2;
+
+  id_mask_t                   count_open_r;
+  rn_mask_t [NUM_ID-1:0]      count_targets_r;
+  rn_mask_t [NUM_ID-1:0]      count_snooped_r;
+  rn_mask_t [NUM_ID-1:0]      count_half_r;
+  rn_mask_t [NUM_ID-1:0]      count_answered_r;
+  rn_mask_t [NUM_ID-1:0]      count_holders_r;
+  logic     [NUM_ID-1:0][1:0] count_idle_r;
+
+  logic                       count_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the ID and target fields of a job are counted
+  snp_job_t                   count_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rn_mask_t                   count_job_targets;
+  logic                       count_sent;
+  logic                       count_sent_ok;
+  id_t                        count_sent_id;
+  rn_t                        count_sent_rn;
+  node_t                      count_sent_offset;
+  logic                       count_rsp;
+  logic                       count_rsp_ok;
+  id_t                        count_rsp_id;
+  rn_t                        count_rsp_rn;
+  node_t                      count_rsp_offset;
+  logic                       count_rsp_first;
+  logic                       count_dat;
+  logic                       count_dat_ok;
+  id_t                        count_dat_id;
+  rn_t                        count_dat_rn;
+  node_t                      count_dat_offset;
+  logic                       count_dat_fresh;
+  logic                       count_dat_first;
+  logic                       count_dat_second;
+  logic                       count_done_ok;
+  id_t                        count_done_id;
+  id_mask_t                   count_complete;
+
+  // Port events
+  assign count_push = o_trk_job_ready || o_binv_job_ready;
+  assign count_job = o_binv_job_ready ? i_binv_job : i_trk_job;
+  assign count_job_targets = count_job.targets |
+      (count_job.fwd_valid ? (rn_mask_t'(1) << count_job.fwd_rn) : '0) |
+      (count_job.stash_valid ? (rn_mask_t'(1) << count_job.stash_rn) : '0);
+
+  assign count_sent = o_snp_valid && i_snp_ready;
+  assign count_sent_offset = o_snp.tgt_id - i_rn_base;
+  assign count_sent_id = o_snp.txn_id[ID_W-1:0];
+  assign count_sent_rn = count_sent_offset[RN_W-1:0];
+  assign count_sent_ok = (o_snp.txn_id < TXN_W'(NUM_ID)) && (count_sent_offset < node_t'(NUM_RN));
+
+  assign count_rsp = i_rxrsp_valid &&
+      ((i_rxrsp.opcode == RSP_SNP_RESP) || (i_rxrsp.opcode == RSP_SNP_RESP_FWDED));
+  assign count_rsp_offset = i_rxrsp.src_id - i_rn_base;
+  assign count_rsp_id = i_rxrsp.txn_id[ID_W-1:0];
+  assign count_rsp_rn = count_rsp_offset[RN_W-1:0];
+  assign count_rsp_ok = count_rsp && (i_rxrsp.txn_id < TXN_W'(NUM_ID)) &&
+      (count_rsp_offset < node_t'(NUM_RN));
+
+  assign count_dat = i_rxdat_valid &&
+      ((i_rxdat.opcode == DAT_SNP_RESP_DATA) || (i_rxdat.opcode == DAT_SNP_RESP_DATA_PTL) ||
+       (i_rxdat.opcode == DAT_SNP_RESP_DATA_FWDED));
+  assign count_dat_offset = i_rxdat.src_id - i_rn_base;
+  assign count_dat_id = i_rxdat.txn_id[ID_W-1:0];
+  assign count_dat_rn = count_dat_offset[RN_W-1:0];
+  assign count_dat_ok = count_dat && (i_rxdat.txn_id < TXN_W'(NUM_ID)) &&
+      (count_dat_offset < node_t'(NUM_RN)) && !i_rxdat.data_id[1];
+
+  assign count_done_id = o_done.id;
+  assign count_done_ok = o_done.id < id_t'(NUM_ID);
+
+  // First answers. A response and a data beat from one target in one cycle
+  // make two answers, and the response is taken as the first.
+  assign count_rsp_first = count_rsp_ok && count_open_r[count_rsp_id] &&
+      count_targets_r[count_rsp_id][count_rsp_rn] && !count_answered_r[count_rsp_id][count_rsp_rn] &&
+      !count_half_r[count_rsp_id][count_rsp_rn];
+  assign count_dat_fresh = count_dat_ok && count_open_r[count_dat_id] &&
+      count_targets_r[count_dat_id][count_dat_rn] && !count_answered_r[count_dat_id][count_dat_rn] &&
+      !(count_rsp_first && (count_rsp_id == count_dat_id) && (count_rsp_rn == count_dat_rn));
+  assign count_dat_first = count_dat_fresh && !count_half_r[count_dat_id][count_dat_rn];
+  assign count_dat_second = count_dat_fresh && count_half_r[count_dat_id][count_dat_rn];
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      count_complete[id] = count_open_r[id] && (count_answered_r[id] == count_targets_r[id]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_open_r     <= '0;
+      count_targets_r  <= '0;
+      count_snooped_r  <= '0;
+      count_half_r     <= '0;
+      count_answered_r <= '0;
+      count_holders_r  <= '0;
+      count_idle_r     <= '0;
+    end else begin
+      for (int id = 0; id < NUM_ID; id++) begin
+        if (count_complete[id] && !o_done_valid) begin
+          count_idle_r[id] <= count_idle_r[id] + 1'b1;
+        end
+      end
+
+      if (count_sent && count_sent_ok) begin
+        count_snooped_r[count_sent_id][count_sent_rn] <= 1'b1;
+      end
+      if (count_rsp_first) begin
+        count_answered_r[count_rsp_id][count_rsp_rn] <= 1'b1;
+        count_holders_r[count_rsp_id][count_rsp_rn]  <= (i_rxrsp.resp[1:0] != STATE_I);
+      end
+      if (count_dat_first) begin
+        count_half_r[count_dat_id][count_dat_rn]    <= 1'b1;
+        count_holders_r[count_dat_id][count_dat_rn] <= (i_rxdat.resp[1:0] != STATE_I);
+      end
+      if (count_dat_second) begin
+        count_half_r[count_dat_id][count_dat_rn]     <= 1'b0;
+        count_answered_r[count_dat_id][count_dat_rn] <= 1'b1;
+      end
+
+      if (o_done_valid && count_done_ok) begin
+        count_open_r[count_done_id] <= 1'b0;
+      end
+      if (count_push && (count_job.id < id_t'(NUM_ID))) begin
+        count_open_r[count_job.id]     <= 1'b1;
+        count_targets_r[count_job.id]  <= count_job_targets;
+        count_snooped_r[count_job.id]  <= '0;
+        count_half_r[count_job.id]     <= '0;
+        count_answered_r[count_job.id] <= '0;
+        count_holders_r[count_job.id]  <= '0;
+        count_idle_r[count_job.id]     <= '0;
+      end
+    end
+  end
+
+  a_snoop_to_open_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !count_sent || (count_sent_ok && count_open_r[count_sent_id] &&
+                    count_targets_r[count_sent_id][count_sent_rn] &&
+                    !count_snooped_r[count_sent_id][count_sent_rn]));
+  a_done_after_every_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_done_valid || (count_done_ok && count_complete[count_done_id] &&
+                      (count_snooped_r[count_done_id] == count_targets_r[count_done_id])));
+  a_done_holders :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_done_valid || !count_done_ok || (o_done.holders == count_holders_r[count_done_id]));
+  for (genvar id = 0; id < NUM_ID; id++) begin : g_count_check
+    a_done_within :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_idle_r[id] <= 2'(DONE_IDLE_MAX));
+  end
+  `undef AHN_SNOOP_COUNT_CHECK
+`endif
+
 endmodule

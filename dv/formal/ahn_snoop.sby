@@ -1,0 +1,34 @@
+# Response count of the snoop engine: snoops go once to the targets of an
+# open job, a job is done only after every target has answered once, strays
+# never count, and a done job is reported without delay. The count task is
+# the proof. The other two let a target send a data beat with DataID 2 or 3,
+# or a response and a data beat in one cycle, and are known to fail.
+[tasks]
+count
+any_data_id
+two_answers
+
+[options]
+count: mode prove
+count: depth 2
+any_data_id: mode bmc
+any_data_id: depth 10
+two_answers: mode bmc
+two_answers: depth 10
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+plugin -i slang
+count: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 ahn_pkg.sv ahn_fifo.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
+any_data_id: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 -D AHN_FORMAL_SEARCH -D AHN_FORMAL_ANY_DATA_ID ahn_pkg.sv ahn_fifo.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
+two_answers: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 -D AHN_FORMAL_SEARCH -D AHN_FORMAL_TWO_ANSWERS ahn_pkg.sv ahn_fifo.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
+prep -top ahn_snoop_formal
+
+[files]
+../../rtl/ahn_pkg.sv
+../../rtl/ahn_fifo.sv
+../../rtl/ahn_snoop.sv
+ahn_snoop_formal.sv
