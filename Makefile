@@ -39,14 +39,29 @@ elab:
 test:
 	@BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
 
-# Proofs at small sizes; anything but a pass (a failure, an undecided proof or
-# a time-out) fails the target
+# Proofs at small sizes, one log and one line each. Anything but a pass (a
+# failure, an undecided proof or a time-out) fails the target, except a
+# proof listed in dv/formal/known_failures.txt that fails with a
+# counterexample. A proof is an sby file, or file:task for one of its tasks.
+FORMAL_PROOFS := ahn_credit_arb ahn_hazard ahn_link ahn_snoop:count \
+                 ahn_snoop:any_data_id ahn_snoop:two_answers
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	@cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/ahn_credit_arb ahn_credit_arb.sby \
-	  >$(abspath $(BUILD))/formal/ahn_credit_arb.log 2>&1 || \
-	  (tail -20 $(abspath $(BUILD))/formal/ahn_credit_arb.log; exit 1)
-	@grep -q "DONE (PASS" $(BUILD)/formal/ahn_credit_arb.log && echo "formal: ahn_credit_arb PASS"
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof#$$file}; task=$${task#:}; \
+	  name=$$file$${task:+_$$task}; log=$(abspath $(BUILD))/formal/$$name.log; \
+	  (cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$$name $$file.sby $$task) >$$log 2>&1; \
+	  if grep -q "DONE (PASS" $$log; then \
+	    echo "formal: $$name PASS"; \
+	  elif grep -q "DONE (FAIL" $$log && grep -Eq "^$$name[[:space:]]" dv/formal/known_failures.txt; then \
+	    echo "formal: $$name KNOWN"; \
+	  else \
+	    tail -20 $$log; echo "formal: $$name FAIL"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)

@@ -1171,3 +1171,126 @@ what had to be decided is in the Protocol models chapter.
 
 No figure has been measured yet. Each figure, once measured, is reported
 with the make target that produced it.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on four units, each at a size where the
+proof takes a minute or less. Every property is written as a clocked
+assertion of one expression at the end of its module, beside a few
+registers that follow the unit's ports, so the same checks run at full size
+in every Verilator simulation of the unit. The wrappers in ``dv/formal/``
+start the unit from reset, keep its inputs to legal traffic and add the
+invariants that make each proof inductive. The proofs shrink three sizes of
+``ahn_pkg`` (``NUM_RN``, ``NUM_ID`` and ``NUM_REQ_ID``), which take their
+product values unless they are set on the command line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 18 18
+
+   * - Unit
+     - Property
+     - Size
+     - Method
+   * - Credit arbiter
+     - While a requester offers, no other requester of its class is
+       granted twice before it (see Isolation and starvation).
+     - 4 requesters, 2 partitions, 2 classes
+     - k-induction, depth 6
+   * - Hazard CAM
+     - A request's lookup leaves exactly once, with the line it arrived
+       with, and only after every request that arrived earlier on its line
+       has retired. Once free to go, it leaves before ``lookup_ready`` has
+       been high for more than ENTRIES cycles without it, because the
+       round-robin pick serves every other pending head at most once first.
+     - 4 entries, 2 lines
+     - k-induction, depth 3
+   * - Link
+     - Credits returned to a sender and not yet spent, plus the flits in
+       the buffer, never exceed the buffer's credits. Every flit sent spends
+       a credit that arrived in an earlier cycle.
+     - product sizes, all seven channels of ``ahn_link``
+     - k-induction, depth 2
+   * - Snoop engine
+     - A snoop goes only to a target of an open job, and only once. A job
+       is reported done only when each target has answered once, with a
+       response or with two data beats, and the holders in the report are
+       those of the answers counted, so a stray never counts. Once every
+       target has answered, ``o_done`` is idle for at most two cycles
+       before the job is reported.
+     - 3 IDs, 3 requesters
+     - k-induction, depth 2
+
+The wrappers assume the following of the traffic:
+
+- Hazard CAM: allocs only on free IDs, addresses on two lines, a lookup
+  response only for a lookup that has left, and retires only of heads
+  whose lookup has been answered.
+- Link: a sender spends only credits it holds, the ingress pops only a
+  valid head, and a receiver of the mesh has at most TX_CREDIT_MAX credits
+  out.
+- Snoop engine: jobs on free IDs, with targets in range and a stash target
+  among the targets, as the engine's own assertions require. Responses and
+  data beats may come from any node with any TxnID, including seconds and
+  strays, with three exceptions. A target of a job does not answer from the
+  cycle the job is taken until its snoop has left, a data beat carries
+  DataID 0 or 1, and one target does not send a response and a data beat
+  for one job in the same cycle.
+
+The first exception is a limit of the design. The engine does not record
+which snoops have left, so it cannot tell an early answer from a real one.
+For example, a late response for the previous use of an ID counts for the
+new job if it arrives after that job is taken. The Interface chapter rules
+this out, because an ID is reused only when nothing is owed on it.
+
+The other two are faults. Two more tasks of the snoop proof each lift one
+of them, search ten cycles from reset and fail, and
+``dv/formal/known_failures.txt`` lists them, so ``make formal`` reports
+them as KNOWN:
+
+- ``any_data_id``: a snoop data beat with DataID 2 is counted as one of its
+  target's two beats. The data buffer drops it, as the Interface chapter
+  requires, but the engine reports the job done after only one real beat,
+  and nothing is logged. The search fails ``a_done_after_every_answer`` in
+  cycle 9.
+- ``two_answers``: a SnpResp and a data beat from one target for one job in
+  the same cycle both count. The response clears the target, the beat then
+  leaves it owing a second beat, and the beat's state is folded into the
+  holders too.
+  In any later cycle a second answer is dropped and logged. The search fails
+  ``a_done_holders`` in cycle 9.
+
+The following times were measured by ``make formal`` on one run of a
+shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Proof
+     - Result
+     - Wall time (process time)
+   * - ``ahn_credit_arb``
+     - PASS
+     - 7 s (3 s)
+   * - ``ahn_hazard``
+     - PASS
+     - 26 s (9 s)
+   * - ``ahn_link``
+     - PASS
+     - 3 s (1 s)
+   * - ``ahn_snoop_count``
+     - PASS
+     - 29 s (10 s)
+   * - ``ahn_snoop_any_data_id``
+     - FAIL, listed as KNOWN
+     - 72 s (24 s)
+   * - ``ahn_snoop_two_answers``
+     - FAIL, listed as KNOWN
+     - 67 s (21 s)
+
+The machine's load average was about 22 during the run, which is why the
+wall times are about three times the process times. Each log is in
+``build/formal/<proof>.log`` and each run folder beside it.
+
