@@ -1176,10 +1176,12 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on four units, each at a size where the
-proof takes a minute or less. Every property is written as a clocked
-assertion of one expression at the end of its module, beside a few
-registers that follow the unit's ports, so the same checks run at full size
-in every Verilator simulation of the unit. The wrappers in ``dv/formal/``
+proof takes a minute or less. The properties of the hazard CAM, the link
+and the snoop engine are written as clocked assertions of one expression at
+the end of their modules, beside a few registers that follow the unit's
+ports, so the same checks run at full size in every Verilator simulation of
+the unit. The credit arbiter keeps a copy of its check for the proof beside
+the one that simulation runs. The wrappers in ``dv/formal/``
 start the unit from reset, keep its inputs to legal traffic and add the
 invariants that make each proof inductive. The proofs shrink three sizes of
 ``ahn_pkg`` (``NUM_RN``, ``NUM_ID`` and ``NUM_REQ_ID``), which take their
@@ -1202,8 +1204,9 @@ product values unless they are set on the command line.
      - A request's lookup leaves exactly once, with the line it arrived
        with, and only after every request that arrived earlier on its line
        has retired. Once free to go, it leaves before ``lookup_ready`` has
-       been high for more than ENTRIES cycles without it, because the
-       round-robin pick serves every other pending head at most once first.
+       been high for more than ENTRIES cycles without it (one per CAM
+       entry, 88 at full size), because the round-robin pick serves every
+       other pending head at most once first.
      - 4 entries, 2 lines
      - k-induction, depth 3
    * - Link
@@ -1232,8 +1235,8 @@ The wrappers assume the following of the traffic:
   out.
 - Snoop engine: jobs on free IDs, with targets in range and a stash target
   among the targets, as the engine's own assertions require. Responses and
-  data beats may come from any node with any TxnID, including seconds and
-  strays, with three exceptions. A target of a job does not answer from the
+  data beats may come from any node with any TxnID, including second
+  answers and strays, with three exceptions. A target of a job does not answer from the
   cycle the job is taken until its snoop has left, a data beat carries
   DataID 0 or 1, and one target does not send a response and a data beat
   for one job in the same cycle.
@@ -1249,20 +1252,20 @@ of them, search ten cycles from reset and fail, and
 ``dv/formal/known_failures.txt`` lists them, so ``make formal`` reports
 them as KNOWN:
 
-- ``any_data_id``: a snoop data beat with DataID 2 is counted as one of its
-  target's two beats. The data buffer drops it, as the Interface chapter
+- ``any_data_id``: a snoop data beat with DataID 2 or 3 is counted as one of
+  its target's two beats. The data buffer drops it, as the Interface chapter
   requires, but the engine reports the job done after only one real beat,
   and nothing is logged. The search fails ``a_done_after_every_answer`` in
   cycle 9.
 - ``two_answers``: a SnpResp and a data beat from one target for one job in
   the same cycle both count. The response clears the target, the beat then
   leaves it owing a second beat, and the beat's state is folded into the
-  holders too.
-  In any later cycle a second answer is dropped and logged. The search fails
-  ``a_done_holders`` in cycle 9.
+  holders too. The search fails ``a_done_holders`` in cycle 9. Read from the
+  RTL and not proved, a second answer in any later cycle is dropped and
+  logged.
 
-The following times were measured by ``make formal`` on one run of a
-shared 8-core machine.
+The following times were measured by ``make formal`` on a shared 8-core
+machine at a load average of about 18.
 
 .. list-table::
    :header-rows: 1
@@ -1273,24 +1276,24 @@ shared 8-core machine.
      - Wall time (process time)
    * - ``ahn_credit_arb``
      - PASS
-     - 7 s (3 s)
+     - 3 s (2 s)
    * - ``ahn_hazard``
      - PASS
-     - 26 s (9 s)
+     - 5 s (5 s)
    * - ``ahn_link``
      - PASS
-     - 3 s (1 s)
+     - 1 s (1 s)
    * - ``ahn_snoop_count``
      - PASS
-     - 29 s (10 s)
+     - 7 s (7 s)
    * - ``ahn_snoop_any_data_id``
      - FAIL, listed as KNOWN
-     - 72 s (24 s)
+     - 15 s (14 s)
    * - ``ahn_snoop_two_answers``
      - FAIL, listed as KNOWN
-     - 67 s (21 s)
+     - 13 s (12 s)
 
-The machine's load average was about 22 during the run, which is why the
-wall times are about three times the process times. Each log is in
+An earlier run at a load average of about 22 took up to five times as long
+(72 s for ``ahn_snoop_any_data_id``). Each log is in
 ``build/formal/<proof>.log`` and each run folder beside it.
 
