@@ -240,8 +240,13 @@ fi
 # Named units, or every unit of the build and the top, side by side with
 # SYNTH_JOBS at a time (half the cores by default, as each run's Yosys passes
 # and timing use about two). The runs with units inside are linked after.
+# The unit list spans lines, so it is split on every blank, not read as one line.
 runs=()
-read -r -a runs <<<"${*:-$units ahn_top}"
+if [ $# -gt 0 ]; then
+  runs=("$@")
+else
+  read -r -d '' -a runs <<<"$units ahn_top" || true
+fi
 for run in "${runs[@]}"; do
   for unit in $(inner_units "$run"); do
     [[ " ${runs[*]} " == *" $unit "* ]] || runs+=("$unit")
