@@ -59,6 +59,13 @@ module ahn_admission
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // Counts move by at most two either way in a cycle. Each is formed for
+  // every step from its register, and the late head and grant decisions only
+  // select one, so that no adder follows them.
+  localparam int unsigned STEPS = 5;
+  localparam int unsigned STEP_ZERO = 2;
+  typedef logic [$clog2(STEPS)-1:0] step_t;
+
   // Lowest set bit, with a prefix OR of log depth
   function automatic logic [NUM_REQ_ID-1:0] lowest(input logic [NUM_REQ_ID-1:0] bits);
     logic [NUM_REQ_ID-1:0] below;
@@ -144,11 +151,28 @@ module ahn_admission
   logic [NUM_REQ_ID-1:0] grant_last;
   id_t grant_id;
   logic grant_below_min;
+  logic [NUM_PART-1:0] head_hit;
+  logic [NUM_PART-1:0] grant_hit;
+  logic [NUM_PART-1:0] release_hit;
+  logic [NUM_PART-1:0] retire_hit;
+  logic head_charge;
+  logic head_charge_granted;
+  logic grant_charge;
+  sum_t delta_settled;
+  sum_t delta_alone;
+  sum_t delta_granted;
   sum_t delta;
   logic [NUM_REQ_ID-1:0] free_nxt;
   logic [NUM_REQ_ID-1:0] held_nxt;
+  count_t [NUM_PART-1:0][STEPS-1:0] used_step;
   count_t [NUM_PART-1:0] used_nxt;
+  count_t [STEPS-1:0] free_count_step;
+  step_t free_count_settled;
+  count_t free_count_nxt;
   sum_t excess_sum;
+  sum_t excess_base;
+  count_t [STEPS-1:0] excess_step;
+  count_t excess_nxt;
   sum_t min_sum;
 
   assign retire = i_retire_valid && (i_retire.id < id_t'(NUM_REQ_ID));
@@ -334,44 +358,55 @@ module ahn_admission
   assign grant_below_min = (i_head_alloc && (i_grant_part == i_head_part)) ?
                            !reach_plus1[i_grant_part] : !reach_zero[i_grant_part];
 
-  // Change of the shared count. The events are taken retire, release, grant,
+  // Charges to the shared count. The events are taken retire, release, grant,
   // head, which keeps the late head decision last; the sum does not depend on
-  // the order.
+  // the order. Each charge is formed with and without a grant, and the grant
+  // selects.
   always_comb begin
     int offset;
-    delta = '0;
+    delta_settled = '0;
 
     if (retire && reach_minus1[i_retire.part_id]) begin
-      delta = delta - 1;
+      delta_settled = delta_settled - 1;
     end
 
     offset = (retire && (i_retire.part_id == i_credit_part)) ? -1 : 0;
     if (i_credit_release) begin
       if ((offset == 0) ? reach_minus1[i_credit_part] : reach_minus2[i_credit_part]) begin
-        delta = delta - 1;
+        delta_settled = delta_settled - 1;
       end
     end
 
     offset = 0;
     if (retire && (i_retire.part_id == i_grant_part)) offset--;
     if (i_credit_release && (i_credit_part == i_grant_part)) offset--;
-    if (i_grant) begin
-      if ((offset == 0) ? reach_zero[i_grant_part] :
-          (offset == -1) ? reach_minus1[i_grant_part] : reach_minus2[i_grant_part]) begin
-        delta = delta + 1;
-      end
-    end
+    grant_charge = (offset == 0) ? reach_zero[i_grant_part] :
+                   (offset == -1) ? reach_minus1[i_grant_part] : reach_minus2[i_grant_part];
 
     offset = 0;
     if (retire && (i_retire.part_id == i_head_part)) offset--;
     if (i_credit_release && (i_credit_part == i_head_part)) offset--;
-    if (i_grant && (i_grant_part == i_head_part)) offset++;
-    if (i_head_alloc) begin
-      if ((offset == 1) ? reach_plus1[i_head_part] :
-          (offset == 0) ? reach_zero[i_head_part] :
-          (offset == -1) ? reach_minus1[i_head_part] : reach_minus2[i_head_part]) begin
-        delta = delta + 1;
-      end
+    head_charge = i_head_alloc && ((offset == 0) ? reach_zero[i_head_part] :
+                                   (offset == -1) ? reach_minus1[i_head_part] :
+                                   reach_minus2[i_head_part]);
+    if (i_grant_part == i_head_part) offset++;
+    head_charge_granted = i_head_alloc && ((offset == 1) ? reach_plus1[i_head_part] :
+                                           (offset == 0) ? reach_zero[i_head_part] :
+                                           (offset == -1) ? reach_minus1[i_head_part] :
+                                           reach_minus2[i_head_part]);
+
+    delta_alone = delta_settled + SUM_W'(head_charge);
+    delta_granted = delta_settled + SUM_W'(grant_charge) + SUM_W'(head_charge_granted);
+    delta = i_grant ? delta_granted : delta_alone;
+  end
+
+  // Partition of each event
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      head_hit[p] = i_head_alloc && (i_head_part == part_t'(p));
+      grant_hit[p] = i_grant && (i_grant_part == part_t'(p));
+      release_hit[p] = i_credit_release && (i_credit_part == part_t'(p));
+      retire_hit[p] = retire && (i_retire.part_id == part_t'(p));
     end
   end
 
@@ -379,27 +414,40 @@ module ahn_admission
   always_comb begin
     free_nxt = free_r;
     held_nxt = held_r;
-    used_nxt = used_r;
     if (i_head_alloc) begin
       free_nxt = free_nxt & ~head_first;
-      used_nxt[i_head_part] = used_nxt[i_head_part] + 1'b1;
     end
     if (i_grant) begin
       free_nxt = free_nxt & ~grant_last;
       held_nxt = held_nxt | grant_last;
-      used_nxt[i_grant_part] = used_nxt[i_grant_part] + 1'b1;
     end
     if (i_credit_use || i_credit_release) begin
       held_nxt = held_nxt & ~credit_first;
     end
     if (i_credit_release) begin
       free_nxt = free_nxt | credit_first;
-      used_nxt[i_credit_part] = used_nxt[i_credit_part] - 1'b1;
     end
     if (retire) begin
       free_nxt[i_retire.id] = 1'b1;
-      used_nxt[i_retire.part_id] = used_nxt[i_retire.part_id] - 1'b1;
     end
+
+    for (int p = 0; p < NUM_PART; p++) begin
+      step_t settled;
+      for (int k = 0; k < STEPS; k++) begin
+        used_step[p][k] = used_r[p] + count_t'(k) - count_t'(STEP_ZERO);
+      end
+      settled = step_t'(STEP_ZERO) + step_t'(head_hit[p]) - step_t'(release_hit[p]) -
+                step_t'(retire_hit[p]);
+      used_nxt[p] = grant_hit[p] ? used_step[p][settled+1'b1] : used_step[p][settled];
+    end
+
+    for (int k = 0; k < STEPS; k++) begin
+      free_count_step[k] = free_count_r + count_t'(k) - count_t'(STEP_ZERO);
+    end
+    free_count_settled = step_t'(STEP_ZERO) + step_t'(retire) + step_t'(i_credit_release) -
+                         step_t'(i_head_alloc);
+    free_count_nxt = i_grant ? free_count_step[free_count_settled-1'b1] :
+                               free_count_step[free_count_settled];
   end
 
   always_ff @(posedge i_clk) begin
@@ -415,8 +463,7 @@ module ahn_admission
       held_r <= held_nxt;
       first_r <= first_nxt;
       late_grant_r <= i_grant;
-      free_count_r <= free_count_r + count_t'(retire) + count_t'(i_credit_release) -
-                      count_t'(i_head_alloc) - count_t'(i_grant);
+      free_count_r <= free_count_nxt;
       used_r <= used_nxt;
     end
   end
@@ -443,6 +490,12 @@ module ahn_admission
     for (int g = 0; g < GROUPS; g++) begin
       excess_sum = excess_sum + excess_part_r[g];
     end
+    excess_base = excess_sum + delta_r;
+    for (int k = 0; k < STEPS; k++) begin
+      excess_step[k] = count_t'(excess_base + SUM_W'(k) - SUM_W'(STEP_ZERO));
+    end
+    excess_nxt = i_grant ? excess_step[step_t'(delta_granted+SUM_W'(STEP_ZERO))] :
+                           excess_step[step_t'(delta_alone+SUM_W'(STEP_ZERO))];
     min_sum = min_sum_part_r[0] + min_sum_part_r[1];
   end
 
@@ -476,7 +529,7 @@ module ahn_admission
         excess_part_r[g] <= part_sum;
       end
       delta_r  <= delta;
-      excess_r <= count_t'(excess_sum + delta_r + delta);
+      excess_r <= excess_nxt;
 
       for (int h = 0; h < 2; h++) begin
         sum_t part_sum;

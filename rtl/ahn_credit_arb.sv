@@ -13,9 +13,11 @@ module ahn_credit_arb
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
-    input  retry_cand_t                       i_first          [CLASSES][REQUESTERS],
-    input  retry_cand_t                       i_second         [CLASSES][REQUESTERS],
-    input  logic        [PARTITIONS-1:0]      i_admissible     [CLASSES],
+    input  retry_cand_t                       i_first           [CLASSES][REQUESTERS],
+    input  retry_cand_t                       i_second          [CLASSES][REQUESTERS],
+    input  logic        [PARTITIONS-1:0]      i_admissible      [CLASSES],
+    input  logic        [PARTITIONS-1:0]      i_admissible_after[CLASSES],
+    input  logic                              i_head_alloc,
     input  logic                              i_enable,
     input  logic        [   CLASSES-1:0][3:0] i_class_weight,
     input  logic        [           7:0]      i_class_age_limit,
@@ -118,7 +120,6 @@ module ahn_credit_arb
   // Offers of this cycle
   retry_cand_t cand[CLASSES][REQUESTERS];
   queue_mask_t [CLASSES-1:0] present;
-  queue_mask_t [CLASSES-1:0] cand_admissible;
   class_mask_t has;
   class_t pick;
   logic pick_valid;
@@ -128,7 +129,9 @@ module ahn_credit_arb
   rn_t [CLASSES-1:0] class_winner_rn;
   retry_idx_t [CLASSES-1:0] class_winner_idx;
   part_t [CLASSES-1:0] class_winner_part_id;
+  class_mask_t class_offers;
   class_mask_t class_admissible;
+  class_mask_t class_admissible_after;
   queue_mask_t winner;
   rn_t winner_rn;
   retry_idx_t winner_idx;
@@ -214,14 +217,11 @@ module ahn_credit_arb
   end
 
   // Offers of this cycle, with the queue granted last cycle patched
-  // The partition of a requester is checked against the admission masks here,
-  // beside the search, so that the winner only selects the result.
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
       for (int r = 0; r < REQUESTERS; r++) begin
         cand[c][r] = last_queue_r[c][r] ? patched_r[c][r] : kept_r[c][r];
         present[c][r] = cand[c][r].valid;
-        cand_admissible[c][r] = i_admissible[c][cand[c][r].part_id];
       end
     end
   end
@@ -258,18 +258,28 @@ module ahn_credit_arb
         class_winner_part_id[c] = class_winner_part_id[c] |
                                   (class_winner[c][r] ? cand[c][r].part_id : '0);
       end
-      class_admissible[c] = (class_winner[c] & cand_admissible[c]) != '0;
+      class_offers[c] = class_winner[c] != '0;
     end
   end
 
   // Admission is checked on the winner only, so that the late admission masks
   // stay off the search. A winner whose partition stopped being admissible
   // this cycle costs one cycle, after which its queue offers by the new masks.
+  // The head decision of the ingress comes last of all, so both masks are
+  // checked and the head allocation only selects the result.
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      class_admissible[c] = class_offers[c] && i_admissible[c][class_winner_part_id[c]];
+      class_admissible_after[c] = class_offers[c] && i_admissible_after[c][class_winner_part_id[c]];
+    end
+  end
+
   assign winner = class_winner[pick];
   assign winner_rn = class_winner_rn[pick];
   assign winner_idx = class_winner_idx[pick];
   assign winner_part = class_winner_part_id[pick];
-  assign grant = i_enable && pick_valid && class_admissible[pick];
+  assign grant = i_enable && pick_valid &&
+                 (i_head_alloc ? class_admissible_after[pick] : class_admissible[pick]);
 
   assign o_grant_valid = grant;
   assign o_grant_class = pick;
@@ -331,7 +341,8 @@ module ahn_credit_arb
 
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant |-> pick_valid && cand[pick][winner_rn].valid && i_admissible[pick][winner_part]);
+    grant |-> pick_valid && cand[pick][winner_rn].valid &&
+      (i_head_alloc ? i_admissible_after[pick][winner_part] : i_admissible[pick][winner_part]));
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
     logic [REQUESTERS-1:0] first_in_order;
     always_comb begin

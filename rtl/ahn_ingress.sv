@@ -7,32 +7,32 @@ module ahn_ingress
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  node_t                       i_home_nid,
-    input  logic          [SLICE_W-1:0] i_slice_id,
-    input  node_t                       i_rn_base,
-    input  logic                        i_req_valid,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  node_t                        i_home_nid,
+    input  logic          [ SLICE_W-1:0] i_slice_id,
+    input  node_t                        i_rn_base,
+    input  logic                         i_req_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // target and return fields are not needed at ingress
-    input  req_flit_t                   i_req,
+    input  req_flit_t                    i_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        o_req_pop,
-    output logic                        o_alloc_valid,
-    output alloc_t                      o_alloc,
-    input  logic                        i_retire_valid,
-    input  retire_t                     i_retire,
-    output logic                        o_rsp_valid,
-    output rsp_flit_t                   o_rsp,
-    input  logic                        i_rsp_ready,
-    output logic                        o_dat_send_valid,
-    output dat_send_t                   o_dat_send,
-    input  logic                        i_dat_send_ready,
+    output logic                         o_req_pop,
+    output logic                         o_alloc_valid,
+    output alloc_t                       o_alloc,
+    input  logic                         i_retire_valid,
+    input  retire_t                      i_retire,
+    output logic                         o_rsp_valid,
+    output rsp_flit_t                    o_rsp,
+    input  logic                         i_rsp_ready,
+    output logic                         o_dat_send_valid,
+    output dat_send_t                    o_dat_send,
+    input  logic                         i_dat_send_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // bandwidth and memory fields belong to other units
-    input  cfg_t                        i_cfg,
+    input  cfg_t                         i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [NUM_PART-1:0] i_debt,
-    output ingress_stat_t               o_stat,
-    output err_event_t                  o_err
+    input  logic          [NUM_PART-1:0] i_debt,
+    output ingress_stat_t                o_stat,
+    output err_event_t                   o_err
 );
 
   localparam int unsigned RSP_DEPTH = 4;
@@ -88,7 +88,6 @@ module ahn_ingress
   part_mask_t admissible[NUM_CLASS];
   part_mask_t quota_ok[NUM_CLASS];
   part_mask_t admissible_after[NUM_CLASS];
-  part_mask_t arb_admissible[NUM_CLASS];
   logic head_below_min;
   id_t head_id;
   logic credit_hit;
@@ -173,7 +172,9 @@ module ahn_ingress
     if (head_kind == KIND_READ) begin
       head_shape = SHAPE_COMP_DATA;
     end else if ((head_kind == KIND_WRITE) || (head_kind == KIND_COPYBACK) ||
-                 (i_req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) || atomic_store(i_req.opcode)) begin
+                 (i_req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) || atomic_store(
+            i_req.opcode
+        )) begin
       head_shape = SHAPE_COMP_DBID;
     end else if (head_kind == KIND_ATOMIC) begin
       head_shape = SHAPE_DBID_DATA;
@@ -323,28 +324,24 @@ module ahn_ingress
   end
 
   // Credit arbiter, sees the head allocation of the same cycle
-  always_comb begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      arb_admissible[c] = accept_new ? admissible_after[c] : admissible[c];
-    end
-  end
-
   assign grant_enable = rsp_count_r <= RSP_COUNT_W'(RSP_DEPTH - 2);
 
   ahn_credit_arb u_arb (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_first          (queue_first),
-      .i_second         (queue_second),
-      .i_admissible     (arb_admissible),
-      .i_enable         (grant_enable),
-      .i_class_weight   (i_cfg.class_weight),
-      .i_class_age_limit(i_cfg.class_age_limit),
-      .o_grant_valid    (grant),
-      .o_grant_class    (grant_class),
-      .o_grant_rn       (grant_rn),
-      .o_grant_idx      (grant_idx),
-      .o_grant_part     (grant_part)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_first           (queue_first),
+      .i_second          (queue_second),
+      .i_admissible      (admissible),
+      .i_admissible_after(admissible_after),
+      .i_head_alloc      (accept_new),
+      .i_enable          (grant_enable),
+      .i_class_weight    (i_cfg.class_weight),
+      .i_class_age_limit (i_cfg.class_age_limit),
+      .o_grant_valid     (grant),
+      .o_grant_class     (grant_class),
+      .o_grant_rn        (grant_rn),
+      .o_grant_idx       (grant_idx),
+      .o_grant_part      (grant_part)
   );
 
   always_comb begin
@@ -361,19 +358,21 @@ module ahn_ingress
   end
 
   // Waiting retries per class and partition
+  // The late grant picks one of the counts formed beforehand, so that no
+  // adder follows it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CLASS; c++) begin
-        for (int p = 0; p < NUM_PART; p++) begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        logic push_hit;
+        logic grant_hit;
+        push_hit  = retry_push && (head_class == class_t'(c)) && (head_part == part_t'(p));
+        grant_hit = grant && (grant_class == class_t'(c)) && (grant_part == part_t'(p));
+        if (!i_rst_n) begin
           waiting_r[c][p] <= '0;
-        end
-      end
-    end else begin
-      for (int c = 0; c < NUM_CLASS; c++) begin
-        for (int p = 0; p < NUM_PART; p++) begin
-          waiting_r[c][p] <= waiting_r[c][p] +
-              WAIT_COUNT_W'(retry_push && (head_class == class_t'(c)) && (head_part == part_t'(p))) -
-              WAIT_COUNT_W'(grant && (grant_class == class_t'(c)) && (grant_part == part_t'(p)));
+        end else if (push_hit && !grant_hit) begin
+          waiting_r[c][p] <= waiting_r[c][p] + 1'b1;
+        end else if (grant_hit && !push_hit) begin
+          waiting_r[c][p] <= waiting_r[c][p] - 1'b1;
         end
       end
     end

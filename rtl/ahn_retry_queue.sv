@@ -19,8 +19,9 @@ module ahn_retry_queue
   retry_count_t count_r;
   logic [BYPASS_W-1:0] bypass_r;
 
+  part_t [RETRY_DEPTH-1:0] part_kept;
+  part_t [RETRY_DEPTH-1:0] part_removed;
   part_t [RETRY_DEPTH-1:0] part_nxt;
-  retry_idx_t push_slot;
   logic [RETRY_DEPTH-1:0] eligible;
   logic [RETRY_DEPTH-1:0] eligible_rest;
   logic exhausted;
@@ -29,19 +30,21 @@ module ahn_retry_queue
   retry_cand_t second;
 
   // Remove closes the gap, push appends behind the survivors
+  // Both outcomes are formed beforehand and the remove, which follows the
+  // late grant, only selects one.
   always_comb begin
-    part_nxt = part_r;
-    if (i_remove) begin
-      for (int i = 0; i < RETRY_DEPTH - 1; i++) begin
-        if (RETRY_IDX_W'(i) >= i_remove_idx) begin
-          part_nxt[i] = part_r[i+1];
-        end
+    part_kept = part_r;
+    part_removed = part_r;
+    for (int i = 0; i < RETRY_DEPTH - 1; i++) begin
+      if (RETRY_IDX_W'(i) >= i_remove_idx) begin
+        part_removed[i] = part_r[i+1];
       end
     end
-    push_slot = retry_idx_t'(count_r - retry_count_t'(i_remove));
     if (i_push) begin
-      part_nxt[push_slot] = i_push_part;
+      part_kept[retry_idx_t'(count_r)] = i_push_part;
+      part_removed[retry_idx_t'(count_r-1'b1)] = i_push_part;
     end
+    part_nxt = i_remove ? part_removed : part_kept;
   end
 
   always_ff @(posedge i_clk) begin
@@ -54,7 +57,11 @@ module ahn_retry_queue
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
-      count_r <= count_r + retry_count_t'(i_push) - retry_count_t'(i_remove);
+      if (i_push && !i_remove) begin
+        count_r <= count_r + 1'b1;
+      end else if (i_remove && !i_push) begin
+        count_r <= count_r - 1'b1;
+      end
     end
   end
 

@@ -5,9 +5,11 @@ module ahn_credit_arb_formal
 (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
-    input  retry_cand_t            i_first          [2][4],
-    input  retry_cand_t            i_second         [2][4],
-    input  logic        [1:0]      i_admissible     [2],
+    input  retry_cand_t            i_first           [2][4],
+    input  retry_cand_t            i_second          [2][4],
+    input  logic        [1:0]      i_admissible      [2],
+    input  logic        [1:0]      i_admissible_after[2],
+    input  logic                   i_head_alloc,
     input  logic                   i_enable,
     input  logic        [1:0][3:0] i_class_weight,
     input  logic        [7:0]      i_class_age_limit,
@@ -42,19 +44,21 @@ module ahn_credit_arb_formal
       .PARTITIONS(2),
       .CLASSES   (2)
   ) u_arb (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_first          (i_first),
-      .i_second         (i_second),
-      .i_admissible     (i_admissible),
-      .i_enable         (i_enable),
-      .i_class_weight   (i_class_weight),
-      .i_class_age_limit(i_class_age_limit),
-      .o_grant_valid    (o_grant_valid),
-      .o_grant_class    (o_grant_class),
-      .o_grant_rn       (o_grant_rn),
-      .o_grant_idx      (o_grant_idx),
-      .o_grant_part     (o_grant_part)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_first           (i_first),
+      .i_second          (i_second),
+      .i_admissible      (i_admissible),
+      .i_admissible_after(i_admissible_after),
+      .i_head_alloc      (i_head_alloc),
+      .i_enable          (i_enable),
+      .i_class_weight    (i_class_weight),
+      .i_class_age_limit (i_class_age_limit),
+      .o_grant_valid     (o_grant_valid),
+      .o_grant_class     (o_grant_class),
+      .o_grant_rn        (o_grant_rn),
+      .o_grant_idx       (o_grant_idx),
+      .o_grant_part      (o_grant_part)
   );
 
 endmodule
