@@ -25,6 +25,7 @@ module ahn_credit_arb
     output class_t                            o_grant_class,
     output rn_t                               o_grant_rn,
     output retry_idx_t                        o_grant_idx,
+    output retry_idx_t                        o_cand_idx        [CLASSES][REQUESTERS],
     output part_t                             o_grant_part
 );
 
@@ -286,6 +287,17 @@ module ahn_credit_arb
   assign o_grant_rn = winner_rn;
   assign o_grant_idx = winner_idx;
   assign o_grant_part = winner_part;
+
+  // Entry each queue loses if granted, its own candidate. Every queue takes
+  // its own copy, because the granted index would fan out to all 128 queues
+  // after the class pick.
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        o_cand_idx[c][r] = cand[c][r].idx;
+      end
+    end
+  end
 
   // Granted queue and class pick
   always_ff @(posedge i_clk) begin

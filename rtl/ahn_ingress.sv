@@ -106,6 +106,7 @@ module ahn_ingress
   class_t grant_class;
   rn_t grant_rn;
   retry_idx_t grant_idx;
+  retry_idx_t cand_idx[NUM_CLASS][NUM_RN];
   part_t grant_part;
   rsp_flit_t grant_rsp;
 
@@ -314,7 +315,7 @@ module ahn_ingress
           .i_push      (retry_push && (head_class == class_t'(c)) && (head_rn == rn_t'(r))),
           .i_push_part (head_part),
           .i_remove    (grant && (grant_class == class_t'(c)) && (grant_rn == rn_t'(r))),
-          .i_remove_idx(grant_idx),
+          .i_remove_idx(cand_idx[c][r]),
           .i_admissible(quota_ok[c]),
           .o_count     (queue_count[c][r]),
           .o_first     (queue_first[c][r]),
@@ -341,6 +342,7 @@ module ahn_ingress
       .o_grant_class     (grant_class),
       .o_grant_rn        (grant_rn),
       .o_grant_idx       (grant_idx),
+      .o_cand_idx        (cand_idx),
       .o_grant_part      (grant_part)
   );
 
@@ -516,6 +518,9 @@ module ahn_ingress
   a_grant_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant |-> retry_count_t'(grant_idx) < queue_count[grant_class][grant_rn]);
+  a_grant_own_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant |-> cand_idx[grant_class][grant_rn] == grant_idx);
 `endif
 
 endmodule

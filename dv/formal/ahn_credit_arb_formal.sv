@@ -17,6 +17,7 @@ module ahn_credit_arb_formal
     output class_t                 o_grant_class,
     output rn_t                    o_grant_rn,
     output retry_idx_t             o_grant_idx,
+    output retry_idx_t             o_cand_idx        [2][4],
     output part_t                  o_grant_part
 );
 
@@ -58,6 +59,7 @@ module ahn_credit_arb_formal
       .o_grant_class     (o_grant_class),
       .o_grant_rn        (o_grant_rn),
       .o_grant_idx       (o_grant_idx),
+      .o_cand_idx        (o_cand_idx),
       .o_grant_part      (o_grant_part)
   );
 
