@@ -91,7 +91,6 @@ module ahn_admission
   part_t [NUM_REQ_ID-1:0] held_part_r;
   logic [NUM_REQ_ID-1:0] held_below_min_r;
   logic [NUM_REQ_ID-1:0] first_r;
-  logic [KEY_GROUPS-1:0] group_held_r;
   logic late_grant_r;
   logic [NUM_REQ_ID-1:0] late_grant_id_r;
   node_t late_node_r;
@@ -165,7 +164,6 @@ module ahn_admission
   sum_t delta;
   logic [NUM_REQ_ID-1:0] free_nxt;
   logic [NUM_REQ_ID-1:0] held_nxt;
-  logic [KEY_GROUPS-1:0] group_held_nxt;
   count_t [NUM_PART-1:0][STEPS-1:0] used_step;
   count_t [NUM_PART-1:0] used_nxt;
   count_t [STEPS-1:0] free_count_step;
@@ -318,13 +316,19 @@ module ahn_admission
   // The key is gated per group of eight IDs by whether the group holds a
   // credit. A group without one cannot match anyway, and the gates split the
   // key's fan-out to the 88 compares, which synthesis otherwise buffers as
-  // one long chain. The group flags are registers of their own, because
-  // gates on the OR of the held bits are redundant and synthesis drops them.
+  // one long chain.
   always_comb begin
     for (int g = 0; g < KEY_GROUPS; g++) begin
-      key_node[g]  = group_held_r[g] ? i_credit_node : '0;
-      key_class[g] = group_held_r[g] ? i_credit_class : '0;
-      key_part[g]  = group_held_r[g] ? i_credit_part : '0;
+      logic occupied;
+      occupied = 1'b0;
+      for (int k = 0; k < KEY_GROUP; k++) begin
+        if (g * KEY_GROUP + k < NUM_REQ_ID) begin
+          occupied = occupied || held_r[g*KEY_GROUP+k];
+        end
+      end
+      key_node[g]  = occupied ? i_credit_node : '0;
+      key_class[g] = occupied ? i_credit_class : '0;
+      key_part[g]  = occupied ? i_credit_part : '0;
     end
   end
 
@@ -339,7 +343,7 @@ module ahn_admission
     credit_next  = lowest(credit_match & ~first_now);
   end
 
-  assign o_credit_hit = credit_match != '0;
+  assign o_credit_hit = |credit_first;
   assign o_credit_id = id_of(credit_first);
   assign o_credit_below_min = |(credit_first & held_below_min_r);
 
@@ -427,15 +431,6 @@ module ahn_admission
       free_nxt[i_retire.id] = 1'b1;
     end
 
-    for (int g = 0; g < KEY_GROUPS; g++) begin
-      group_held_nxt[g] = 1'b0;
-      for (int k = 0; k < KEY_GROUP; k++) begin
-        if (g * KEY_GROUP + k < NUM_REQ_ID) begin
-          group_held_nxt[g] = group_held_nxt[g] || held_nxt[g*KEY_GROUP+k];
-        end
-      end
-    end
-
     for (int p = 0; p < NUM_PART; p++) begin
       step_t settled;
       for (int k = 0; k < STEPS; k++) begin
@@ -459,7 +454,6 @@ module ahn_admission
     if (!i_rst_n) begin
       free_r <= '1;
       held_r <= '0;
-      group_held_r <= '0;
       first_r <= '0;
       late_grant_r <= 1'b0;
       free_count_r <= count_t'(NUM_REQ_ID);
@@ -467,7 +461,6 @@ module ahn_admission
     end else begin
       free_r <= free_nxt;
       held_r <= held_nxt;
-      group_held_r <= group_held_nxt;
       first_r <= first_nxt;
       late_grant_r <= i_grant;
       free_count_r <= free_count_nxt;
@@ -561,11 +554,6 @@ module ahn_admission
 
   a_free_held_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r & held_r) == '0);
-  for (genvar g = 0; g < KEY_GROUPS; g++) begin : g_group_checks
-    a_group_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      group_held_r[g] == (held_r[g*KEY_GROUP+:KEY_GROUP] != '0));
-  end
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       free_r
@@ -587,7 +575,7 @@ module ahn_admission
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_first == lowest(credit_match));
   a_credit_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_credit_hit == (credit_first != '0) && (!o_credit_hit || credit_first[o_credit_id]));
+    o_credit_hit == (credit_match != '0) && (!o_credit_hit || credit_first[o_credit_id]));
   a_first_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_now == first_of_keys());
   a_credit_single_use :
