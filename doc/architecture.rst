@@ -942,23 +942,65 @@ is now six buffers long.
 
 Every queue compares its two offers with its own candidate in the cycle
 they are registered, because a grant to that queue removes exactly that
-candidate. The partition of every candidate is checked against the
-admission masks beside the search, and the winner selects the result. As a
-unit (``make synth UNITS=ahn_credit_arb``), the arbiter meets the period
-with 228 ps of slack, with 21,947 cells and 4,226 flops, of which 1,984 hold
-the four precedence matrices. Its worst path runs from the admission masks
-at the input through that check, the one-hot select of the class winner and
-the class pick to the grant at the output, so it carries both port budgets.
-The two-level round robin it replaced met the period with 49 ps of slack
-and 49,631 cells.
+candidate. For the same reason each queue takes the index to remove from
+its own registered candidate. The granted index would come out of the class
+pick on one net with 640 loads in the queues, which nothing in the flow
+buffers. The winner's partition, read out of the one-hot result, selects
+one bit of each of two admission masks, the masks of the cycle and the masks
+after an allocation by the head, and the head decision picks between the
+two bits as the last step before the grant. As a unit (``make synth
+UNITS=ahn_credit_arb``), the arbiter meets the period with 434 ps of slack,
+with 20,218 cells and 4,226 flops, of which 1,984 hold the four precedence
+matrices. Its worst path runs from the after-allocation masks at the input
+through the partition select and the class pick to the grant at the output,
+so it carries both port budgets. With the head's choice of masks made
+before the arbiter and every candidate checked beside the search, it met
+the period with 228 ps and 21,947 cells, and the two-level round robin
+before it with 49 ps and 49,631 cells.
 
 Admission still fails as a unit (``make synth UNITS=ahn_admission``), by
-79 ps with 22,410 cells and 1,989 flops, against 190 ps and 16,676 cells
-with the search it replaced. Its worst path is the credit lookup from the
-head's node through the buffer chain, a compare and the OR of the one-hot
-result to the credit's ID. It runs from input to output, so it carries
-both port budgets, and 360 ps of it is the buffer chain. The figures are in
-the README.
+29 ps with 23,644 cells and 2,098 flops, now with the turn of a capped
+partition and the accounting described below. Its worst path is the credit
+lookup from the head's node through the buffer chain, a compare and the OR
+of the 88 matches to the hit output. It runs from input to output, so it
+carries both port budgets, and 330 ps of it is the chain of six buffers.
+Synthesis drops the group gates because the held bit of every compare
+implies them. We tried gates driven by registered group flags instead, and
+synthesis moved each gate behind its compares, so the chain grew to nine
+buffers and the unit failed by 161 ps. Before the turn and the accounting
+change, the unit failed by 79 ps on the same lookup, to the credit ID
+output. The figures are in the README.
+
+Linked with admission and the arbiter (``make synth UNITS=ahn_ingress``),
+the ingress is one netlist whose long paths cross all three. The head
+decision comes late, because the request is an input of the ingress, and
+every step after it used to be arithmetic. The accept flag chose one of two
+sets of admission masks before the arbiter's check, the grant followed the
+check, and admission then added the grant to the usage counts, the free
+count and the shared count behind the head's increments. We now form every
+count for each outcome in advance, and the late decisions only select. The
+usage of a partition, for example, is formed for every step from -2 to +2
+from its register, the head, release and retire pick a step, and the grant
+picks that step or the next one. The change of the shared count is formed
+with and without a grant, the retry queues form their contents after a
+remove and after none, and the waiting counts after a push and after a
+grant. Nothing changes at the ports and no cycle is added, so the latency
+table and the starvation bounds stand.
+
+The linked ingress still fails, by 502 ps after repair (611 ps raw) with
+151,051 cells and 12,154 flops. Its worst path runs from the request's
+partition input through the after-allocation masks, the arbiter's check and
+the grant into the retry queues, where a grant removes an entry. The
+partition input spans the three units and drives 141 loads without a buffer
+(380 ps), and synthesis spreads the grant to the remove gates of the 128
+queues as a chain of five buffers (250 ps). In these runs the resizer's
+repair only resized gates and inserted no buffer. Paths that end in
+admission fail as well, the same one at the usage counts, and one from the
+configured maximum quota through the quota masks, every queue's offer and
+the offered flags to the turn of a capped partition. With the late selects but before the per-queue index, the
+linked ingress failed by 650 ps after repair (2,498 ps raw) on the granted
+index, whose single net had 640 loads in the queues. The design before both
+changes was not linked with this arbiter.
 
 Unit interfaces
 ===============

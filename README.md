@@ -123,10 +123,11 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | Unit | Cells | Flops | Macros | Worst slack | Worst path |
 | --- | --- | --- | --- | --- | --- |
 | `ahn_link` | 47,599 | 9,605 | 0 | +714 ps | TX source valid input to its ready output |
-| `ahn_admission` | 22,410 | 1,989 | 0 | -79 ps | credited request's node input through a chain of six buffers, the 88 compares and the one-hot read to the credit ID output (lowest-credit flags and a gated key, before the turn of a capped partition was added; not timed since) |
+| `ahn_admission` | 23,644 | 2,098 | 0 | -29 ps | credited request's node input through a chain of six buffers and the 88 compares to the credit hit output (with the turn of a capped partition; -79 ps before it, to the credit ID output) |
 | `ahn_admission`, area, before the lowest-credit flags | 18,429 | 1,798 | 0 | -54 ps | credit partition input to the credit ID output |
-| `ahn_credit_arb` | 21,947 | 4,226 | 0 | +228 ps | admission mask input through the candidate check, the class winner and the class pick to the grant output (49,631 cells and +49 ps for the round robin it replaced) |
-| `ahn_ingress` linked with admission and the arbiter, area, before the new arbiter | 194,292 | 10,086 | 0 | -2,010 ps | request input through the ingress head and the arbiter into admission's usage registers, depth 60; not yet analysed |
+| `ahn_credit_arb` | 20,218 | 4,226 | 0 | +434 ps | after-allocation mask input through the winner's partition select and the class pick to the grant output (+228 ps with every candidate checked, +49 ps for the round robin before it) |
+| `ahn_ingress` linked with admission and the arbiter | 151,051 | 12,154 | 0 | -502 ps (raw -611 ps) | request's partition input, unbuffered with 141 loads, through the after-allocation masks, the arbiter's check and the grant to a retry queue's entries (Timing section of the architecture chapter) |
+| `ahn_ingress` linked, area, before the new arbiter | 194,292 | 10,086 | 0 | -2,010 ps | request input through the ingress head and the arbiter into admission's usage registers, depth 60 |
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
 | `ahn_sf` | | | 64 | not finished | its S3 module was still in ABC after 32 minutes (16-way hit select, bypass of whole entries and victim ranking) |
 | `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
@@ -144,7 +145,7 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the memory scheduler, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, and the tracker (-284 ps) and MESH memory port (-133 ps) were timed before later changes. `make pnr` and coverage are not set up yet |
+| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the memory scheduler, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit by 29 ps on its credit lookup, whose key synthesis buffers as one chain, the linked ingress fails by 502 ps on paths from the request input through the grant, partly on nets between units that nothing in the flow buffers, and the tracker (-284 ps) and MESH memory port (-133 ps) were timed before later changes. `make pnr` and coverage are not set up yet |
 | `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
 | `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
