@@ -169,5 +169,5 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | The memory port unit test drops a retire given in the cycle after another | earlier cases leave memory slots held; the lent-charge cases free them first |
 | CI time on 2 cores was not measured for this change | the 8-core run took 1,450 s and about 10,600 s of CPU time, so a 2-core run is expected at 5,000 to 6,000 s against the 7,200 s limit; most of it is the C++ compile of the testbenches and mutant copies |
-| Mutants M21, M37, M45 and M62 survive | M21 now lands on the loop that turns admission's one-hot credit match into an ID, because the loop it was proved on is gone; its extra step reads a bit past the one-hot, which is X in SystemVerilog and 0 in Verilator, so no test can catch it and eqy rightly fails to prove it equivalent. M62 makes the retry queue's remove shift run two steps further; the extra steps touch only the slot beyond the count of waiting retries and a write past the array, so it is believed equivalent, and it was not taken to eqy. M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M42 is proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M12, M13, M16, M18, M27, M28, M59 and M60 left the table because their lines are gone (`dv/mutants/retired.tsv`). No rows have been drawn on the new credit arbiter yet |
+| Mutants M21, M37, M45 and M62 survive | M21 now lands on the loop that turns admission's one-hot credit match into an ID, because the loop it was proved on is gone; its extra step reads a bit past the one-hot, which is X in SystemVerilog and 0 in Verilator, so no test can catch it and eqy rightly fails to prove it equivalent. M62 makes the retry queue's remove shift run two steps further; the extra steps touch only the slot beyond the count of waiting retries and a write past the array, so it is believed equivalent, and it was not taken to eqy. M45 makes a loop run one step past its array, an out-of-range write that SystemVerilog ignores, and its eqy run (`bash dv/mutants/prove.sh M45`) was stopped with two partitions undecided after 20 minutes. M37 changes a reset value that is rewritten before it is read; its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes. Neither is proved. M42 is proved equivalent (`dv/mutants/proved.tsv`), M02 is waived, and M12, M13, M16, M18, M25, M27, M28, M59 and M60 left the table because their lines are gone (`dv/mutants/retired.tsv`). No rows have been drawn on the new credit arbiter yet |
 | Mutants M23 and M41 are counted as killed, but only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array; SystemVerilog ignores the extra step, while Verilator lets it read or write other bits, and the test catches that. eqy proves M41 equivalent (`dv/mutants/proved.tsv`); M23's proof was stopped undecided after 30 minutes on an earlier tracker and not rerun. M61, on the retry queues, makes the same kind of change and is killed by the ingress unit test |
