@@ -47,6 +47,10 @@ formal:
 	  >$(abspath $(BUILD))/formal/ahn_credit_arb.log 2>&1 || \
 	  (tail -20 $(abspath $(BUILD))/formal/ahn_credit_arb.log; exit 1)
 	@grep -q "DONE (PASS" $(BUILD)/formal/ahn_credit_arb.log && echo "formal: ahn_credit_arb PASS"
+	@cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/ahn_admission ahn_admission.sby \
+	  >$(abspath $(BUILD))/formal/ahn_admission.log 2>&1 || \
+	  (tail -20 $(abspath $(BUILD))/formal/ahn_admission.log; exit 1)
+	@grep -q "DONE (PASS" $(BUILD)/formal/ahn_admission.log && echo "formal: ahn_admission PASS"
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)

@@ -13,7 +13,14 @@
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
-(
+#(
+    // Fewer IDs for the proofs. The parameters keep the package names, so the
+    // body reads the same at every size.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_REQ_ID = ahn_pkg::NUM_REQ_ID,
+    parameter int unsigned MIN_QUOTA_SUM_MAX = NUM_REQ_ID - TOP_CLASS_HELD
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  logic       [NUM_PART-1:0][ID_W-1:0] i_quota_min,
@@ -567,6 +574,183 @@ module ahn_admission
       if (used_r[p] > min_r[p]) excess_now += int'(used_r[p]) - int'(min_r[p]);
     end
   endfunction
+`endif
+
+  // ID accounting, in simulation and in the proof
+  // We follow every ID through its events with a record of our own, so an
+  // ID that is lost, doubled or charged twice shows up against free_r,
+  // held_r and used_r. The shared count is then taken from used_r and the
+  // rules, not from the pipelined sum.
+`ifndef SYNTHESIS
+  `define AHN_ADMISSION_ACCOUNTING
+`elsif FORMAL
+  `define AHN_ADMISSION_ACCOUNTING
+`endif
+
+`ifdef AHN_ADMISSION_ACCOUNTING
+  localparam int unsigned CHECK_SUM_W = ID_W + PART_W + 2;
+
+  typedef logic [CHECK_SUM_W-1:0] check_sum_t;
+
+  logic [NUM_REQ_ID-1:0] check_credit_r;
+  logic [NUM_REQ_ID-1:0] check_busy_r;
+  part_t [NUM_REQ_ID-1:0] check_charge_r;
+  count_t [NUM_PART-1:0] check_min_r;
+  check_sum_t [NUM_PART-1:0] check_usage;
+  check_sum_t check_shared;
+  check_sum_t check_pool;
+  check_sum_t check_min_sum;
+  logic check_head_shared;
+  logic check_grant_shared;
+  logic check_low_head;
+  logic check_low_grant;
+
+  // Credits and transactions by ID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_credit_r <= '0;
+      check_busy_r   <= '0;
+    end else begin
+      if (i_head_alloc) begin
+        check_busy_r[o_head_id]   <= 1'b1;
+        check_charge_r[o_head_id] <= i_head_part;
+      end
+      if (i_grant) begin
+        check_credit_r[grant_id] <= 1'b1;
+        check_charge_r[grant_id] <= i_grant_part;
+      end
+      if (i_credit_use || i_credit_release) begin
+        check_credit_r[o_credit_id] <= 1'b0;
+      end
+      if (i_credit_use) begin
+        check_busy_r[o_credit_id] <= 1'b1;
+      end
+      if (retire) begin
+        check_busy_r[i_retire.id] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_min_r <= '0;
+    end else begin
+      check_min_r <= i_quota_min;
+    end
+  end
+
+  // Usage, shared entries and pool as the rules define them
+  always_comb begin
+    check_min_sum = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      check_usage[p] = '0;
+      for (int i = 0; i < NUM_REQ_ID; i++) begin
+        if ((check_credit_r[i] || check_busy_r[i]) && (check_charge_r[i] == part_t'(p))) begin
+          check_usage[p] = check_usage[p] + 1'b1;
+        end
+      end
+      check_min_sum = check_min_sum + CHECK_SUM_W'(check_min_r[p]);
+    end
+
+    check_shared = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (used_r[p] > check_min_r[p]) begin
+        check_shared = check_shared + CHECK_SUM_W'(used_r[p]) - CHECK_SUM_W'(check_min_r[p]);
+      end
+    end
+    check_pool = (check_min_sum >= CHECK_SUM_W'(MIN_QUOTA_SUM_MAX)) ? '0 :
+                 CHECK_SUM_W'(MIN_QUOTA_SUM_MAX) - check_min_sum;
+
+    check_head_shared = i_head_alloc && (used_r[i_head_part] >= check_min_r[i_head_part]);
+    check_grant_shared = i_grant && ((CHECK_SUM_W'(used_r[i_grant_part]) +
+        CHECK_SUM_W'(i_head_alloc && (i_head_part == i_grant_part))) >=
+        CHECK_SUM_W'(check_min_r[i_grant_part]));
+    check_low_head = check_head_shared && (i_head_class != class_t'(TOP_CLASS));
+    check_low_grant = check_grant_shared && (i_grant_class != class_t'(TOP_CLASS));
+  end
+
+  // Every ID free, held by a credit or busy, never two of them
+  f_credits_held :
+  assert property (@(posedge i_clk) !i_rst_n || (held_r == check_credit_r));
+  f_free_rest :
+  assert property (@(posedge i_clk) !i_rst_n || (free_r == ~(check_credit_r | check_busy_r)));
+  f_credit_not_busy :
+  assert property (@(posedge i_clk) !i_rst_n || ((check_credit_r & check_busy_r) == '0));
+  f_spent_credit_held :
+  assert property (@(posedge i_clk) !i_rst_n ||
+    !(i_credit_use || i_credit_release) || check_credit_r[o_credit_id]);
+  f_retired_busy :
+  assert property (@(posedge i_clk) !i_rst_n || !retire ||
+    (check_busy_r[i_retire.id] && (check_charge_r[i_retire.id] == i_retire.part_id)));
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_check_usage
+    f_usage :
+    assert property (@(posedge i_clk) !i_rst_n || (CHECK_SUM_W'(used_r[p]) == check_usage[p]));
+  end
+
+  // The four entries above the pool go to the top class alone
+  f_top_entries_head :
+  assert property (@(posedge i_clk) !i_rst_n || !check_low_head || (check_shared < check_pool));
+  f_top_entries_grant :
+  assert property (@(posedge i_clk) !i_rst_n || !check_low_grant ||
+    ((check_shared + CHECK_SUM_W'(check_head_shared)) < check_pool));
+
+`ifdef FORMAL
+  // Helper invariants for the induction
+  logic [NUM_REQ_ID-1:0] check_first;
+  count_t check_free_count;
+
+  always_comb begin
+    check_free_count = '0;
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      check_free_count = check_free_count + count_t'(free_r[i]);
+      check_first[i]   = held_r[i];
+      for (int j = 0; j < i; j++) begin
+        if (held_r[j] && (held_node_r[j] == held_node_r[i]) &&
+            (held_class_r[j] == held_class_r[i]) && (held_part_r[j] == held_part_r[i])) begin
+          check_first[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  sum_t check_part_sum;
+  sum_t check_min_part_sum;
+
+  always_comb begin
+    check_part_sum = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      check_part_sum = check_part_sum + excess_part_r[g];
+    end
+    check_min_part_sum = min_sum_part_r[0] + min_sum_part_r[1];
+  end
+
+  f_free_count :
+  assert property (@(posedge i_clk) !i_rst_n || (free_count_r == check_free_count));
+  f_min_stable :
+  assert property (@(posedge i_clk) !i_rst_n || (freeze_r <= 2'd2));
+  f_min_copy :
+  assert property (@(posedge i_clk) !i_rst_n || (check_min_r == min_r));
+  f_excess_partial :
+  assert property (@(posedge i_clk) !i_rst_n || (freeze_r > 2'd1) ||
+    ((CHECK_SUM_W'(check_part_sum) + CHECK_SUM_W'(delta_r)) == check_shared));
+  f_excess :
+  assert property (@(posedge i_clk) !i_rst_n || (freeze_r != '0) ||
+    (CHECK_SUM_W'(excess_r) == check_shared));
+  f_min_partial :
+  assert property (@(posedge i_clk) !i_rst_n || (freeze_r > 2'd1) || (CHECK_SUM_W'($unsigned(
+      check_min_part_sum
+  )) == check_min_sum));
+  f_pool :
+  assert property (@(posedge i_clk) !i_rst_n || (freeze_r != '0) ||
+    (CHECK_SUM_W'(pool_r) == check_pool));
+  f_first_flags :
+  assert property (@(posedge i_clk) !i_rst_n || (first_now == check_first));
+  for (genvar i = 0; i < NUM_REQ_ID; i++) begin : g_check_credit
+    f_credit_part :
+    assert property (@(posedge i_clk) !i_rst_n || !held_r[i] || (held_part_r[i] == check_charge_r[i]));
+  end
+`endif
+  `undef AHN_ADMISSION_ACCOUNTING
 `endif
 
 endmodule
