@@ -1146,6 +1146,45 @@ are model-checked with rumur at three requesters, two lines and two
 trackers (``make model``). What the models cover, what they leave out and
 what had to be decided is in the Protocol models chapter.
 
+``make formal`` proves properties of the RTL itself with SymbiYosys, each on
+one unit at a small size and started from reset. A unit that needs a smaller
+size than the product takes it as a module parameter whose default is the
+product value. Each property is also a concurrent assertion at the end of
+its module, so every simulation that contains the unit checks it at full
+size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - Unit
+     - Size
+     - Property
+   * - ``ahn_credit_arb``
+     - four requesters, two partitions, two classes
+     - While a requester offers, no other requester of its class is granted
+       twice before it (see Isolation and starvation).
+   * - ``ahn_admission``
+     - 8 IDs (``NUM_REQ_ID``), so the pool is at most 4; traffic in
+       partitions 0 and 15 with quotas from 0 to 8, rewritten in any cycle
+     - Every ID is exactly one of free, held by a credit or in use, and
+       each partition's usage counts the IDs charged to it. Classes 0 to 2
+       take an entry above a partition's minimum only while the shared
+       entries in use are below the pool, so the four entries above the pool
+       go to class 3 alone.
+
+The admission proof drives the unit the way the ingress and the tracker do.
+In each cycle at most one of a new allocation, a credited request and a
+PCrdReturn takes place. A new request is allocated only where it is
+admissible, a credit is spent only on a hit, and a grant is made only where
+it is admissible once the head has taken its ID. A retire names an ID in
+use, with the partition it was allocated to. The ingress, the credit
+arbiter and admission assert each of these rules in simulation. The other
+14 partitions keep zero quotas and see no traffic. Both proofs above close
+by k-induction (``smtbmc``), so they hold at every depth. Admission needs
+helper invariants for that (the free count, the first-credit flags and the
+pipelined shared count), which sit in its ``ifdef FORMAL`` block.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
