@@ -6,7 +6,10 @@
 module ahn_sf
   import ahn_pkg::*;
   import ahn_sf_pkg::*;
-(
+#(
+    // Fewer rows for the proofs
+    parameter int unsigned ROWS = SF_ROWS
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_lookup_valid,
@@ -259,7 +262,9 @@ module ahn_sf
       .o_free_count   (park_free_count)
   );
 
-  ahn_sf_array u_array (
+  ahn_sf_array #(
+      .ROWS(ROWS)
+  ) u_array (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_reinit     (start_init),
@@ -680,6 +685,35 @@ module ahn_sf
       (shadow_way_valid && (shadow_way_tag == line_tag(
       s4_op_r.req.line
   ))));
+
+  // Last write to every way, taken where S4 queues it. S3 must see it
+  // whether it is still in S4, in the queue or in the macro. A way read
+  // with an uncorrectable error is left out, because its view is the
+  // damaged word.
+  sf_entry_t last_write[SF_SETS][SF_WAYS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_init) begin
+      for (int unsigned set = 0; set < SF_SETS; set++) begin
+        for (int unsigned way = 0; way < SF_WAYS; way++) begin
+          last_write[set][way] <= '0;
+        end
+      end
+    end else if (s4_push) begin
+      last_write[s4_op_r.set][s4_write_way_r] <= s4_new_entry;
+    end
+  end
+
+  for (genvar way = 0; way < SF_WAYS; way++) begin : g_bypass_check
+    logic s4_same;
+
+    assign s4_same = s4_push && (s4_op_r.set == s3_op_r.set) && (s4_write_way_r == SF_WAY_W'(way));
+
+    a_sees_last_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (s3_valid_r && !u_s3.way_double[way]) |->
+        (u_s3.way_entry[way] == (s4_same ? s4_new_entry : last_write[s3_op_r.set][way])));
+  end
 `endif
 
 endmodule

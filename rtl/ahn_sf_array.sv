@@ -2,7 +2,10 @@
 module ahn_sf_array
   import ahn_pkg::*;
   import ahn_sf_pkg::*;
-(
+#(
+    // Fewer rows for the proofs
+    parameter int unsigned ROWS = SF_ROWS
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_reinit,
@@ -32,7 +35,7 @@ module ahn_sf_array
       init_row_r  <= '0;
     end else if (init_busy_r) begin
       init_row_r <= init_row_r + 1'b1;
-      if (init_row_r == SF_ROW_W'(SF_ROWS - 1)) begin
+      if (init_row_r == SF_ROW_W'(ROWS - 1)) begin
         init_busy_r <= 1'b0;
       end
     end
@@ -66,7 +69,7 @@ module ahn_sf_array
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         ahn_ram_1p #(
             .WIDTH(SF_COLUMN_W),
-            .DEPTH(SF_ROWS),
+            .DEPTH(ROWS),
             .MACRO(1'b1)
         ) u_ram (
             .i_clk  (i_clk),
@@ -83,7 +86,7 @@ module ahn_sf_array
   assign o_rdata = bank_rdata[read_bank_r];
 
 `ifndef SYNTHESIS
-  logic [SF_ROWS-1:0] init_rows_r;
+  logic [ROWS-1:0] init_rows_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_reinit) begin
