@@ -51,6 +51,10 @@ formal:
 	  >$(abspath $(BUILD))/formal/ahn_admission.log 2>&1 || \
 	  (tail -20 $(abspath $(BUILD))/formal/ahn_admission.log; exit 1)
 	@grep -q "DONE (PASS" $(BUILD)/formal/ahn_admission.log && echo "formal: ahn_admission PASS"
+	@cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/ahn_sf ahn_sf.sby \
+	  >$(abspath $(BUILD))/formal/ahn_sf.log 2>&1 || \
+	  (tail -20 $(abspath $(BUILD))/formal/ahn_sf.log; exit 1)
+	@grep -q "DONE (PASS" $(BUILD)/formal/ahn_sf.log && echo "formal: ahn_sf PASS"
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)

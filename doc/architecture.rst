@@ -1172,6 +1172,12 @@ size.
        take an entry above a partition's minimum only while the shared
        entries in use are below the pool, so the four entries above the pool
        go to class 3 alone.
+   * - ``ahn_sf``
+     - two rows (``ROWS``), so four sets of 16 ways, on the RAM model of
+       ``ahn_ram_1p``
+     - S3 sees the last write to each way of its set, whether that write is
+       in S4, in the write queue or the scrub register, was drained in the
+       last two cycles, or is in the macro.
 
 The admission proof drives the unit the way the ingress and the tracker do.
 In each cycle at most one of a new allocation, a credited request and a
@@ -1180,10 +1186,31 @@ admissible, a credit is spent only on a hit, and a grant is made only where
 it is admissible once the head has taken its ID. A retire names an ID in
 use, with the partition it was allocated to. The ingress, the credit
 arbiter and admission assert each of these rules in simulation. The other
-14 partitions keep zero quotas and see no traffic. Both proofs above close
-by k-induction (``smtbmc``), so they hold at every depth. Admission needs
-helper invariants for that (the free count, the first-credit flags and the
-pipelined shared count), which sit in its ``ifdef FORMAL`` block.
+14 partitions keep zero quotas and see no traffic.
+
+The filter proof lets the solver choose one way of one set and follows the
+writes that S4 queues for it. Requests name only the four sets that exist,
+because the small macros decode only their own row bits, so a larger set
+would write another set's row. The RAM model is exact, so no ECC error
+arises and the scrub register and the poison table stay empty in the
+proof. The simulation assertion leaves out a way read with an
+uncorrectable error, because S3 then sees the damaged word, and the unit
+testbench covers those paths.
+
+The arbiter and admission proofs close by k-induction (``smtbmc``), so
+they hold at every depth. Admission needs helper invariants for that (the
+free count, the first-credit flags and the pipelined shared count), which
+sit in its ``ifdef FORMAL`` block. The filter proof is bounded. It checks
+every trace of 8 cycles from reset, which is one cycle of reset, two rows of
+array initialization and five cycles of operations. That reaches the bypass
+from S4 and from the write queue, but not a drained write (9 cycles) or a
+macro read of a written word (11 cycles), which only the simulations check.
+An unbounded proof of the filter by k-induction at depth 3 did not finish
+within 15 minutes, so the unbounded proof has not been done. The harness
+holds the invariants it will need (the newest queued write to the way, the
+macro word once no queued write covers it, the range of every set in
+flight, the park order and the park room), and the bounded run checks them
+too.
 
 .. list-table::
    :header-rows: 1
