@@ -43,7 +43,7 @@ test:
 # failure, an undecided proof or a time-out) fails the target, except a
 # proof listed in dv/formal/known_failures.txt that fails with a
 # counterexample. A proof is an sby file, or file:task for one of its tasks.
-FORMAL_PROOFS := ahn_credit_arb ahn_hazard ahn_link ahn_snoop:count \
+FORMAL_PROOFS := ahn_credit_arb ahn_admission ahn_hazard ahn_link ahn_sf ahn_snoop:count \
                  ahn_snoop:any_data_id ahn_snoop:two_answers
 
 formal:
