@@ -1,13 +1,11 @@
-// Snoop engine
-//
-// Jobs from the tracker and from back-invalidation are taken round robin and
-// queued, and the head job sends one snoop flit per cycle, the forwarding or
-// stash snoop first and then the other targets from the lowest requester up.
-// Every ID keeps the targets that still owe a response, the data responses
-// still owing their second beat and a running summary. A job whose targets
-// have all answered is reported on o_done, one per cycle, lowest ID first.
+// Snoop engine. The sender takes jobs and sends their snoops, and this
+// module keeps, for every ID, the targets that still owe a response, the data
+// responses still owing their second beat and a running summary. A job whose
+// targets have all answered is reported on o_done, one per cycle, lowest ID
+// first.
 module ahn_snoop
   import ahn_pkg::*;
+  import ahn_snoop_pkg::*;
 (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -44,34 +42,6 @@ module ahn_snoop
     output id_mask_t   o_expect_snp_data,
     output err_event_t o_err
 );
-
-  localparam int unsigned JOB_DEPTH = 2;
-  localparam logic [1:0] STATE_I = 2'b00;
-  localparam logic [1:0] STATE_SD = 2'b11;
-
-  typedef enum logic {
-    SRC_TRACKER = 1'b0,
-    SRC_BINV    = 1'b1
-  } job_source_e;
-
-  // A snoop response as seen by the collector
-  typedef struct packed {
-    logic     valid;
-    logic     id_ok;
-    id_t      id;
-    logic     rn_ok;
-    rn_t      rn;
-    txn_t     txn_id;
-    node_t    src_id;
-    resp_e    resp;
-    resp_e    fwd_state;
-    resperr_e resp_err;
-    logic     fwded;
-    logic     data_pull;
-    logic     beat;
-    logic     beat_full;
-    logic     buffered;
-  } snoop_rsp_t;
 
   function automatic logic opcode_has_data(input snp_op_e opcode);
     unique case (opcode)
@@ -111,156 +81,35 @@ module ahn_snoop
   rn_t         [             NUM_ID-1:0]            stash_rn_r;
   id_mask_t                                         complete_r;
   id_mask_t                                         complete_nxt;
+  id_mask_t                                         done_select_r;
+  id_mask_t                                         done_select_nxt;
   logic                                             done_pick;
   id_t                                              done_pick_id;
+  snp_done_t                                        done_summary;
+  logic                                             done_full;
 
-  // ------------------------------------------------------------------
-  // Job intake
-  // ------------------------------------------------------------------
+  // Job intake and snoop issue
 
-  job_source_e                                      source_pointer_r;
-  job_source_e                                      source;
-  logic                                             job_push;
-  snp_job_t                                         job_in;
-  logic                                             job_pop;
-  snp_job_t                                         job_head;
-  logic                                             job_empty;
-  logic                                             job_full;
-  logic        [$clog2(JOB_DEPTH+1)-1:0]            job_count;
+  logic     job_push;
+  snp_job_t job_in;
 
-  always_comb begin
-    if (i_trk_job_valid && i_binv_job_valid) begin
-      source = source_pointer_r;
-    end else if (i_binv_job_valid) begin
-      source = SRC_BINV;
-    end else begin
-      source = SRC_TRACKER;
-    end
-  end
-
-  assign o_trk_job_ready = i_trk_job_valid && (source == SRC_TRACKER) && !job_full;
-  assign o_binv_job_ready = i_binv_job_valid && (source == SRC_BINV) && !job_full;
-  assign job_push = o_trk_job_ready || o_binv_job_ready;
-  assign job_in = (source == SRC_BINV) ? i_binv_job : i_trk_job;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      source_pointer_r <= SRC_TRACKER;
-    end else if (job_push) begin
-      source_pointer_r <= (source == SRC_TRACKER) ? SRC_BINV : SRC_TRACKER;
-    end
-  end
-
-  ahn_fifo #(
-      .WIDTH($bits(snp_job_t)),
-      .DEPTH(JOB_DEPTH)
-  ) u_job_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (job_push),
-      .i_data (job_in),
-      .i_pop  (job_pop),
-      .o_data (job_head),
-      .o_empty(job_empty),
-      .o_full (job_full),
-      .o_count(job_count)
+  ahn_snoop_issue u_issue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_home_nid      (i_home_nid),
+      .i_rn_base       (i_rn_base),
+      .i_trk_job_valid (i_trk_job_valid),
+      .i_trk_job       (i_trk_job),
+      .o_trk_job_ready (o_trk_job_ready),
+      .i_binv_job_valid(i_binv_job_valid),
+      .i_binv_job      (i_binv_job),
+      .o_binv_job_ready(o_binv_job_ready),
+      .o_open_valid    (job_push),
+      .o_open_job      (job_in),
+      .o_snp_valid     (o_snp_valid),
+      .o_snp           (o_snp),
+      .i_snp_ready     (i_snp_ready)
   );
-
-  // ------------------------------------------------------------------
-  // Snoop issue
-  // ------------------------------------------------------------------
-
-  logic     issue_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // targets and fwd_valid live on in issue_left_r and issue_fwd_r
-  snp_job_t issue_job_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rn_mask_t issue_left_r;
-  logic     issue_fwd_r;
-  logic     issue_stash_r;
-  logic     issue_first;
-  rn_mask_t issue_lowest;
-  rn_t      issue_rn;
-  logic     issue_fire;
-  logic     issue_last;
-  rn_mask_t head_plain;
-
-  assign issue_lowest = issue_left_r & (~issue_left_r + 1'b1);
-
-  always_comb begin
-    issue_rn = '0;
-    for (int rn = 0; rn < NUM_RN; rn++) begin
-      if (issue_lowest[rn]) begin
-        issue_rn = rn_t'(rn);
-      end
-    end
-    if (issue_fwd_r) begin
-      issue_rn = issue_job_r.fwd_rn;
-    end else if (issue_stash_r) begin
-      issue_rn = issue_job_r.stash_rn;
-    end
-  end
-
-  assign issue_first = issue_fwd_r || issue_stash_r;
-  assign issue_fire = issue_valid_r && i_snp_ready;
-  assign issue_last = issue_first ? (issue_left_r == '0) : (issue_left_r == issue_lowest);
-
-  // The next job loads as the last snoop of the current one leaves. A job
-  // with no target sends nothing and passes straight through.
-  assign job_pop = !job_empty && (!issue_valid_r || (issue_fire && issue_last));
-  assign head_plain = job_head.targets & ~(job_head.fwd_valid ? rn_onehot(job_head.fwd_rn) : '0) &
-      ~(job_head.stash_valid ? rn_onehot(job_head.stash_rn) : '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_valid_r <= 1'b0;
-    end else if (job_pop) begin
-      issue_valid_r <= (send_set(job_head) != '0);
-    end else if (issue_fire && issue_last) begin
-      issue_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (job_pop) begin
-      issue_job_r   <= job_head;
-      issue_left_r  <= head_plain;
-      issue_fwd_r   <= job_head.fwd_valid;
-      issue_stash_r <= job_head.stash_valid;
-    end else if (issue_fire) begin
-      if (issue_fwd_r) begin
-        issue_fwd_r <= 1'b0;
-      end else if (issue_stash_r) begin
-        issue_stash_r <= 1'b0;
-      end else begin
-        issue_left_r <= issue_left_r & ~issue_lowest;
-      end
-    end
-  end
-
-  assign o_snp_valid = issue_valid_r;
-
-  always_comb begin
-    o_snp.qos = issue_job_r.qos;
-    o_snp.tgt_id = i_rn_base + node_t'(issue_rn);
-    o_snp.src_id = i_home_nid;
-    o_snp.txn_id = txn_t'(issue_job_r.id);
-    o_snp.addr = issue_job_r.line;
-    o_snp.do_not_go_to_sd = issue_job_r.do_not_go_to_sd;
-    o_snp.ret_to_src = issue_job_r.ret_to_src;
-    if (issue_fwd_r) begin
-      o_snp.opcode = issue_job_r.fwd_opcode;
-      o_snp.fwd_nid = issue_job_r.fwd_nid;
-      o_snp.fwd_txn_id = issue_job_r.fwd_txn_id;
-    end else if (issue_stash_r) begin
-      o_snp.opcode = issue_job_r.stash_opcode;
-      o_snp.fwd_nid = '0;
-      o_snp.fwd_txn_id = '0;
-    end else begin
-      o_snp.opcode = issue_job_r.opcode;
-      o_snp.fwd_nid = '0;
-      o_snp.fwd_txn_id = '0;
-    end
-  end
 
   // ------------------------------------------------------------------
   // Response capture
@@ -332,71 +181,34 @@ module ahn_snoop
   // Collection
   // ------------------------------------------------------------------
 
-  logic rsp_match;
-  logic rsp_pull;
-  snoop_rsp_t rsp_folded;
-  logic dat_first;
-  logic dat_second;
-  logic dat_match;
-
-  assign rsp_match = rsp_r.valid && rsp_r.id_ok && rsp_r.rn_ok && active_r[rsp_r.id] &&
-                     pending_r[rsp_r.id][rsp_r.rn];
-
-  // DataPull counts only in the stash target's answer to its stash snoop
-  assign rsp_pull = rsp_r.data_pull && stash_r[rsp_r.id] && (stash_rn_r[rsp_r.id] == rsp_r.rn);
-
-  always_comb begin
-    rsp_folded = rsp_r;
-    rsp_folded.data_pull = rsp_pull;
-  end
-  assign dat_first = dat_r.valid && dat_r.id_ok && dat_r.rn_ok && active_r[dat_r.id] &&
-                     pending_r[dat_r.id][dat_r.rn];
-  assign dat_second = dat_r.valid && dat_r.id_ok && dat_r.rn_ok && active_r[dat_r.id] &&
-                      owing_r[dat_r.id][dat_r.rn];
-  assign dat_match = dat_first || dat_second;
-
-  // Fold one response into a summary. The state a target keeps is the low two
-  // bits of Resp, and bit 2 says it passed dirty data.
-  /* verilator lint_off UNUSEDSIGNAL */  // the matching fields of a response are used before the fold
-  function automatic snp_done_t fold(input snp_done_t summary, input snoop_rsp_t rsp,
-                                     input logic first);
-    fold = summary;
-    if (first) begin
-      if (rsp.resp[1:0] != STATE_I) begin
-        fold.holders[rsp.rn] = 1'b1;
-      end
-      if (rsp.resp[1:0] == STATE_SD) begin
-        fold.dirty_owner_valid = 1'b1;
-        fold.dirty_owner = rsp.rn;
-      end
-      if (rsp.fwded) begin
-        fold.fwded = 1'b1;
-        fold.fwd_state = rsp.fwd_state;
-      end
-      fold.data_pull |= rsp.data_pull;
-    end
-    fold.err |= rsp.resp_err[1];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Folded summaries
-  // A response and a data beat each fold into the summary of their own ID
-  // only, so we fold each once on the selected summary and write the result
-  // back, rather than build a fold per ID. Both can hit one ID in a cycle,
-  // and the data beat then folds over the response's result.
+  logic      rsp_match;
+  logic      dat_first;
+  logic      dat_second;
+  logic      dat_match;
   snp_done_t rsp_summary;
-  snp_done_t dat_base;
   snp_done_t dat_summary;
 
-  always_comb begin
-    rsp_summary = fold(summary_r[rsp_r.id], rsp_folded, 1'b1);
-    dat_base = (rsp_match && (rsp_r.id == dat_r.id)) ? rsp_summary : summary_r[dat_r.id];
-    dat_summary = fold(dat_base, dat_r, dat_first);
-    if (has_data_r[dat_r.id]) begin
-      dat_summary.data_valid = 1'b1;
-      dat_summary.data_dirty |= dat_r.resp[2];
-    end
-  end
+  // The reads of the response's ID are a module that synthesis keeps apart.
+  // Flattened, every per-ID write below sees the shared match select its own
+  // bits under a rare ID decode, and ABC runs for hours proving it.
+  ahn_snoop_fold u_fold (
+      .i_active     (active_r),
+      .i_pending    (pending_r),
+      .i_owing      (owing_r),
+      .i_summary    (summary_r),
+      .i_has_data   (has_data_r),
+      .i_stash      (stash_r),
+      .i_stash_rn   (stash_rn_r),
+      .i_rsp        (rsp_r),
+      .i_dat        (dat_r),
+      .o_rsp_match  (rsp_match),
+      .o_dat_first  (dat_first),
+      .o_dat_second (dat_second),
+      .o_rsp_summary(rsp_summary),
+      .o_dat_summary(dat_summary)
+  );
+
+  assign dat_match = dat_first || dat_second;
 
   // Job open, responses folded in, done closes
   always_comb begin
@@ -408,7 +220,7 @@ module ahn_snoop
       beat_full_nxt[id] = beat_full_r[id];
       has_data_nxt[id] = has_data_r[id];
 
-      if (done_pick && (done_pick_id == id_t'(id))) begin
+      if (done_select_r[id]) begin
         active_nxt[id] = 1'b0;
       end
 
@@ -477,15 +289,19 @@ module ahn_snoop
     end
   end
 
-  // Completion is registered from the next state, so complete_r always
-  // equals the check on the current state. Left combinational, it is almost
-  // never true under random simulation, and ABC's choice computation then
-  // runs for hours on the done pick and the summary select behind it.
-  always_comb begin
-    for (int id = 0; id < NUM_ID; id++) begin
-      complete_nxt[id] = active_nxt[id] && (pending_nxt[id] == '0) && (owing_nxt[id] == '0);
-    end
-  end
+  // Completion and the done pick are registered from the next state, so
+  // complete_r always equals the check on the current state and
+  // done_select_r its lowest set bit. Both are computed in a module that
+  // synthesis keeps apart, because the zero tests are almost never true under
+  // random simulation and ABC's choice computation stalls on them and on
+  // everything they steer.
+  ahn_snoop_done u_done (
+      .i_active  (active_nxt),
+      .i_pending (pending_nxt),
+      .i_owing   (owing_nxt),
+      .o_complete(complete_nxt),
+      .o_select  (done_select_nxt)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -501,16 +317,26 @@ module ahn_snoop
   // Done
   // ------------------------------------------------------------------
 
-  always_comb begin
-    done_pick_id = '0;
-    for (int id = NUM_ID - 1; id >= 0; id--) begin
-      if (complete_r[id]) begin
-        done_pick_id = id_t'(id);
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_select_r <= '0;
+    end else begin
+      done_select_r <= done_select_nxt;
     end
   end
 
-  assign done_pick = (complete_r != '0);
+  assign done_pick = (done_select_r != '0);
+
+  always_comb begin
+    done_pick_id = '0;
+    done_summary = '0;
+    done_full = 1'b0;
+    for (int id = 0; id < NUM_ID; id++) begin
+      done_pick_id = done_pick_id | (id_t'(id) & {ID_W{done_select_r[id]}});
+      done_summary = done_summary | (summary_r[id] & {$bits(snp_done_t) {done_select_r[id]}});
+      done_full = done_full | (done_select_r[id] && (beat_full_r[id] == '1));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -522,8 +348,8 @@ module ahn_snoop
 
   always_ff @(posedge i_clk) begin
     if (done_pick) begin
-      o_done <= summary_r[done_pick_id];
-      o_done.data_full <= (beat_full_r[done_pick_id] == '1);
+      o_done <= done_summary;
+      o_done.data_full <= done_full;
     end
   end
 
@@ -583,18 +409,6 @@ module ahn_snoop
     end
   end
 
-  a_trk_job_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_trk_job_valid && !o_trk_job_ready |=> i_trk_job_valid && $stable(
-      i_trk_job
-  ));
-  a_binv_job_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_binv_job_valid && !o_binv_job_ready |=> i_binv_job_valid && $stable(
-      i_binv_job
-  ));
-  a_one_job_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_job_ready && o_binv_job_ready));
   a_job_id_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> !active_r[job_in.id]);
   a_stash_target_in_targets :
@@ -602,15 +416,6 @@ module ahn_snoop
     job_push && job_in.stash_valid |-> job_in.targets[job_in.stash_rn] && !job_in.fwd_valid);
   a_job_id_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> (job_in.id < id_t'(NUM_ID)));
-  a_job_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(job_count) <= JOB_DEPTH);
-  a_snp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snp_valid && !i_snp_ready |=> o_snp_valid && $stable(
-      o_snp
-  ));
-  a_lowest_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_lowest));
   a_owing_was_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & owing_r) == '0);
   a_done_complete :
@@ -618,6 +423,9 @@ module ahn_snoop
     done_pick |-> active_r[done_pick_id] && complete_r[done_pick_id]);
   a_complete_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r == complete_check);
+  a_done_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_select_r == (complete_r & (~complete_r + 1'b1)));
 `endif
 
 endmodule

@@ -1,3 +1,7 @@
+ahn_snoop_pkg.sv
+ahn_snoop_fold.sv
+ahn_snoop_done.sv
+ahn_snoop_issue.sv
 ahn_snoop.sv
 ahn_databuf_merge.sv
 ahn_databuf.sv
