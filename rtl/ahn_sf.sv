@@ -40,15 +40,16 @@ module ahn_sf
   logic reinit_pending_r;
   logic array_init_done;
   logic accepting;
-  sf_poison_t [SF_POISON_ENTRIES-1:0] poison_r;
-  logic poison_overflow_r;
-  logic [SF_POISON_ENTRIES-1:0] clear_pending_r;
+  sf_poison_t [SF_POISON_ENTRIES-1:0] poison;
+  logic poison_overflow;
   sf_way_t pointer_r;
 
   // S1
   logic [SF_BANKS-1:0] bank_ok;
   logic clear_any;
   logic [SF_POISON_W-1:0] clear_index;
+  sf_set_t clear_set;
+  sf_way_t clear_way;
   logic clear_bank;
   logic clear_go;
   logic replay_go;
@@ -151,7 +152,6 @@ module ahn_sf
   logic s4_victim_out;
   logic poison_insert;
   logic poison_full;
-  logic [SF_POISON_W-1:0] poison_free_index;
 
   // Scrub register
   logic scrub_valid_r;
@@ -170,19 +170,7 @@ module ahn_sf
 
   assign accepting = array_init_done && !reinit_pending_r;
 
-  // Pending poison clears
-  always_comb begin
-    clear_any   = 1'b0;
-    clear_index = '0;
-    for (int signed index = SF_POISON_ENTRIES - 1; index >= 0; index--) begin
-      if (clear_pending_r[index]) begin
-        clear_any   = 1'b1;
-        clear_index = SF_POISON_W'(index);
-      end
-    end
-  end
-
-  assign clear_bank = set_bank(poison_r[clear_index].set);
+  assign clear_bank = set_bank(clear_set);
 
   // Lookups that may still park need a free park entry each
   always_comb begin
@@ -219,8 +207,8 @@ module ahn_sf
     s1_op = '0;
     if (clear_go) begin
       s1_op.kind = SF_KIND_CLEAR;
-      s1_op.set = poison_r[clear_index].set;
-      s1_op.clear_way = poison_r[clear_index].way;
+      s1_op.set = clear_set;
+      s1_op.clear_way = clear_way;
       s1_op.clear_index = clear_index;
     end else if (replay_go) begin
       s1_op.kind = SF_KIND_LOOKUP;
@@ -377,7 +365,7 @@ module ahn_sf
     end
   end
 
-  assign overflow_now = poison_overflow_r || (s4_valid_r && s4_new_double_r && poison_full);
+  assign overflow_now = poison_overflow || (s4_valid_r && s4_new_double_r && poison_full);
 
   ahn_sf_s3 u_s3 (
       .i_clk            (i_clk),
@@ -389,7 +377,7 @@ module ahn_sf
       .i_single         (s3_single_r),
       .i_double         (s3_double_r),
       .i_source         (source),
-      .i_poison         (poison_r),
+      .i_poison         (poison),
       .i_s4_double_valid(s4_valid_r && s4_new_double_r),
       .i_s4_set         (s4_op_r.set),
       .i_s4_double_way  (s4_new_double_way_r),
@@ -539,52 +527,28 @@ module ahn_sf
 
   // Poisoned ways, errors and statistics
 
-  always_comb begin
-    poison_full = 1'b1;
-    poison_free_index = '0;
-    for (int signed index = SF_POISON_ENTRIES - 1; index >= 0; index--) begin
-      if (!poison_r[index].valid) begin
-        poison_full = 1'b0;
-        poison_free_index = SF_POISON_W'(index);
-      end
-    end
-  end
-
   assign poison_insert = s4_valid_r && s4_new_double_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start_init) begin
-      poison_r <= '0;
-      poison_overflow_r <= 1'b0;
-    end else begin
-      if (s4_valid_r && (s4_op_r.kind == SF_KIND_CLEAR)) begin
-        poison_r[s4_op_r.clear_index].valid <= 1'b0;
-      end
-      if (poison_insert) begin
-        if (poison_full) begin
-          poison_overflow_r <= 1'b1;
-        end else begin
-          poison_r[poison_free_index].valid <= 1'b1;
-          poison_r[poison_free_index].set   <= s4_op_r.set;
-          poison_r[poison_free_index].way   <= s4_new_double_way_r;
-        end
-      end
-    end
-  end
-
-  // Clear requests for entries that hold a way
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start_init) begin
-      clear_pending_r <= '0;
-    end else begin
-      if (clear_go) begin
-        clear_pending_r[clear_index] <= 1'b0;
-      end
-      if (i_ctrl.poison_clear && poison_r[i_ctrl.poison_clear_index].valid) begin
-        clear_pending_r[i_ctrl.poison_clear_index] <= 1'b1;
-      end
-    end
-  end
+  ahn_sf_poison u_poison (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_flush              (start_init),
+      .i_insert             (poison_insert),
+      .i_insert_set         (s4_op_r.set),
+      .i_insert_way         (s4_new_double_way_r),
+      .i_remove             (s4_valid_r && (s4_op_r.kind == SF_KIND_CLEAR)),
+      .i_remove_index       (s4_op_r.clear_index),
+      .i_clear_request      (i_ctrl.poison_clear),
+      .i_clear_request_index(i_ctrl.poison_clear_index),
+      .i_clear_take         (clear_go),
+      .o_poison             (poison),
+      .o_full               (poison_full),
+      .o_overflow           (poison_overflow),
+      .o_clear_valid        (clear_any),
+      .o_clear_index        (clear_index),
+      .o_clear_set          (clear_set),
+      .o_clear_way          (clear_way)
+  );
 
   // Reinitialization once the pipeline and queue are empty
   assign start_init = reinit_pending_r && !s2_valid_r && !s3_valid_r && !s4_valid_r && queue_empty;
@@ -616,8 +580,8 @@ module ahn_sf
     o_stat.init_done = o_init_done;
     o_stat.corrected = s4_valid_r && s4_corrected_r;
     o_stat.uncorrectable = poison_insert;
-    o_stat.poison = poison_r;
-    o_stat.poison_overflow = poison_overflow_r;
+    o_stat.poison = poison;
+    o_stat.poison_overflow = poison_overflow;
   end
 
   logic unused_fields;

@@ -55,7 +55,9 @@ module ahn_sf_array
 
     assign bank_read  = i_read_valid && (i_read_bank == 1'(bank));
     assign bank_write = i_write_valid && (i_write_bank == 1'(bank));
-    assign bank_row   = init_busy_r ? init_row_r : (bank_write ? i_write_row : i_read_row);
+    // The row follows the read, which is known before the drain that yields
+    // to it. A bank with neither is disabled, so its row does not matter.
+    assign bank_row   = init_busy_r ? init_row_r : (bank_read ? i_read_row : i_write_row);
     assign bank_wdata = init_busy_r ? SF_INVALID_WORD : i_write_word;
 
     for (genvar way = 0; way < SF_WAYS; way++) begin : g_way

@@ -35,9 +35,13 @@ module ahn_sf_park
   logic [DEPTH-1:0][DEPTH-1:0] older_r;
 
   logic [DEPTH-1:0] ready;
-  logic [DEPTH-1:0] candidate;
-  logic [DEPTH-1:0] preferred;
+  logic [SF_BANKS:0][DEPTH-1:0] candidate;
+  logic [SF_BANKS:0][DEPTH-1:0] preferred;
+  logic [SF_BANKS:0][DEPTH-1:0] group_pick;
   logic [DEPTH-1:0] pick;
+  sf_park_t [SF_BANKS:0] group_index;
+  sf_req_t [SF_BANKS:0] group_req;
+  logic [SF_BANKS:0] group_select;
   sf_park_t free_index;
   sf_park_t target;
   logic [NUM_BINV-1:0] wait_in;
@@ -46,46 +50,74 @@ module ahn_sf_park
 
   assign any_retire = |i_retire;
 
-  // Ready entries in a bank S1 may read
+  // Ready entries, all of them and those of each bank. The write queue blocks
+  // at most one bank and its state arrives late, so we pick in all three groups
+  // and choose one at the end.
   always_comb begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
       ready[index] = valid_r[index] && !inflight_r[index] && (wait_r[index] == '0) && !wait_any_r[index];
-      candidate[index] = ready[index] && i_bank_ok[req_r[index].line[SF_BANK_BIT-LINE_OFFSET_W]];
+      candidate[SF_BANKS][index] = ready[index];
+      for (int unsigned bank = 0; bank < SF_BANKS; bank++) begin
+        candidate[bank][index] = ready[index]
+            && (req_r[index].line[SF_BANK_BIT-LINE_OFFSET_W] == 1'(bank));
+      end
     end
   end
 
   // Below-minimum partitions first, then the oldest
   always_comb begin
-    preferred = candidate;
-    for (int unsigned index = 0; index < DEPTH; index++) begin
-      if (candidate[index] && req_r[index].below_min) begin
-        preferred = '0;
+    for (int unsigned group = 0; group <= SF_BANKS; group++) begin
+      preferred[group] = candidate[group];
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        if (candidate[group][index] && req_r[index].below_min) begin
+          preferred[group] = '0;
+        end
       end
-    end
-    for (int unsigned index = 0; index < DEPTH; index++) begin
-      if (candidate[index] && req_r[index].below_min) begin
-        preferred[index] = 1'b1;
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        if (candidate[group][index] && req_r[index].below_min) begin
+          preferred[group][index] = 1'b1;
+        end
       end
-    end
 
-    for (int unsigned index = 0; index < DEPTH; index++) begin
-      pick[index] = preferred[index];
-      for (int unsigned other = 0; other < DEPTH; other++) begin
-        if ((other != index) && preferred[other] && !older_r[index][other]) begin
-          pick[index] = 1'b0;
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        group_pick[group][index] = preferred[group][index];
+        for (int unsigned other = 0; other < DEPTH; other++) begin
+          if ((other != index) && preferred[group][other] && !older_r[index][other]) begin
+            group_pick[group][index] = 1'b0;
+          end
         end
       end
     end
   end
 
   always_comb begin
-    o_replay_index = '0;
-    o_replay_req   = '0;
-    for (int unsigned index = 0; index < DEPTH; index++) begin
-      if (pick[index]) begin
-        o_replay_index = o_replay_index | SF_PARK_W'(index);
-        o_replay_req   = o_replay_req | req_r[index];
+    for (int unsigned group = 0; group <= SF_BANKS; group++) begin
+      group_index[group] = '0;
+      group_req[group]   = '0;
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        group_index[group] |= SF_PARK_W'(index) & {SF_PARK_W{group_pick[group][index]}};
+        group_req[group] |= req_r[index] & {$bits(sf_req_t) {group_pick[group][index]}};
       end
+    end
+  end
+
+  always_comb begin
+    group_select = '0;
+    if (&i_bank_ok) begin
+      group_select[SF_BANKS] = 1'b1;
+    end else begin
+      group_select[SF_BANKS-1:0] = i_bank_ok;
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    o_replay_index = '0;
+    o_replay_req = '0;
+    for (int unsigned group = 0; group <= SF_BANKS; group++) begin
+      pick |= group_pick[group] & {DEPTH{group_select[group]}};
+      o_replay_index |= group_index[group] & {SF_PARK_W{group_select[group]}};
+      o_replay_req |= group_req[group] & {$bits(sf_req_t) {group_select[group]}};
     end
   end
 

@@ -48,72 +48,89 @@ module ahn_sf_s3
     output sf_count_t                             o_corrected_count
 );
 
-  logic [SF_SOURCES-1:0] source_match;
+  logic [SF_WAYS-1:0][SF_SOURCES-1:0] source_select;
+  logic [SF_SOURCES-1:0] source_valid;
+  sf_set_t [SF_SOURCES-1:0] source_set;
+  sf_way_t [SF_SOURCES-1:0] source_way;
   sf_entry_t [SF_WAYS-1:0] way_entry;
   sf_count_t [SF_WAYS-1:0] way_count;
+  sf_tag_t [SF_WAYS-1:0] way_tag;
   logic [SF_WAYS-1:0] way_bypassed;
   logic [SF_WAYS-1:0] way_single;
   logic [SF_WAYS-1:0] way_double;
   logic [SF_WAYS-1:0] way_poisoned;
   logic [SF_WAYS-1:0] way_usable;
   logic [SF_WAYS-1:0] way_valid;
+  logic [SF_WAYS-1:0] way_tag_match;
   logic [SF_WAYS-1:0] way_hit;
   logic [SF_WAYS-1:0] way_corrected;
   logic [SF_WAYS-1:0] way_new_double;
-  sf_tag_t tag;
   sf_way_t hit_way;
   logic alloc_found;
   logic [SF_WAYS-1:0] alloc_select;
   sf_way_t alloc_way;
   logic alloc_taken;
-  logic [NUM_BINV-1:0] slot_match;
   logic [NUM_BINV-1:0] s4_slot_select;
   logic [NUM_BINV-1:0] free_slots;
   logic slot_found;
   logic set_poisoned;
 
-  assign tag = line_tag(i_op.req.line);
+  // The set and tag compares sit in modules that synthesis keeps apart. Their
+  // outputs are almost never true under random simulation, and ABC stalls on
+  // the entry muxes they steer when it sees both in one netlist.
+  always_comb begin
+    for (int unsigned index = 0; index < SF_SOURCES; index++) begin
+      source_valid[index] = i_source[index].valid;
+      source_set[index]   = i_source[index].set;
+      source_way[index]   = i_source[index].way;
+    end
+  end
+
+  ahn_sf_s3_match u_match (
+      .i_set            (i_op.set),
+      .i_source_valid   (source_valid),
+      .i_source_set     (source_set),
+      .i_source_way     (source_way),
+      .i_poison         (i_poison),
+      .i_s4_double_valid(i_s4_double_valid),
+      .i_s4_set         (i_s4_set),
+      .i_s4_double_way  (i_s4_double_way),
+      .o_select         (source_select),
+      .o_bypassed       (way_bypassed),
+      .o_poisoned       (way_poisoned)
+  );
 
   // Newest write of each way, else the macro data
   always_comb begin
-    for (int unsigned index = 0; index < SF_SOURCES; index++) begin
-      source_match[index] = i_source[index].valid && (i_source[index].set == i_op.set);
-    end
-
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      way_entry[way] = i_ram_entry[way];
-      way_count[way] = i_ram_count[way];
-      way_bypassed[way] = 1'b0;
-      for (int signed index = SF_SOURCES - 1; index >= 0; index--) begin
-        if (source_match[index] && (i_source[index].way == SF_WAY_W'(way))) begin
-          way_entry[way] = i_source[index].entry;
-          way_count[way] = i_source[index].count;
-          way_bypassed[way] = 1'b1;
-        end
+      way_entry[way] = way_bypassed[way] ? '0 : i_ram_entry[way];
+      way_count[way] = way_bypassed[way] ? '0 : i_ram_count[way];
+      for (int unsigned index = 0; index < SF_SOURCES; index++) begin
+        way_entry[way] |= i_source[index].entry & {$bits(sf_entry_t) {source_select[way][index]}};
+        way_count[way] |= i_source[index].count & {SF_COUNT_W{source_select[way][index]}};
       end
+      way_tag[way] = way_entry[way].tag;
       way_single[way] = i_single[way] && !way_bypassed[way];
       way_double[way] = i_double[way] && !way_bypassed[way];
     end
   end
 
-  // Poisoned ways, including one S4 is adding now
-  always_comb begin
-    way_poisoned = '0;
-    for (int unsigned index = 0; index < SF_POISON_ENTRIES; index++) begin
-      if (i_poison[index].valid && (i_poison[index].set == i_op.set)) begin
-        way_poisoned[i_poison[index].way] = 1'b1;
-      end
-    end
-    if (i_s4_double_valid && (i_s4_set == i_op.set)) begin
-      way_poisoned[i_s4_double_way] = 1'b1;
-    end
-  end
+  ahn_sf_s3_compare u_compare (
+      .i_line           (i_op.req.line),
+      .i_way_tag        (way_tag),
+      .i_binv_slots     (i_binv_slots),
+      .i_s4_victim_valid(i_s4_victim_valid),
+      .i_s4_victim_slot (i_s4_victim_slot),
+      .i_s4_victim_line (i_s4_victim_line),
+      .o_tag_match      (way_tag_match),
+      .o_wait           (o_wait)
+  );
 
   always_comb begin
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
       way_usable[way] = !way_poisoned[way] && !way_double[way];
       way_valid[way] = way_entry[way].state != SF_I;
-      way_hit[way] = way_usable[way] && way_valid[way] && (way_entry[way].tag == tag);
+      way_hit[way] = way_usable[way] && way_valid[way] && way_tag_match[way];
       way_corrected[way] = way_single[way] && !way_poisoned[way];
       way_new_double[way] = way_double[way] && !way_poisoned[way];
     end
@@ -125,11 +142,9 @@ module ahn_sf_s3
     o_hit_entry = '0;
     o_hit_count = '0;
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      if (way_hit[way]) begin
-        hit_way = hit_way | SF_WAY_W'(way);
-        o_hit_entry = o_hit_entry | way_entry[way];
-        o_hit_count = o_hit_count | way_count[way];
-      end
+      hit_way |= SF_WAY_W'(way) & {SF_WAY_W{way_hit[way]}};
+      o_hit_entry |= way_entry[way] & {$bits(sf_entry_t) {way_hit[way]}};
+      o_hit_count |= way_count[way] & {SF_COUNT_W{way_hit[way]}};
     end
   end
 
@@ -149,9 +164,7 @@ module ahn_sf_s3
   always_comb begin
     o_victim_entry = '0;
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      if (alloc_select[way]) begin
-        o_victim_entry = o_victim_entry | way_entry[way];
-      end
+      o_victim_entry |= way_entry[way] & {$bits(sf_entry_t) {alloc_select[way]}};
     end
   end
 
@@ -176,19 +189,12 @@ module ahn_sf_s3
   assign o_corrected_entry = way_entry[o_corrected_way];
   assign o_corrected_count = way_count[o_corrected_way];
 
-  // Back-invalidation slots, including the victim leaving S4 now
+  // Free back-invalidation slots, less the one the victim leaving S4 takes
   always_comb begin
     s4_slot_select = '0;
     if (i_s4_victim_valid) begin
       s4_slot_select[i_s4_victim_slot] = 1'b1;
     end
-    for (int unsigned slot = 0; slot < NUM_BINV; slot++) begin
-      slot_match[slot] = i_binv_slots[slot].valid && (i_binv_slots[slot].line == i_op.req.line);
-    end
-    if (i_s4_victim_valid && (i_s4_victim_line == i_op.req.line)) begin
-      slot_match = slot_match | s4_slot_select;
-    end
-    o_wait = slot_match;
     free_slots = i_binv_free & ~s4_slot_select;
   end
 

@@ -404,7 +404,7 @@ module tb_sf;
         fail("corrected pulse without an answer");
       end
 
-      if (u_dut.s3_valid_r && (|u_dut.u_s3.source_match[ahn_sf_pkg::SF_SOURCES-1-:SF_DRAIN_VISIBLE]))
+      if (u_dut.s3_valid_r && (|u_dut.u_s3.u_match.source_match[ahn_sf_pkg::SF_SOURCES-1-:SF_DRAIN_VISIBLE]))
         drained_bypass_cycles++;
       if (u_dut.queue_full) queue_full_cycles++;
       if (u_dut.s4_valid_r && u_dut.s4_park_r) park_cycles++;
