@@ -848,9 +848,17 @@ constant and each such guess costs a SAT call. A 96-way pick whose entries
 are each the AND of a wide zero test is the typical case, with the muxes it
 steers. The snoop engine had exactly that: its done pick searched 96
 completion flags, each true only when 64 response bits are all clear, and
-selected a summary and cleared an entry with the result. It stayed in ABC for
-more than 30 minutes. The flags are now registered from the next state, so
-they equal the old flags in every cycle and the pick starts at flops. The
+selected a summary and cleared an entry with the result. Registering the flags
+from the next state was not enough, because the pick was still a priority
+chain over them, and every per-ID write of the collector saw the shared match
+and fold select its own bits under a rare ID decode. The pick is now a
+one-hot register loaded with the lowest set bit of the next flags, so it
+equals the lowest set bit of the current flags, and the completion tests
+(``ahn_snoop_done``) and the reads of the response's ID (``ahn_snoop_fold``)
+are kept modules. The filter's S3 had the same pattern twice: the set match
+of every write in flight chose whole entries, and the tag compares chose the
+hit entry and the outcome. The set matching and the tag and slot compares are
+now the kept modules ``ahn_sf_s3_match`` and ``ahn_sf_s3_compare``. The
 memory request queue had the same pattern, its oldest flag per ID being the
 AND of a 96-bit zero test that selects a whole request, and both memory ports
 sat in ABC on it. Its age matrix is now the module ``ahn_mem_age``. That
@@ -873,7 +881,10 @@ a one-hour limit while test builds and other syntheses kept the 8-core
 machine at a load average near 30, so each Yosys or ABC process got about a
 sixth of a core. Neither the snoop engine (52 minutes in ABC) nor the filter
 (whose top, parking and next-operation modules mapped, but whose S3 module
-was still in ABC after 32 minutes) finished with the speed script. The AXI
+was still in ABC after 32 minutes) finished with the speed script. After
+the changes to both described above, ``make synth UNITS=ahn_snoop`` took
+20 minutes and ``make synth UNITS=ahn_sf`` 13 minutes, synthesis and timing
+together, on a machine at a load average near 20. The AXI
 memory port mapped its age matrix, error log and request queue (the queue in
 23 minutes) and ran out of time in its scheduler. With the area script, the
 ingress took about 14 minutes (107,200 cells with its 128 queues, without admission

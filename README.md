@@ -128,23 +128,23 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `ahn_credit_arb` | 21,947 | 4,226 | 0 | +228 ps | admission mask input through the candidate check, the class winner and the class pick to the grant output (49,631 cells and +49 ps for the round robin it replaced) |
 | `ahn_ingress` linked with admission and the arbiter, area, before the new arbiter | 194,292 | 10,086 | 0 | -2,010 ps | request input through the ingress head and the arbiter into admission's usage registers, depth 60; not yet analysed |
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
-| `ahn_sf` | | | 64 | not finished | its S3 module was still in ABC after 32 minutes (16-way hit select, bypass of whole entries and victim ranking) |
+| `ahn_sf` | 59,086 | 5,164 | 64 | +327 ps (raw -155 ps) | parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable; 13 minutes with timing |
 | `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
 | `ahn_tracker` (before the output stage moved to `ahn_trk_issue` and the lost-line follow-up was added) | 158,378 | 20,925 | 0 | -284 ps (raw -1,312 ps) | lookup result input through the central first step to an entry's work bits |
-| `ahn_snoop` | | | 0 | not finished | in ABC after an hour, with its completion flags registered |
+| `ahn_snoop` | 154,346 | 17,519 | 0 | +443 ps | tracker job valid input to its ready output; 20 minutes with timing |
 | `ahn_databuf` | 151,216 | 21,746 | 8 | +64 ps | RXDAT input to the memory-data ready output |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
 | `ahn_memport_mesh` (before the age matrix left the memory queue) | 117,817 | 17,757 | 0 | -133 ps | tracker request valid input through the direct send to the issue output |
 | `ahn_memport_axi` | | | 0 | not finished | the memory scheduler was in ABC at the 1-hour limit, after the age matrix left the memory queue |
 | `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR |
 | `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
-| `ahn_top`, MESH and AXI, linked | | | | not run | the tracker, data buffer, snoop engine, filter and memory ports have no netlist from the bottom-up flow yet |
+| `ahn_top`, MESH and AXI, linked | | | | not run | the tracker, data buffer and memory ports have no netlist from the bottom-up flow yet |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the memory scheduler, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, and the tracker (-284 ps) and MESH memory port (-133 ps) were timed before later changes. `make pnr` and coverage are not set up yet |
+| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the memory scheduler, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, and the tracker (-284 ps) and MESH memory port (-133 ps) were timed before later changes. `make pnr` and coverage are not set up yet |
 | `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
 | `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
