@@ -1,5 +1,5 @@
-// Filter poison table: ways with an uncorrectable error, kept out of use
-// until software asks for them to be cleared
+// Poison table of the filter, which keeps ways with an uncorrectable error out
+// of use until software asks for them to be cleared
 module ahn_sf_poison
   import ahn_pkg::*;
   import ahn_sf_pkg::*;

@@ -1,5 +1,5 @@
-// Tag and line compares for filter S3: each way against the lookup tag, and
-// each back-invalidation slot (and the victim leaving S4) against the line
+// Tag and line compares for filter S3, each way against the lookup tag and
+// each back-invalidation slot (or the victim leaving S4) against the line
 module ahn_sf_s3_compare
   import ahn_pkg::*;
   import ahn_sf_pkg::*;

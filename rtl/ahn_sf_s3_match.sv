@@ -1,5 +1,5 @@
-// Set matching for filter S3: the newest write in flight to each way of the
-// set, and the ways the poison table holds for it
+// Set matching for filter S3, which finds the newest write in flight to each
+// way of the set and the ways the poison table holds for it
 module ahn_sf_s3_match
   import ahn_pkg::*;
   import ahn_sf_pkg::*;

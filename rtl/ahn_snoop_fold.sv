@@ -1,6 +1,6 @@
-// Collector read side: whether the captured response and data beat match a
-// target that still owes them, and the summaries of their IDs with each folded
-// in. The collector writes the results back to the one ID each names.
+// Read side of the collector. We check whether the captured response and data
+// beat match a target that still owes them, and fold each into the summary of
+// its ID. The collector writes the results back to the one ID each names.
 module ahn_snoop_fold
   import ahn_pkg::*;
   import ahn_snoop_pkg::*;

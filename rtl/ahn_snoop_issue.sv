@@ -1,7 +1,7 @@
 // Snoop sender. Jobs from the tracker and from back-invalidation are taken
 // round robin into a short queue, and the head job sends one snoop flit per
-// cycle: the forwarding or stash snoop first, then the other targets from the
-// lowest requester up. Every accepted job is shown on o_open_valid in the
+// cycle, the forwarding or stash snoop first and then the other targets from
+// the lowest requester up. Every accepted job is shown on o_open_valid in the
 // cycle it is taken, so the collector can open its ID.
 module ahn_snoop_issue
   import ahn_pkg::*;
