@@ -129,17 +129,17 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `ahn_ingress` linked with admission and the arbiter | 151,051 | 12,154 | 0 | -502 ps (raw -611 ps) | request's partition input, unbuffered with 141 loads, through the after-allocation masks, the arbiter's check and the grant to a retry queue's entries (Timing section of the architecture chapter) |
 | `ahn_ingress` linked, area, before the new arbiter | 194,292 | 10,086 | 0 | -2,010 ps | request input through the ingress head and the arbiter into admission's usage registers, depth 60 |
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
-| `ahn_sf` | | | 64 | not finished | its S3 module was still in ABC after 32 minutes (16-way hit select, bypass of whole entries and victim ranking) |
+| `ahn_sf` | 59,086 | 5,164 | 64 | +327 ps (raw -155 ps) | parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable; 13 minutes with timing |
 | `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
 | `ahn_tracker` (before the output stage moved to `ahn_trk_issue` and the lost-line follow-up was added) | 158,378 | 20,925 | 0 | -284 ps (raw -1,312 ps) | lookup result input through the central first step to an entry's work bits |
-| `ahn_snoop` | | | 0 | not finished | in ABC after an hour, with its completion flags registered |
+| `ahn_snoop` | 154,346 | 17,519 | 0 | +443 ps | tracker job valid input to its ready output; 20 minutes with timing |
 | `ahn_databuf` | 151,216 | 21,746 | 8 | +64 ps | RXDAT input to the memory-data ready output |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
 | `ahn_memport_mesh` (before the age matrix left the memory queue) | 117,817 | 17,757 | 0 | -133 ps | tracker request valid input through the direct send to the issue output |
 | `ahn_memport_axi` | | | 0 | not finished | the memory scheduler was in ABC at the 1-hour limit, after the age matrix left the memory queue |
 | `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR |
 | `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
-| `ahn_top`, MESH and AXI, linked | | | | not run | the tracker, data buffer, snoop engine, filter and memory ports have no netlist from the bottom-up flow yet |
+| `ahn_top`, MESH and AXI, linked | | | | not run | the tracker, data buffer and memory ports have no netlist from the bottom-up flow yet |
 
 ## Known issues
 
