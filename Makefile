@@ -8,6 +8,14 @@ BUILD   ?= build
 VFLAGS  := --cc --exe --main --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique
 export TMPDIR ?= /tmp
 
+# COVERAGE=1 builds every testbench with line, branch and user coverage, and each
+# run writes its own counts to $(BUILD)/coverage/<run>.dat
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+  VFLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
+  COVERAGE_FILE = +verilator+coverage+file+$(BUILD)/coverage/$(notdir $@).dat
+endif
+
 # Object cache shared by every build, mutant copies included
 ifneq ($(shell command -v ccache),)
   export OBJCACHE ?= ccache
@@ -16,7 +24,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint elab test model formal mutants clean
+.PHONY: all lint elab test coverage coverage-report model formal mutants clean
 
 all: lint elab test
 
@@ -38,6 +46,17 @@ elab:
 # One test: make test TEST=name [VARIANT=MESH|AXI] [SEED=n]; all tests: make test
 test:
 	@BUILD=$(BUILD) bash dv/regress.sh "$(TEST)" "$(VARIANT)" "$(SEED)"
+
+# Coverage of the RTL and the cover points: every test on the coverage build, then
+# the report, which fails below 90% of lines or branches or on a missed cover point.
+# coverage-report reads the counts of the last run only.
+coverage:
+	@rm -rf $(BUILD)/coverage
+	@$(MAKE) -s test COVERAGE=1; status=$$?; \
+	  $(MAKE) -s coverage-report || exit 1; exit $$status
+
+coverage-report:
+	@python3 dv/coverage/report.py --build $(BUILD) $(if $(COVERAGE_KNOWN),--known $(COVERAGE_KNOWN))
 
 # Proofs at small sizes; anything but a pass (a failure, an undecided proof or
 # a time-out) fails the target
@@ -75,11 +94,11 @@ $(BUILD)/tb_%/Vtb: FORCE
 # Test runs, named test.variant.seed; each writes PASS or FAIL and never stops make
 .SECONDEXPANSION:
 $(BUILD)/runs/unit.%: $(BUILD)/unit_$$(word 1,$$(subst ., ,$$*))/Vtb FORCE
-	@bash dv/regress.sh --run $@ tb_$(word 1,$(subst ., ,$*)) $< +seed=$(word 2,$(subst ., ,$*))
+	@BUILD=$(BUILD) bash dv/regress.sh --run $@ tb_$(word 1,$(subst ., ,$*)) $< +seed=$(word 2,$(subst ., ,$*)) $(COVERAGE_FILE)
 
 $(BUILD)/runs/%: $(BUILD)/tb_$$(word 2,$$(subst ., ,$$*))/Vtb FORCE
-	@bash dv/regress.sh --run $@ $(word 1,$(subst ., ,$*)) $< \
-	  +test=$(word 1,$(subst ., ,$*)) +seed=$(word 3,$(subst ., ,$*))
+	@BUILD=$(BUILD) bash dv/regress.sh --run $@ $(word 1,$(subst ., ,$*)) $< \
+	  +test=$(word 1,$(subst ., ,$*)) +seed=$(word 3,$(subst ., ,$*)) $(COVERAGE_FILE)
 
 # Mutant copies prepared by dv/mutants/run.sh; each names its run in a file
 $(BUILD)/mutants/%/done: FORCE

@@ -10,7 +10,8 @@ if [ "${1:-}" = --run ]; then
   result=$2 name=$3
   shift 3
   log=$build/logs/$(basename "$result").log
-  mkdir -p "$(dirname "$result")" "$build/logs"
+  mkdir -p "$(dirname "$result")" "$build/logs" "$build/coverage"
+  rm -f "$build/coverage/$(basename "$result").dat"
   SECONDS=0
   timeout 900 "$@" >"$log" 2>&1
   rc=$?
@@ -42,9 +43,12 @@ else
   runs+=("$test_name.$variant.$seed")
 fi
 
+# The run list, which the coverage report checks its counts against
+mkdir -p "$build/runs" "$build/logs"
+printf '%s\n' "${runs[@]}" >"$build/runs.list"
+
 # Builds and runs share one pool of job slots. Runs that build the whole design
 # are listed first so that the longest builds start first.
-mkdir -p "$build/runs" "$build/logs"
 first=()
 others=()
 for r in "${runs[@]}"; do
