@@ -242,6 +242,31 @@ static long g_excl_count[2];
 /* Follow-up rounds after a lost dirty line */
 static long g_followups;
 
+/* Cover events, drained by the testbench's cover points every cycle. The kinds and meeting
+   numbers match tb_cover. */
+enum { COV_RETIRE = 1, COV_BINV = 2, COV_MEET = 3 };
+enum { MEET_SAME_LINE = 1, MEET_SAME_SET, MEET_BINV_BEFORE_LOOKUP, MEET_OTHER_PARTITION, MEET_FOLLOWUP_OWN,
+       MEET_FOLLOWUP_LATER, MEET_FWD_BEFORE_ACK, MEET_ACK_BEFORE_FWD, MEET_WRITE_AND_SNOOP_DATA,
+       MEET_SNOOP_AND_MEMORY_DATA, MEET_ARRIVAL_RETRIED, MEET_RETRY_OVERFLOW, MEET_STASH_DECLINE_ALL_CLASSES,
+       MEET_TWO_EXCLUSIVES, MEET_EXCL_AND_WRITE, MEET_POISON_CLEAR_LOOKUP };
+#define COV_RING 4096
+typedef struct { int kind, a, b, c; } cov_ev;
+static cov_ev g_cov[COV_RING];
+static unsigned g_cov_head, g_cov_tail;
+
+static void cover(int kind, int a, int b, int c) {
+  if (g_cov_tail - g_cov_head >= COV_RING) return;
+  cov_ev *e = &g_cov[g_cov_tail++ % COV_RING];
+  e->kind = kind; e->a = a; e->b = b; e->c = c;
+}
+
+int cm_cover_pop(int *kind, int *a, int *b, int *c) {
+  if (g_cov_head == g_cov_tail) return 0;
+  cov_ev *e = &g_cov[g_cov_head++ % COV_RING];
+  *kind = e->kind; *a = e->a; *b = e->b; *c = e->c;
+  return 1;
+}
+
 /* Filter sets with a poisoned way, and a double error that no lookup has found yet (way + 1) */
 #define SF_SETS 4096
 static uint8_t g_set_poisoned[SF_SETS];
@@ -518,6 +543,32 @@ static pend_req *new_pend(void) {
 }
 
 /* A request flit entered RXREQ */
+/* A request meets the transactions and requests already at the home on its line or set */
+static void cover_arrival(int r, int cls, int part, uint64_t line) {
+  line_rec *L = get_line(line);
+  int same_line = 0, other_part = 0;
+  if (L->active >= 0) {
+    txn_rec *a = &g_txn[L->active];
+    same_line = 1;
+    if (a->binv) cover(COV_MEET, MEET_BINV_BEFORE_LOOKUP, 0, 0);
+    else if (a->bound && a->req.part != part) other_part = 1;
+    if (a->followup == 1 && ((a->snp_targets >> r) & 1)) cover(COV_MEET, MEET_FOLLOWUP_LATER, 0, 0);
+  }
+  for (int i = 0; i < 4096; i++)
+    if (g_pend[i].used && !g_pend[i].error && g_pend[i].line == line) {
+      same_line = 1;
+      if (g_pend[i].part != part) other_part = 1;
+    }
+  if (same_line) cover(COV_MEET, MEET_SAME_LINE, 0, 0);
+  if (other_part) cover(COV_MEET, MEET_OTHER_PARTITION, 0, 0);
+  for (int id = 0; id < NUM_REQ_ID; id++)
+    if (g_txn[id].active && g_txn[id].line != line && line_set(g_txn[id].line) == line_set(line)) {
+      cover(COV_MEET, MEET_SAME_SET, 0, 0);
+      break;
+    }
+  (void)cls;
+}
+
 int cm_rxreq(int src, int txn, int opcode, int size, long long addr, int qos, int part,
              int allow_retry, int pcrd_type, int excl) {
   int r = rn_of(src);
@@ -549,6 +600,7 @@ int cm_rxreq(int src, int txn, int opcode, int size, long long addr, int qos, in
   if (error) log_error(error, UNIT_INGRESS, src, (uint64_t)addr, txn);
 
   if (find_pend(src, txn)) return fail("requester node 0x%02x reused TxnID 0x%03x while outstanding", src, txn);
+  if (!error) cover_arrival(r, cls, part, (uint64_t)addr >> 6);
   pend_req *p = new_pend();
   if (!p) return fail("model pending-request table full");
   p->rn = r;
@@ -667,9 +719,11 @@ static int dmt_resp(txn_rec *t) {
 }
 
 /* Monitors at the serialization point. Returns whether an exclusive store succeeds. */
-static void monitor_clear(uint64_t line, int keep) {
+static int monitor_clear(uint64_t line, int keep) {
+  int cleared = 0;
   for (int i = 0; i < NUM_RN; i++)
-    if (i != keep && g_mon_valid[i] && g_mon_line[i] == line) g_mon_valid[i] = 0;
+    if (i != keep && g_mon_valid[i] && g_mon_line[i] == line) { g_mon_valid[i] = 0; cleared++; }
+  return cleared;
 }
 
 static int monitor_event(txn_rec *t) {
@@ -686,14 +740,15 @@ static int monitor_event(txn_rec *t) {
        a broadcast lookup */
     if (op == REQ_CLEAN_UNIQUE && !t->bcast && (t->L->sf_state == SF_I || !((t->L->sf_pres >> r) & 1)))
       return 0;
-    monitor_clear(line, -1);
+    if (monitor_clear(line, r)) cover(COV_MEET, MEET_TWO_EXCLUSIVES, 0, 0);
+    g_mon_valid[r] = 0;
     return 1;
   }
   if (op == REQ_READ_UNIQUE || op == REQ_MAKE_UNIQUE || op == REQ_MAKE_INVALID || op == REQ_CLEAN_UNIQUE ||
       op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_FULL_STASH ||
       op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL ||
       (op >= REQ_ATOMIC_FIRST && op <= REQ_ATOMIC_COMPARE))
-    monitor_clear(line, r);
+    if (monitor_clear(line, r)) cover(COV_MEET, MEET_EXCL_AND_WRITE, 0, 0);
   return 1;
 }
 
@@ -897,6 +952,38 @@ static void final_update(txn_rec *t) {
 
 static int read_followup(txn_rec *t);
 
+/* Stash outcome for the cover points: target not valid, not snooped, declined, pulled */
+static int stash_outcome(txn_rec *t) {
+  if (t->stash_t < 0) return 0;
+  return t->stash_pull < 0 ? 1 : t->stash_pull ? 3 : 2;
+}
+
+static void cover_retire(txn_rec *t) {
+  line_rec *L = t->L;
+  if (t->binv) {
+    int waiting = 0;
+    for (int i = 0; i < 4096; i++)
+      if (g_pend[i].used && g_pend[i].line == t->line) waiting++;
+    cover(COV_BINV, waiting, 0, 0);
+    return;
+  }
+  if (!t->bound) return;
+  int op = t->orig_op;
+  int stash = (op >= REQ_WRITE_UNIQUE_FULL_STASH && op <= REQ_STASH_ONCE_SHARED) ? stash_outcome(t) : 0;
+  cover(COV_RETIRE, op, t->req.size, L->sf_state | (stash << 4) | (t->bcast << 8));
+  if (stash == 2) {
+    int classes = 0;
+    for (int c = 0; c < NUM_CLASS; c++)
+      for (int r = 0; r < NUM_RN; r++)
+        if (g_nretry[r][c]) { classes++; break; }
+    if (classes == NUM_CLASS) cover(COV_MEET, MEET_STASH_DECLINE_ALL_CLASSES, 0, 0);
+  }
+  if (t->followup == 2 && (t->flow == FLOW_CLEAN_SHARED || t->flow == FLOW_CLEAN_UNIQUE))
+    cover(COV_MEET, MEET_FOLLOWUP_OWN, 0, 0);
+  if (!is_atomic(op) && t->req_mask && t->snp_mask) cover(COV_MEET, MEET_WRITE_AND_SNOOP_DATA, 0, 0);
+  if (t->snp_mask && t->snp_mask != FULL_MASK && t->hread_beats) cover(COV_MEET, MEET_SNOOP_AND_MEMORY_DATA, 0, 0);
+}
+
 static int try_complete(txn_rec *t) {
   if (!t->active || !t->bound) return 0;
   if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread ||
@@ -912,6 +999,7 @@ static int try_complete(txn_rec *t) {
       read_followup(t))
     return 0;
   final_update(t);
+  cover_retire(t);
   t->L->active = -1;
   t->active = 0;
   g_checks++;
@@ -1721,6 +1809,8 @@ static int handle_rsp(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
   t->resp_state[r] = resp;
   t->resp_fwd_state[r] = fwd_state;
   t->resp_kind[r] = opcode == RSP_SNP_RESP_FWDED ? 2 : 1;
+  if (opcode == RSP_SNP_RESP_FWDED)
+    cover(COV_MEET, t->owe_compack ? MEET_FWD_BEFORE_ACK : MEET_ACK_BEFORE_FWD, 0, 0);
   if (resp_err != RESPERR_OK && snoop_error(t, r)) return 1;
   if (t->followup == 1) followup_step(t);
   else if (t->binv) decide_binv(t); else if (t->flow) decide_flow(t); else decide_read(t);
@@ -1934,12 +2024,16 @@ static int ingress_rsp(int r, int tgt, int txn, int opcode, int resp_err, int db
     int c = req_class(p->qos);
     *e_pcrd = c;
     *e_part = p->part;
+    for (int o = 0; o < NUM_RN; o++)
+      for (int i = 0; i < g_nretry[o][c]; i++)
+        if (g_retry[o][c][i].part == p->part) { cover(COV_MEET, MEET_ARRIVAL_RETRIED, 0, 0); o = NUM_RN; break; }
     if (g_nretry[r][c] < RETRY_DEPTH) {
       retry_ent *e = &g_retry[r][c][g_nretry[r][c]++];
       e->part = p->part;
       e->stamp = g_grants[c];
     } else {
       g_retry_overflow++;
+      cover(COV_MEET, MEET_RETRY_OVERFLOW, 0, 0);
       log_error(ERR_RETRY_OVERFLOW, UNIT_INGRESS, p->src, p->addr, p->txn);
     }
     p->used = 0;
@@ -2304,6 +2398,11 @@ int cm_sf_poison_clear(int set) {
       L->unrecorded = 0;
     }
   g_set_poisoned[set] = 0;
+  for (int id = 0; id < NUM_ID; id++)
+    if (g_txn[id].active && line_set(g_txn[id].line) == set) {
+      cover(COV_MEET, MEET_POISON_CLEAR_LOOKUP, 0, 0);
+      break;
+    }
   return 0;
 }
 

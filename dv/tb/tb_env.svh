@@ -138,6 +138,7 @@ class tb_env;
       mesh.rx_credits[0]--;
       if (first_rxreq_valid < 0) first_rxreq_valid = tb_ctx::cycle;
       sb.rx_req(i.rxreq);
+      tb_cov::rx_req(this, i.rxreq);
       last_progress = tb_ctx::cycle;
     end
     if (mesh.to_home_rsp.size() && mesh.to_home_rsp[0].t <= tb_ctx::cycle && mesh.rx_credits[1] > 0 &&

@@ -213,6 +213,7 @@ package tb_pkg;
   `include "tb_traffic.svh"
   `include "tb_mesh.svh"
   `include "tb_retry_check.svh"
+  `include "tb_cov.svh"
   `include "tb_rn.svh"
   `include "tb_sub.svh"
   `include "tb_axi_mem.svh"

@@ -1269,7 +1269,10 @@ class tb_rn;
     if (busy.exists(line)) begin
       ot_t o = ot[busy[line]];
       copyback_pending = req_kind(o.req.opcode) == KIND_COPYBACK;
-      if (copyback_pending) copyback_crossed++;
+      if (copyback_pending) begin
+        copyback_crossed++;
+        tb_cov::copyback_crossed(f);
+      end
     end
     `TB_ASSERT($sformatf("snoop to requester %0d comes from the home", idx), f.src_id == HOME_NID)
     if (snoop_err_beats.exists(line)) begin
@@ -1293,6 +1296,7 @@ class tb_rn;
         else `TB_ASSERT($sformatf("requester %0d holds line %h when snooped with %s", idx, line, f.opcode.name()),
                         st == ST_I)
         pull = stash_answer(f, next);
+        tb_cov::stash_snoop(f.opcode, st, pull);
       end
       SNP_UNIQUE, SNP_CLEAN_INVALID: begin
         next = ST_I;

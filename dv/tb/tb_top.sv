@@ -166,6 +166,20 @@ module tb_top
     endcase
   end
 
+  tb_cover u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .din(din),
+    .dout(dout),
+    .ain(ain),
+    .aout(aout),
+    .apb_psel(apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pwrite(apb_pwrite),
+    .apb_paddr(apb_paddr),
+    .apb_prdata(apb_prdata)
+  );
+
   tb_if tif ();
   tb_tests tests;
 
