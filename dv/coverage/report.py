@@ -41,20 +41,26 @@ def parse_lines(spec):
     return lines
 
 
+# A line range leaves out its lines and every branch that starts there; <line>:<branch>
+# leaves out that one branch (if, else, cond_then, ...) and keeps the line
 def read_exclusions(path):
     excluded = {}
+    branches = set()
     with open(path) as f:
         for number, text in enumerate(f, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+            match = re.match(r"^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+)|:(\w+))?\s+(\S.*)$", text)
             if not match:
                 broken(f"{path}:{number}: not a file, line range and reason: {text}")
             first = int(match.group(2))
+            if match.group(4):
+                branches.add((match.group(1), first, match.group(4)))
+                continue
             last = int(match.group(3) or first)
             excluded.setdefault(match.group(1), set()).update(range(first, last + 1))
-    return excluded
+    return excluded, branches
 
 
 def read_known(path):
@@ -131,7 +137,7 @@ def main():
         if status.returncode != 0:
             broken(f"{command[0]} {command[1]} failed: {status.stderr.strip()}")
 
-    excluded = read_exclusions(args.exclusions)
+    excluded, excluded_branches = read_exclusions(args.exclusions)
     known = read_known(args.known) if args.known else {}
 
     # Points summed over instances and builds
@@ -161,7 +167,7 @@ def main():
         for line in covered:
             key = (source, line)
             line_count[key] = max(line_count.get(key, 0), count)
-        if kind == "branch" and start not in skip:
+        if kind == "branch" and start not in skip and (source, start, fields.get("o", "")) not in excluded_branches:
             key = (source, start, fields.get("n", ""), fields.get("o", ""))
             branch[key] = branch.get(key, 0) + count
 
