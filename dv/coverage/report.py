@@ -171,9 +171,14 @@ def main():
             key = (source, start, fields.get("n", ""), fields.get("o", ""))
             branch[key] = branch.get(key, 0) + count
 
+    # Sources that the builds read; a file read with no points holds only packages or checks
+    compiled = set()
+    for listing in glob.glob(os.path.join(args.build, "*", "V*__verFiles.dat")):
+        compiled.update(re.findall(r'"(rtl/[^"]+\.sv)"', open(listing).read()))
+
     # Lines and branches by file
     print(f"coverage: {len(data)} runs with counts" +
-          (f", {len(without)} without (stopped before the end): {' '.join(without)}" if without else ""))
+          (f", {len(without)} without (failed or not run): {' '.join(without)}" if without else ""))
     print(f"{'file':<28} {'lines':>16} {'branches':>16}")
     totals = [0, 0, 0, 0]
     missed_report = []
@@ -184,11 +189,14 @@ def main():
         branches = [k for k in branch if k[0] == source]
         branches_hit = [k for k in branches if branch[k] > 0]
         if not lines and not branches:
-            if re.search(r"^\s*module\s", open(source).read(), re.M):
-                print(f"{source[4:]:<28} {'never compiled':>16}")
+            if source in compiled and not re.search(r"\balways", open(source).read()):
+                print(f"{source[4:]:<28} {'no points':>16}")
+            elif source in compiled:
+                print(f"{source[4:]:<28} {'no counts':>16}")
                 uncompiled.append(source)
             else:
-                print(f"{source[4:]:<28} {'package':>16}")
+                print(f"{source[4:]:<28} {'never compiled':>16}")
+                uncompiled.append(source)
             continue
         figures = (len(lines_hit), len(lines), len(branches_hit), len(branches))
         totals = [a + b for a, b in zip(totals, figures)]
@@ -221,7 +229,7 @@ def main():
     if totals[3] == 0 or branch_percent < BRANCH_TARGET:
         misses.append(("target", "branches", f"branch coverage {branch_percent:.1f}% is below {BRANCH_TARGET:.0f}%"))
     if uncompiled:
-        misses.append(("target", "files", f"files never compiled in a run: {' '.join(uncompiled)}"))
+        misses.append(("target", "files", f"files with logic and no counts: {' '.join(uncompiled)}"))
     if not points:
         if any(not run.startswith("unit.") for run in open(run_list).read().split()):
             broken("top-level runs left no cover point counts")
