@@ -249,7 +249,8 @@ SF_UNCORRECTABLE_COUNT go up by one in every cycle in which the filter
 reports a corrected or an uncorrectable error.
 
 The five flow counts go up by one per event, at the point where the
-outcome is decided:
+outcome is decided. The tracker registers each event before it is counted,
+so the counter holds the new value from the second cycle after the event:
 
 .. list-table::
    :header-rows: 1

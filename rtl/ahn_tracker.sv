@@ -25,11 +25,8 @@ module ahn_tracker
     input alloc_t i_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A dropped update needs no action, so the flag is not read.
     input logic    i_sf_rsp_valid,
     input sf_rsp_t i_sf_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic    o_update_valid,
     output sf_req_t o_update,
@@ -41,12 +38,8 @@ module ahn_tracker
     output logic      o_snp_job_valid,
     output snp_job_t  o_snp_job,
     input  logic      i_snp_job_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The forwarded state is not needed, since the forwarder's Resp tells
-    // whether it kept the line.
     input  logic      i_snp_done_valid,
     input  snp_done_t i_snp_done,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic      o_mem_req_valid,
     output mem_req_t  o_mem_req,
@@ -64,17 +57,13 @@ module ahn_tracker
     output rsp_flit_t o_rsp,
     input  logic      i_rsp_ready,
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the header fields that identify a CompAck or a write data beat are
-    // read here. The data itself goes to the buffer.
     input logic      i_rxrsp_valid,
     input rsp_flit_t i_rxrsp,
     input logic      i_rxdat_valid,
     input dat_flit_t i_rxdat,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    output id_mask_t   o_expect_req_data,
-    output id_mask_t   o_lookup_excl,
+    output id_mask_t o_expect_req_data,
+    output id_mask_t o_lookup_excl,
 
     // Atomic path
     output req_id_mask_t  o_expect_operand,
@@ -92,6 +81,12 @@ module ahn_tracker
   localparam int unsigned CLIENT_W = $clog2(DB_CLIENTS);
   localparam int unsigned GROUPS = (ENTRIES + TRK_GROUP - 1) / TRK_GROUP;
 
+  // Synthesis maps one decision unit for all groups, so the groups must be
+  // the same size.
+  if ((ENTRIES % TRK_GROUP) != 0) begin : g_group_check
+    $error("tracker entries must fill whole decision groups");
+  end
+
   // Per-entry state
   logic [ENTRIES-1:0] entry_active;
   logic [ENTRIES-1:0] entry_idle;
@@ -102,8 +97,8 @@ module ahn_tracker
   trk_result_t [ENTRIES-1:0] entry_result;
   trk_action_t [ENTRIES-1:0] entry_action;
   trk_todo_t [ENTRIES-1:0] entry_todo;
-  trk_owed_t entry_owed[ENTRIES];
-  logic [BEATS-1:0] entry_beats[ENTRIES];
+  trk_owed_t [ENTRIES-1:0] entry_owed;
+  logic [ENTRIES-1:0][BEATS-1:0] entry_beats;
 
   // Events per entry
   logic [ENTRIES-1:0] alloc_hit;
@@ -122,7 +117,6 @@ module ahn_tracker
   trk_step_t decide_step[GROUPS];
 
   // Atomics
-  logic [ENTRIES-1:0] entry_atomic;
   logic [ENTRIES-1:0] alu_request;
   logic [ENTRIES-1:0] alu_line_bad;
   logic [ENTRIES-1:0] alu_taken;
@@ -132,31 +126,16 @@ module ahn_tracker
   // Central rules
   trk_req_t alloc_req;
   trk_flags_t alloc_flags;
-  trk_req_t lookup_req;
-  trk_view_t lookup_result_view;
   trk_view_t start_view;
   trk_step_t start_step;
-  logic lookup_held;
-  logic lookup_stash;
-  logic monitor_pass;
-  trk_req_t snooped_req;
-  trk_view_t snooped_view;
-  trk_action_t snooped_action;
+  logic excl_pass;
+  logic excl_fail;
   trk_snooped_t snooped_info;
+  logic stash_pulled;
+  logic stash_declined;
+  flow_stat_t flow_stat_r;
 
-  // Incoming responses and data
-  logic rsp_is_ack;
-  logic rsp_not_ours;
-  logic [ENTRIES-1:0] rsp_onehot;
-  logic [ENTRIES-1:0] ack_ready;
-  logic rsp_unexpected;
-  logic dat_is_write;
-  logic dat_copyback;
-  logic dat_non_copyback;
-  logic dat_sink;
-  logic [ENTRIES-1:0] dat_onehot;
-  logic [ENTRIES-1:0] beat_ready;
-  logic dat_unexpected;
+  // Write data beats
   logic beat_index;
   logic beat_dirty;
   logic beat_full;
@@ -169,19 +148,6 @@ module ahn_tracker
   logic [ENTRIES-1:0] mem_taken;
   logic [ENTRIES-1:0] upd_taken;
   logic [ENTRIES-1:0] retire_grant;
-  logic [ENTRIES-1:0] sched_retire_grant;
-  logic [ENTRIES-1:0] ack_retire_hit;
-  logic ack_retire;
-  logic sched_retire_valid;
-  id_t sched_retire_index;
-  id_t retire_index;
-  trk_req_t retire_req;
-
-  // Errors
-  err_event_t rsp_err_event;
-  err_event_t dat_err_event;
-  err_event_t held_err_r;
-  err_event_t err_r;
 
   function automatic logic [ENTRIES-1:0] id_onehot(input logic valid, input txn_t id);
     for (int n = 0; n < ENTRIES; n++) begin
@@ -211,75 +177,52 @@ module ahn_tracker
   assign alloc_flags = trk_flags(alloc_req);
 
   // Lookup results
-  assign start_hit = id_onehot(
-      i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_LOOKUP), txn_t'(i_sf_rsp.id)
-  );
-  assign update_done_hit = id_onehot(
-      i_sf_rsp_valid && (i_sf_rsp.op == SF_OP_UPDATE), txn_t'(i_sf_rsp.id)
-  );
-
-  always_comb begin
-    lookup_req = '0;
-    for (int n = 0; n < ENTRIES; n++) begin
-      if (start_hit[n]) begin
-        lookup_req = lookup_req | entry_req[n];
-      end
-    end
-  end
-
-  assign lookup_result_view = lookup_view(i_sf_rsp);
-  assign lookup_stash = (req_kind(lookup_req.opcode) == KIND_STASH);
-  assign start_step = lookup_stash ?
-      flow_start_stash(lookup_req, lookup_result_view, monitor_pass) :
-      flow_start(lookup_req, lookup_result_view, monitor_pass);
-  assign start_view = lookup_stash ?
-      flow_start_view_stash(lookup_req, lookup_result_view, start_step) :
-      flow_start_view(lookup_req, lookup_result_view, start_step);
-
-  // Flow events
-  always_comb begin
-    o_flow_stat = '0;
-    o_flow_stat.excl_pass = (start_hit != '0) && (start_step.action.grant_err == RESPERR_EXOK);
-    o_flow_stat.excl_fail = (start_hit != '0) && start_step.action.excl_fail;
-    o_flow_stat.stash_pulled = (snooped_hit != '0) && snooped_info.stash && i_snp_done.data_pull;
-    o_flow_stat.stash_declined = (snooped_hit != '0) && snooped_info.stash && !i_snp_done.data_pull;
-    o_flow_stat.atomic_done = atomic_stat_done;
-  end
-
-  assign lookup_held = lookup_result_view.broadcast ||
-      lookup_result_view.presence[lookup_req.rn];
-
-  ahn_trk_monitor u_monitor (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (start_hit != '0),
-      .i_rn    (lookup_req.rn),
-      .i_line  (lookup_req.line),
-      .i_opcode(lookup_req.opcode),
-      .i_excl  (lookup_req.excl),
-      .i_held  (lookup_held),
-      .o_pass  (monitor_pass)
+  ahn_trk_lookup #(
+      .ENTRIES(ENTRIES)
+  ) u_lookup (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rsp_valid  (i_sf_rsp_valid),
+      .i_rsp        (i_sf_rsp),
+      .i_req        (entry_req),
+      .o_start      (start_hit),
+      .o_update_done(update_done_hit),
+      .o_view       (start_view),
+      .o_step       (start_step),
+      .o_excl_pass  (excl_pass),
+      .o_excl_fail  (excl_fail)
   );
 
   // Snoop summaries
-  assign snooped_hit = id_onehot(i_snp_done_valid, txn_t'(i_snp_done.id));
+  ahn_trk_snooped #(
+      .ENTRIES(ENTRIES)
+  ) u_snooped (
+      .i_done_valid    (i_snp_done_valid),
+      .i_done          (i_snp_done),
+      .i_req           (entry_req),
+      .i_view          (entry_view),
+      .i_action        (entry_action),
+      .o_hit           (snooped_hit),
+      .o_info          (snooped_info),
+      .o_stash_pulled  (stash_pulled),
+      .o_stash_declined(stash_declined)
+  );
 
-  always_comb begin
-    snooped_req = '0;
-    snooped_view = '0;
-    snooped_action = '0;
-    for (int n = 0; n < ENTRIES; n++) begin
-      if (snooped_hit[n]) begin
-        snooped_req = snooped_req | entry_req[n];
-        snooped_view = snooped_view | entry_view[n];
-        snooped_action = snooped_action | entry_action[n];
-      end
+  // Flow events. They leave a cycle late from a register, because the
+  // exclusive outcome is known only at the end of the lookup cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flow_stat_r <= '0;
+    end else begin
+      flow_stat_r.excl_pass <= excl_pass;
+      flow_stat_r.excl_fail <= excl_fail;
+      flow_stat_r.stash_pulled <= stash_pulled;
+      flow_stat_r.stash_declined <= stash_declined;
+      flow_stat_r.atomic_done <= atomic_stat_done;
     end
   end
 
-  assign snooped_info = (req_kind(snooped_req.opcode) == KIND_STASH) ?
-      flow_snooped_stash(snooped_req, snooped_view, snooped_action, i_snp_done) :
-      flow_snooped(snooped_req, snooped_view, snooped_action, i_snp_done);
+  assign o_flow_stat = flow_stat_r;
 
   // Memory and buffer completions
   assign mem_done_hit = id_onehot(i_mem_done_valid, txn_t'(i_mem_done.id));
@@ -287,49 +230,31 @@ module ahn_tracker
       i_dat_sent_valid && (i_dat_sent.client == CLIENT_W'(DB_CLIENT_TRACKER)), txn_t'(i_dat_sent.id)
   );
 
-  // CompAck. A back-invalidation never expects one, so a CompAck on its ID is
-  // logged here like any other stray. The sink DBID of error responses is
-  // dropped without a log entry.
-  assign rsp_is_ack = i_rxrsp_valid && (i_rxrsp.opcode == RSP_COMP_ACK);
-  assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID);
-  assign rsp_onehot = id_onehot(rsp_is_ack, i_rxrsp.txn_id);
-
-  always_comb begin
-    for (int n = 0; n < ENTRIES; n++) begin
-      ack_ready[n] = entry_active[n] && entry_owed[n].ack && !entry_owed[n].lookup &&
-          ((entry_flags[n].stash_ack ? entry_req[n].stash_nid : entry_req[n].src_id) ==
-           i_rxrsp.src_id);
-    end
-  end
-
-  assign ack_hit = rsp_onehot & ack_ready;
-  assign rsp_unexpected = rsp_is_ack && !rsp_not_ours && (ack_hit == '0);
-
-  // Write data beats. We log every stray beat, on a back-invalidation ID too,
-  // because the data buffer leaves write data to us and no other unit expects it.
-  assign dat_is_write = i_rxdat_valid && ((i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) ||
-                                          (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA));
-  assign dat_sink = (i_rxdat.txn_id == SINK_DBID);
-  assign dat_onehot = id_onehot(
-      dat_is_write && (i_rxdat.data_id < dataid_t'(BEATS)), i_rxdat.txn_id
+  // CompAck and write data
+  ahn_trk_rx #(
+      .ENTRIES(ENTRIES)
+  ) u_rx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rxrsp_valid    (i_rxrsp_valid),
+      .i_rxrsp          (i_rxrsp),
+      .i_rxdat_valid    (i_rxdat_valid),
+      .i_rxdat          (i_rxdat),
+      .i_active         (entry_active),
+      .i_req            (entry_req),
+      .i_flags          (entry_flags),
+      .i_owed           (entry_owed),
+      .i_beats          (entry_beats),
+      .o_ack            (ack_hit),
+      .o_beat           (beat_hit),
+      .o_beat_index     (beat_index),
+      .o_beat_dirty     (beat_dirty),
+      .o_beat_full      (beat_full),
+      .o_beat_err       (beat_err),
+      .o_expect_req_data(o_expect_req_data),
+      .o_expect_operand (o_expect_operand),
+      .o_err            (o_err)
   );
-  assign beat_index = i_rxdat.data_id[0];
-  assign beat_dirty = i_rxdat.resp[2];
-  assign beat_full = (i_rxdat.be == '1);
-  assign beat_err = (i_rxdat.resp_err == RESPERR_DERR) || (i_rxdat.resp_err == RESPERR_NDERR);
-  assign dat_copyback = (i_rxdat.opcode == DAT_COPY_BACK_WR_DATA);
-  assign dat_non_copyback = (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA);
-
-  always_comb begin
-    for (int n = 0; n < ENTRIES; n++) begin
-      beat_ready[n] = entry_owed[n].wdata && !entry_beats[n][beat_index] &&
-          (entry_flags[n].copyback ? dat_copyback : dat_non_copyback) &&
-          (entry_req[n].src_id == i_rxdat.src_id);
-    end
-  end
-
-  assign beat_hit = dat_onehot & beat_ready;
-  assign dat_unexpected = dat_is_write && !dat_sink && (beat_hit == '0);
 
   // Entries
   for (genvar n = 0; n < ENTRIES; n++) begin : g_entry
@@ -343,48 +268,47 @@ module ahn_tracker
         };
 
     ahn_trk_entry u_entry (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_alloc       (alloc_hit[n]),
-        .i_alloc_req   (alloc_req),
-        .i_alloc_flags (alloc_flags),
-        .i_start       (start_hit[n]),
-        .i_start_view  (start_view),
-        .i_start_step  (start_step),
-        .i_decide      (decide_hit[n]),
-        .i_decide_step (decide_step[n/TRK_GROUP]),
-        .i_snooped     (snooped_hit[n]),
-        .i_snooped_info(snooped_info),
-        .i_mem_done    (mem_done_hit[n]),
-        .i_mem_done_op (i_mem_done.op),
-        .i_mem_done_err(i_mem_done.err),
-        .i_beat        (beat_hit[n]),
-        .i_beat_index  (beat_index),
-        .i_beat_dirty  (beat_dirty),
-        .i_beat_full   (beat_full),
-        .i_beat_err    (beat_err),
-        .i_ack         (ack_hit[n]),
-        .i_sent        (sent_hit[n]),
-        .i_alu_done    (alu_done_hit[n]),
-        .i_update_done (update_done_hit[n]),
-        .i_taken       (taken[n]),
-        .i_retire      (retire_grant[n]),
-        .o_active      (entry_active[n]),
-        .o_req         (entry_req[n]),
-        .o_flags       (entry_flags[n]),
-        .o_view        (entry_view[n]),
-        .o_result      (entry_result[n]),
-        .o_action      (entry_action[n]),
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_alloc         (alloc_hit[n]),
+        .i_alloc_req     (alloc_req),
+        .i_alloc_flags   (alloc_flags),
+        .i_start         (start_hit[n]),
+        .i_start_view    (start_view),
+        .i_start_step    (start_step),
+        .i_decide        (decide_hit[n]),
+        .i_decide_step   (decide_step[n/TRK_GROUP]),
+        .i_snooped       (snooped_hit[n]),
+        .i_snooped_info  (snooped_info),
+        .i_mem_done      (mem_done_hit[n]),
+        .i_mem_done_op   (i_mem_done.op),
+        .i_mem_done_err  (i_mem_done.err),
+        .i_beat          (beat_hit[n]),
+        .i_beat_index    (beat_index),
+        .i_beat_dirty    (beat_dirty),
+        .i_beat_full     (beat_full),
+        .i_beat_err      (beat_err),
+        .i_ack           (ack_hit[n]),
+        .i_sent          (sent_hit[n]),
+        .i_alu_done      (alu_done_hit[n]),
+        .i_update_done   (update_done_hit[n]),
+        .i_taken         (taken[n]),
+        .i_retire        (retire_grant[n]),
+        .o_active        (entry_active[n]),
+        .o_req           (entry_req[n]),
+        .o_flags         (entry_flags[n]),
+        .o_view          (entry_view[n]),
+        .o_result        (entry_result[n]),
+        .o_action        (entry_action[n]),
         .o_decide_request(decide_request[n]),
-        .o_todo        (entry_todo[n]),
-        .o_owed        (entry_owed[n]),
-        .o_beats       (entry_beats[n]),
-        .o_idle        (entry_idle[n]),
-        .o_ack_last    (entry_ack_last[n])
+        .o_todo          (entry_todo[n]),
+        .o_owed          (entry_owed[n]),
+        .o_beats         (entry_beats[n]),
+        .o_idle          (entry_idle[n]),
+        .o_ack_last      (entry_ack_last[n])
     );
 
-    assign entry_atomic[n] = entry_flags[n].atomic;
-    assign alu_request[n] = entry_todo[n].alu;
+    assign alu_request[n]  = entry_todo[n].alu;
     assign alu_line_bad[n] = entry_action[n].alu_bad;
   end
 
@@ -470,56 +394,21 @@ module ahn_tracker
       .i_update_ready  (i_update_ready)
   );
 
-  // Retire. A CompAck that is the last thing owed retires its entry in the
-  // cycle it arrives, which keeps the ID turnaround inside its budget. The
-  // scheduled pick yields to it and is taken in a later cycle.
-  assign ack_retire_hit = ack_hit & entry_ack_last;
-  assign ack_retire = (ack_retire_hit != '0);
-
-  ahn_trk_sched #(
-      .WIDTH(ENTRIES),
-      .GROUP(TRK_GROUP)
-  ) u_retire_sched (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(entry_idle),
-      .i_accept (sched_retire_valid && !ack_retire),
-      .o_valid  (sched_retire_valid),
-      .o_grant  (sched_retire_grant),
-      .o_index  (sched_retire_index)
-  );
-
-  assign o_retire_valid = ack_retire || sched_retire_valid;
-  assign retire_grant   = ack_retire ? ack_retire_hit : sched_retire_grant;
-  assign retire_index   = ack_retire ? i_rxrsp.txn_id[ID_W-1:0] : sched_retire_index;
-
-  // Retired entry
-  always_comb begin
-    retire_req = '0;
-    for (int n = 0; n < ENTRIES; n++) begin
-      if (retire_grant[n]) begin
-        retire_req = retire_req | entry_req[n];
-      end
-    end
-  end
-
   // Retire
-  assign o_retire.id = retire_index;
-  assign o_retire.part_id = retire_req.part_id;
-  assign o_retire.req_class = qos_class(retire_req.qos);
-
-  // Write data expected per ID. The operand of an atomic goes to the operand
-  // store instead of the buffer line, and only a beat that passes our source
-  // and repeat checks is stored.
-  always_comb begin
-    o_expect_req_data = '0;
-    o_expect_operand = '0;
-    for (int n = 0; n < ENTRIES; n++) begin
-      o_expect_req_data[n] = entry_owed[n].wdata && !entry_atomic[n];
-      o_expect_operand[n] = beat_ready[n] && entry_atomic[n] &&
-          (i_rxdat.data_id < dataid_t'(BEATS));
-    end
-  end
+  ahn_trk_retire #(
+      .ENTRIES(ENTRIES)
+  ) u_retire (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_idle        (entry_idle),
+      .i_ack_last    (entry_ack_last),
+      .i_ack         (ack_hit),
+      .i_ack_id      (i_rxrsp.txn_id[ID_W-1:0]),
+      .i_req         (entry_req),
+      .o_grant       (retire_grant),
+      .o_retire_valid(o_retire_valid),
+      .o_retire      (o_retire)
+  );
 
   // Exclusive CleanUnique per ID, for the filter's lookup
   always_comb begin
@@ -528,38 +417,6 @@ module ahn_tracker
       o_lookup_excl[n] = entry_req[n].excl && (entry_req[n].opcode == REQ_CLEAN_UNIQUE);
     end
   end
-
-  // Protocol errors. A data error in the same cycle as a response error is
-  // held for one cycle so that both reach the log.
-  always_comb begin
-    rsp_err_event = '0;
-    rsp_err_event.valid = rsp_unexpected;
-    rsp_err_event.code = ERR_UNEXPECTED_RSP;
-    rsp_err_event.src_id = i_rxrsp.src_id;
-    rsp_err_event.txn_id = i_rxrsp.txn_id;
-    dat_err_event = '0;
-    dat_err_event.valid = dat_unexpected;
-    dat_err_event.code = ERR_UNEXPECTED_DAT;
-    dat_err_event.src_id = i_rxdat.src_id;
-    dat_err_event.txn_id = i_rxdat.txn_id;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_r <= '0;
-      held_err_r <= '0;
-    end else if (held_err_r.valid) begin
-      err_r <= held_err_r;
-      held_err_r <= rsp_err_event.valid ? rsp_err_event : dat_err_event;
-    end else if (rsp_err_event.valid) begin
-      err_r <= rsp_err_event;
-      held_err_r <= dat_err_event;
-    end else begin
-      err_r <= dat_err_event;
-    end
-  end
-
-  assign o_err = err_r;
 
 `ifndef SYNTHESIS
   // Shadow record of retired IDs
@@ -587,14 +444,6 @@ module ahn_tracker
   a_no_double_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_retire_valid |-> ((retire_grant & retired_r) == '0));
-  a_retire_nothing_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retire_valid |-> ((retire_grant & ~entry_idle & ~ack_retire_hit) == '0));
-  a_retire_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retire_valid |-> (retire_grant == (ENTRIES'(1) << retire_index)));
-  a_one_retire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_grant));
 `endif
 
 endmodule
