@@ -4,8 +4,9 @@
 // subordinate and beats already seen, and an accepted beat, or else an AXI
 // read beat, is merged into its line by source rank. A beat that does not
 // rewrite its whole word reads the old word in the cycle after it arrives and
-// writes the merged word one cycle later. The line masks live here, and beats
-// that no other unit logs are logged as unexpected.
+// writes the merged word one cycle later. The line masks are kept in
+// ahn_databuf_masks, and beats that no other unit logs are logged here as
+// unexpected.
 module ahn_databuf_merge
   import ahn_pkg::*;
 #(
@@ -76,14 +77,13 @@ module ahn_databuf_merge
     endcase
   endfunction
 
-  // Byte masks per line
-  line_mask_t [NUM_ID-1:0]            req_mask_r;
-  line_mask_t [NUM_ID-1:0]            snp_mask_r;
-  line_mask_t [NUM_ID-1:0]            mem_mask_r;
-  line_mask_t [NUM_ID-1:0]            req_mask_nxt;
-  line_mask_t [NUM_ID-1:0]            snp_mask_nxt;
-  line_mask_t [NUM_ID-1:0]            mem_mask_nxt;
-  id_mask_t                           line_clear;
+  // Line state
+  line_mask_t [NUM_ID-1:0]            req_mask;
+  line_mask_t [NUM_ID-1:0]            snp_mask;
+  line_mask_t [NUM_ID-1:0]            mem_mask;
+  node_t      [NUM_ID-1:0]            requester;
+  logic       [NUM_ID-1:0][BEATS-1:0] req_seen;
+  logic       [NUM_ID-1:0][BEATS-1:0] mem_seen;
 
   // Write stage 1
   logic                               w1_valid_r;
@@ -110,11 +110,6 @@ module ahn_databuf_merge
   logic                               head_beat;
   be_t                                head_be;
 
-  // Requester of each line and the beats already merged, for the beat checks
-  node_t      [NUM_ID-1:0]            requester_r;
-  logic       [NUM_ID-1:0][BEATS-1:0] req_seen_r;
-  logic       [NUM_ID-1:0][BEATS-1:0] mem_seen_r;
-
   assign head_rank = rank_of(i_rxdat.opcode);
   assign head_id = i_rxdat.txn_id[ID_W-1:0];
   assign head_in_range = (i_rxdat.txn_id < TXN_W'(NUM_ID));
@@ -127,20 +122,21 @@ module ahn_databuf_merge
   // Snoop data may come from several holders, so it is not checked for repeats.
   // A line allocated in this cycle counts as already clear.
   logic  head_fresh;
+  logic  head_clear;
   node_t head_requester;
 
   assign head_fresh = i_alloc_valid && (i_alloc.id == head_id);
-  assign head_requester = head_fresh ? i_alloc.src_id : requester_r[head_id];
+  assign head_clear = head_fresh || (i_binv_clear_valid && (i_binv_clear_id == head_id));
+  assign head_requester = head_fresh ? i_alloc.src_id : requester[head_id];
 
   always_comb begin
     head_beat_ok = (i_rxdat.data_id[1] == 1'b0);
     unique case (head_rank)
       RANK_REQ:
       head_beat_ok &= (i_rxdat.src_id == head_requester) &&
-                                 (line_clear[head_id] || !req_seen_r[head_id][head_beat]);
+                                 (head_clear || !req_seen[head_id][head_beat]);
       RANK_MEM:
-      head_beat_ok &= (i_rxdat.src_id == i_sn_nid) &&
-                                 (line_clear[head_id] || !mem_seen_r[head_id][head_beat]);
+      head_beat_ok &= (i_rxdat.src_id == i_sn_nid) && (head_clear || !mem_seen[head_id][head_beat]);
       default: ;
     endcase
   end
@@ -194,8 +190,8 @@ module ahn_databuf_merge
   // Old word needed unless the beat rewrites all of it. The masks do not yet
   // hold a beat of the same word in write stage 1, so such a beat counts as
   // data already there.
-  assign in_req_bytes = req_mask_r[in_id][in_beat*BE_W+:BE_W];
-  assign in_snp_bytes = snp_mask_r[in_id][in_beat*BE_W+:BE_W];
+  assign in_req_bytes = req_mask[in_id][in_beat*BE_W+:BE_W];
+  assign in_snp_bytes = snp_mask[in_id][in_beat*BE_W+:BE_W];
   assign in_after_w1 = w1_valid_r && (w1_id_r == in_id) && (w1_beat_r == in_beat);
 
   always_comb begin
@@ -251,8 +247,8 @@ module ahn_databuf_merge
   be_t w1_snp_bytes;
   be_t w1_write_bytes;
 
-  assign w1_req_bytes = req_mask_r[w1_id_r][w1_beat_r*BE_W+:BE_W];
-  assign w1_snp_bytes = snp_mask_r[w1_id_r][w1_beat_r*BE_W+:BE_W];
+  assign w1_req_bytes = req_mask[w1_id_r][w1_beat_r*BE_W+:BE_W];
+  assign w1_snp_bytes = snp_mask[w1_id_r][w1_beat_r*BE_W+:BE_W];
 
   // Merge rank
   always_comb begin
@@ -315,77 +311,46 @@ module ahn_databuf_merge
     end
   end
 
-  // ------------------------------------------------------------------
-  // Masks
-  // ------------------------------------------------------------------
+  // Line state
+  logic set_req;
+  logic set_snp;
+  logic set_mem;
+  logic seen_req;
+  logic seen_mem;
 
-  always_comb begin
-    for (int line = 0; line < NUM_ID; line++) begin
-      line_clear[line] = (i_alloc_valid && (i_alloc.id == id_t'(line))) ||
-                         (i_binv_clear_valid && (i_binv_clear_id == id_t'(line)));
-    end
-  end
+  assign set_req  = w1_valid_r && (w1_rank_r == RANK_REQ);
+  assign set_snp  = w1_valid_r && (w1_rank_r == RANK_SNP);
+  assign set_mem  = w1_valid_r && (w1_rank_r == RANK_MEM);
+  assign seen_req = in_valid && (in_rank == RANK_REQ);
+  assign seen_mem = in_valid && (in_rank == RANK_MEM);
 
-  always_comb begin
-    for (int line = 0; line < NUM_ID; line++) begin
-      req_mask_nxt[line] = line_clear[line] ? '0 : req_mask_r[line];
-      snp_mask_nxt[line] = line_clear[line] ? '0 : snp_mask_r[line];
-      mem_mask_nxt[line] = line_clear[line] ? '0 : mem_mask_r[line];
-      if (w1_valid_r && (w1_id_r == id_t'(line))) begin
-        unique case (w1_rank_r)
-          RANK_REQ: req_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
-          RANK_SNP: snp_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
-          RANK_MEM: mem_mask_nxt[line][w1_beat_r*BE_W+:BE_W] |= w1_be_r;
-          default:  ;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_mask_r <= '0;
-      snp_mask_r <= '0;
-      mem_mask_r <= '0;
-    end else begin
-      req_mask_r <= req_mask_nxt;
-      snp_mask_r <= snp_mask_nxt;
-      mem_mask_r <= mem_mask_nxt;
-    end
-  end
-
-  // Beats seen per line while its source is expected, set when a beat enters
-  // write stage 1
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_seen_r <= '0;
-      mem_seen_r <= '0;
-    end else begin
-      for (int line = 0; line < NUM_ID; line++) begin
-        for (int beat = 0; beat < BEATS; beat++) begin
-          logic hit;
-
-          hit = in_valid && (in_id == id_t'(line)) && (in_beat == 1'(beat));
-          if (hit && (in_rank == RANK_REQ)) begin
-            req_seen_r[line][beat] <= 1'b1;
-          end else if (line_clear[line] || !i_expect_req_data[line]) begin
-            req_seen_r[line][beat] <= 1'b0;
-          end
-          if (hit && (in_rank == RANK_MEM)) begin
-            mem_seen_r[line][beat] <= 1'b1;
-          end else if (line_clear[line] || !i_expect_mem_data[line]) begin
-            mem_seen_r[line][beat] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
-      requester_r[i_alloc.id] <= i_alloc.src_id;
-    end
-  end
+  ahn_databuf_masks u_masks (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc_id        (i_alloc.id),
+      .i_alloc_src_id    (i_alloc.src_id),
+      .i_binv_clear_valid(i_binv_clear_valid),
+      .i_binv_clear_id   (i_binv_clear_id),
+      .i_expect_req_data (i_expect_req_data),
+      .i_expect_mem_data (i_expect_mem_data),
+      .i_set_req         (set_req),
+      .i_set_snp         (set_snp),
+      .i_set_mem         (set_mem),
+      .i_set_id          (w1_id_r),
+      .i_set_beat        (w1_beat_r),
+      .i_set_be          (w1_be_r),
+      .i_seen_req        (seen_req),
+      .i_seen_mem        (seen_mem),
+      .i_seen_id         (in_id),
+      .i_seen_beat       (in_beat),
+      .o_req_mask        (req_mask),
+      .o_snp_mask        (snp_mask),
+      .o_mem_mask        (mem_mask),
+      .o_req_seen        (req_seen),
+      .o_mem_seen        (mem_seen),
+      .o_requester       (requester)
+  );
 
   // Outputs
   assign o_stage_valid = w1_valid_r;
@@ -397,27 +362,14 @@ module ahn_databuf_merge
   assign o_write_beat = w2_beat_r;
   assign o_write_data = w2_merged;
   assign o_forward_data = forward_data_r;
-  assign o_req_mask = req_mask_r;
-  assign o_snp_mask = snp_mask_r;
-  assign o_mem_mask = mem_mask_r;
+  assign o_req_mask = req_mask;
+  assign o_snp_mask = snp_mask;
+  assign o_mem_mask = mem_mask;
 
 `ifndef SYNTHESIS
   if (MEM_PORT == MEM_PORT_MESH) begin : g_mesh_check
     a_no_read_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_mem_valid);
-  end
-
-  logic masks_grow;
-
-  always_comb begin
-    masks_grow = 1'b1;
-    for (int line = 0; line < NUM_ID; line++) begin
-      if (!line_clear[line]) begin
-        masks_grow &= ((req_mask_nxt[line] & req_mask_r[line]) == req_mask_r[line]);
-        masks_grow &= ((snp_mask_nxt[line] & snp_mask_r[line]) == snp_mask_r[line]);
-        masks_grow &= ((mem_mask_nxt[line] & mem_mask_r[line]) == mem_mask_r[line]);
-      end
-    end
   end
 
   a_mem_hold :
@@ -428,8 +380,6 @@ module ahn_databuf_merge
   a_whole_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w1_valid_r && !w1_need_old_r && (w1_be_r != '0) |-> (w1_write_bytes == '1));
-  a_masks_grow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) masks_grow);
 `endif
 
 endmodule

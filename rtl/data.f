@@ -1,5 +1,7 @@
 ahn_snoop.sv
+ahn_databuf_masks.sv
 ahn_databuf_merge.sv
+ahn_databuf_send.sv
 ahn_databuf.sv
 ahn_mem_err.sv
 ahn_mem_age.sv

@@ -5,6 +5,8 @@ rtl/ahn_mem_queue.sv
 rtl/ahn_bwreg.sv
 rtl/ahn_mem_sched.sv
 rtl/ahn_memport_axi.sv
+rtl/ahn_databuf_masks.sv
 rtl/ahn_databuf_merge.sv
+rtl/ahn_databuf_send.sv
 rtl/ahn_databuf.sv
 dv/unit/memport_axi/tb_memport_axi.sv
