@@ -7,11 +7,19 @@
 # enables. A kept module boundary turns the signal into a free input of the
 # next mapping. The retry queues and tracker entries are kept because ABC
 # stalls on the ingress and the tracker once their replicas are flattened.
+# The tracker's central rules, issue stage and decision units, and the parts
+# of the data buffer, are kept as well, so that no single mapping holds a
+# whole unit. A scheduler stays inside the module that muxes by its grant.
+# As a free input the grant would have many bits set under random simulation,
+# and the 88-way muxes it steers would then look constant.
 # The front end names every module instance by its path, hence the patterns,
 # which never match the unit that is the top, and a pattern that matches no
 # module only gives a warning.
 foreach pattern {
   ahn_retry_queue$* ahn_link_rx$* ahn_link_tx$* ahn_trk_entry$*
+  ahn_trk_lookup$* ahn_trk_snooped$* ahn_trk_rx$* ahn_trk_retire$*
+  ahn_trk_decide$* ahn_trk_issue$* ahn_trk_atomic$*
+  ahn_databuf_merge$* ahn_databuf_masks$* ahn_databuf_send$*
   ahn_mem_sched$* ahn_mem_queue$* ahn_mem_age$* ahn_mem_err$*
   ahn_sf_s3$* ahn_sf_park$* ahn_sf_next$* ahn_sf_wq$*
 } {
@@ -31,12 +39,16 @@ if { [info exists ::env(SYNTH_BLACKBOXES)] } {
   }
 }
 
-# One retry queue module
-# The front end gives each of the 128 retry queues a module of its own. They
-# take no parameters, so the modules are alike, and mapping each one apart
-# costs about half an hour. Every instance is pointed at the first module and
-# the others are dropped as unused.
-set queues [lsort [tee -q -s result.string select -list-mod ahn_retry_queue$*]]
-if { [llength $queues] > 1 } {
-  setparam -type [lindex $queues 0] t:ahn_retry_queue$*
+# One module per replicated block
+# The front end gives each of the 128 retry queues, the 88 tracker entries
+# and the eight decision units a module of its own. The instances of each
+# take the same parameters, so the modules are alike, and mapping each one
+# apart costs about half an hour for the queues and ten minutes for the
+# entries. Every instance is pointed at the first module and the others are
+# dropped as unused.
+foreach base {ahn_retry_queue ahn_trk_entry ahn_trk_decide} {
+  set copies [lsort [tee -q -s result.string select -list-mod $base$*]]
+  if { [llength $copies] > 1 } {
+    setparam -type [lindex $copies 0] t:$base$*
+  }
 }
