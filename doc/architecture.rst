@@ -115,7 +115,8 @@ Units
        collection, DCT forwarding and stash delivery.
      - in design
    * - Data buffer
-     - ``ahn_databuf``, ``ahn_databuf_merge``
+     - ``ahn_databuf``, ``ahn_databuf_merge``, ``ahn_databuf_masks``,
+       ``ahn_databuf_send``
      - 96 lines with byte masks, beat checks and rank merge on the write
        side, send port for TXDAT and AXI W.
      - in design
@@ -387,8 +388,11 @@ entry's state and writes the step back. A step therefore lands one cycle
 after the entry is ready, or later when other entries of its group are
 ready at the same time. Results that arrive while the entry waits are
 folded into the same decision, which the rules allow because results only
-accumulate. The first step at lookup and the snoop summary are computed
-once in the tracker.
+accumulate. The first step at lookup (``ahn_trk_lookup``) and the snoop
+summary (``ahn_trk_snooped``) are computed once for all entries, on the
+entry that the ID of the result selects. CompAck and write data beats are
+matched to their entries in ``ahn_trk_rx``, and ``ahn_trk_retire`` frees
+the IDs.
 
 As an example, a WriteUniquePtl whose line has two other holders starts
 with a SnpUnique job and a DBIDResp and then owes the snoop summary and
@@ -445,10 +449,11 @@ AXI W and the merge and ALU path. Every stream moves a line as beat 0 then
 beat 1, so two streams that meet on a bank fall into step after one stall
 and then share both banks at full rate.
 
-The write side (``ahn_databuf_merge``) checks each beat, merges it and
-keeps the byte masks. The send side reads both banks for TXDAT and AXI W
-and shares their read ports with the old-word reads of the merge and with
-the atomic path.
+The write side (``ahn_databuf_merge``) checks each beat and merges it, and
+the byte masks, beats seen and requester of every line are kept in
+``ahn_databuf_masks``. The send side (``ahn_databuf_send``) reads both
+banks for TXDAT and AXI W. The read ports are shared with the old-word
+reads of the merge and with the atomic path, which go first.
 
 Merging goes by source rank and never by arrival time. Requester write
 data usually arrives before the snoop data it must override, and in AXI
@@ -959,6 +964,42 @@ head's node through the buffer chain, a compare and the OR of the one-hot
 result to the credit's ID. It runs from input to output, so it carries
 both port budgets, and 360 ps of it is the buffer chain. The figures are in
 the README.
+
+The tracker and the data buffer each went through ABC as one large
+mapping, and neither finished within 30 minutes. Both are now split into
+modules that ``syn/keep.tcl`` keeps: the tracker's first step, snoop
+summary, receive checks, retire, issue stage, atomic pick and decision
+units, and the data buffer's write side, line state and send side. The 88
+entries and the eight decision units are each pointed at one module, as
+the retry queues are. A scheduler stays inside the module that muxes by
+its grant. In our first split the issue stage took its five grants as free
+inputs, and since random simulation then sets many grant bits at once,
+every 88-way OR of the picked entry looked constant and the issue stage
+sat in ABC until the limit.
+
+With these changes the tracker maps in about 32 minutes on a machine at a
+load near 20 (``make synth UNITS=ahn_tracker``), which is still over the
+limit, so that run stopped in its timing step and we ran the flow's timing
+step with ``syn/timing.tcl`` on the same netlist. It fails by 769 ps after
+repair. The worst path runs from the snoop done input through the summary
+rules to an entry's view register. Every output of the summary module
+feeds all 88 entries, but the module is mapped on its own and sees one
+load per output, so a small gate is left driving 264 pins (836 ps in one
+OAI22x1), and the resizer's repair does not fix it. The lookup path to an
+entry's work bits has the same kind of driver at its end and also a chain
+of eight buffers on the decoded ID that selects the entry. The monitor is
+off that path now, because the first step is worked out for both monitor
+answers beside the monitor, which only selects one. The next fixes are a
+select decoded per group of entries, as admission does for its key, and
+drivers sized for all entries on the first step and the summary, for
+example by mapping those rules with the tracker's own logic.
+
+The data buffer maps in 18 minutes with the area script
+(``ABC_AREA=1 make synth UNITS=ahn_databuf``) and meets the period with
+124 ps of slack, on the path from the RXDAT head to the memory-data ready
+output. With the speed script its write side, where the reads of the byte
+masks by the head's ID and by stage 1 make up most of the logic, was still
+in ABC at the limit.
 
 Unit interfaces
 ===============
