@@ -1,9 +1,9 @@
 // Transaction tracker. Each request ID owns an entry that is created at
 // admission, starts its flow when its lookup result arrives, and retires once
-// nothing more is owed on the ID. The rules that turn results into work are
-// computed once here for the lookup and the snoop summary, and by one shared
-// decision unit per group of entries for later steps. Schedulers then pick one
-// entry per output per cycle.
+// nothing more is owed on the ID. The rules that turn results into work run
+// once for all entries on a lookup result and on a snoop summary, and in one
+// shared decision unit per group of entries for later steps. Schedulers then
+// pick one entry per output per cycle.
 module ahn_tracker
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
