@@ -992,7 +992,10 @@ off that path now, because the first step is worked out for both monitor
 answers beside the monitor, which only selects one. The next fixes are a
 select decoded per group of entries, as admission does for its key, and
 drivers sized for all entries on the first step and the summary, for
-example by mapping those rules with the tracker's own logic.
+example by mapping those rules with the tracker's own logic. With the area
+script (``ABC_AREA=1 make synth UNITS=ahn_tracker``) the tracker maps and is
+timed in 15 minutes and fails by 347 ps, with the lookup path to an entry's
+message fields as the worst.
 
 The data buffer maps in 18 minutes with the area script
 (``ABC_AREA=1 make synth UNITS=ahn_databuf``) and meets the period with

@@ -130,7 +130,8 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
 | `ahn_sf` | | | 64 | not finished | its S3 module was still in ABC after 32 minutes (16-way hit select, bypass of whole entries and victim ranking) |
 | `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
-| `ahn_tracker` (mapped in 32 minutes, so the run reached its limit in timing, and the flow's timing step with `syn/timing.tcl` was then run on its netlist) | 160,823 | 21,370 | 0 | -769 ps (raw -1,126 ps), 5,638 failing ends | snoop done input through the summary rules to an entry's view register, where one small gate drives all 88 entries |
+| `ahn_tracker`, area (15 minutes) | 202,140 | 21,370 | 0 | -347 ps (raw -1,023 ps), 5,462 failing ends | lookup result valid input through the first step to an entry's message fields, depth 35 |
+| `ahn_tracker`, speed script (mapped in 32 minutes, so the run reached its limit in timing, and the flow's timing step with `syn/timing.tcl` was then run on its netlist) | 160,823 | 21,370 | 0 | -769 ps (raw -1,126 ps), 5,638 failing ends | snoop done input through the summary rules to an entry's view register, where one small gate drives all 88 entries |
 | `ahn_snoop` | | | 0 | not finished | in ABC after an hour, with its completion flags registered |
 | `ahn_databuf`, area (18 minutes) | 205,555 | 21,746 | 8 | +124 ps | RXDAT input to the memory-data ready output, depth 21 |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
@@ -144,7 +145,7 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the memory scheduler and the tracker did not finish mapping within the limit on a loaded machine. The data buffer maps only with the area script. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, the tracker fails by 769 ps on its snoop summary and lookup paths, and the MESH memory port (-133 ps) was timed before later changes. `make pnr` and coverage are not set up yet |
+| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the memory scheduler and the tracker did not finish mapping within the limit on a loaded machine. The data buffer maps only with the area script. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, the tracker fails by 347 ps (area script, and by 769 ps with the speed script, which maps in 32 minutes) on its lookup and snoop summary paths, and the MESH memory port (-133 ps) was timed before later changes. `make pnr` and coverage are not set up yet |
 | `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
 | `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
