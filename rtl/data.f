@@ -3,7 +3,9 @@ ahn_snoop_fold.sv
 ahn_snoop_done.sv
 ahn_snoop_issue.sv
 ahn_snoop.sv
+ahn_databuf_masks.sv
 ahn_databuf_merge.sv
+ahn_databuf_send.sv
 ahn_databuf.sv
 ahn_mem_err.sv
 ahn_mem_age.sv

@@ -133,9 +133,10 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
 | `ahn_sf` | 59,086 | 5,164 | 64 | +327 ps (raw -155 ps) | parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable; 13 minutes with timing |
 | `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
-| `ahn_tracker` (before the output stage moved to `ahn_trk_issue` and the lost-line follow-up was added) | 158,378 | 20,925 | 0 | -284 ps (raw -1,312 ps) | lookup result input through the central first step to an entry's work bits |
+| `ahn_tracker`, area (15 minutes) | 202,140 | 21,370 | 0 | -347 ps (raw -1,023 ps), 5,462 failing ends | lookup result valid input through the first step to an entry's message fields, depth 35 |
+| `ahn_tracker`, speed script (mapped in 32 minutes, so the run reached its limit in timing, and the flow's timing step with `syn/timing.tcl` was then run on its netlist) | 160,823 | 21,370 | 0 | -769 ps (raw -1,126 ps), 5,638 failing ends | snoop done input through the summary rules to an entry's view register, where one small gate drives all 88 entries |
 | `ahn_snoop` | 154,346 | 17,519 | 0 | +443 ps | tracker job valid input to its ready output; 20 minutes with timing |
-| `ahn_databuf` | 151,216 | 21,746 | 8 | +64 ps | RXDAT input to the memory-data ready output |
+| `ahn_databuf`, area (18 minutes) | 205,555 | 21,746 | 8 | +124 ps | RXDAT input to the memory-data ready output, depth 21 |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
 | `ahn_memport_mesh` (before the age matrix left the memory queue) | 117,817 | 17,757 | 0 | -133 ps | tracker request valid input through the direct send to the issue output |
 | `ahn_memport_axi` | | | 0 | not finished | the memory scheduler was in ABC at the 1-hour limit, after the age matrix left the memory queue |
