@@ -262,14 +262,41 @@ it raises AWREADY. The home may hold
 ``o_axi_rready`` and ``o_axi_bready`` low at any time. Every valid and ready
 of the port is low while ``i_rst_n`` is low.
 
-The home counts R beats and ignores RLAST, and it reads only bit 1 of RRESP
-and BRESP (OKAY and EXOKAY are treated alike). A read whose line the tracker
+The home reads only bit 1 of RRESP and BRESP (OKAY and EXOKAY are treated
+alike). A read whose line the tracker
 would have sent by DMT in MESH becomes a home read, and the home then sends
 the CompData to R from its buffer with the fields the subordinate would have
 used (TxnID R's, DBID the home ID, Resp as requested). An R or B beat on an
 AXI ID with nothing outstanding is dropped and logged. Memory errors of the AXI
 port are logged with source node 0 and TxnID the home ID, and an
 unexpected R or B with TxnID the AXI ID.
+
+The home counts the R beats of each burst and checks RLAST against the count.
+A memory that sends a burst of the wrong length breaks the protocol, and the
+home keeps the reads that follow on the same ARID intact:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Burst seen
+     - Outcome
+   * - Two beats, RLAST on the second
+     - Normal. The read is done at the second beat.
+   * - RLAST on the first beat
+     - The read is done at that beat with a memory error, as for SLVERR,
+       because the second half of the line never arrived. An
+       ``ERR_UNEXPECTED_DAT`` with TxnID the ARID and an ``ERR_MEM_READ`` are
+       logged.
+   * - No RLAST on the second beat
+     - The read is done at the second beat with its data. One
+       ``ERR_UNEXPECTED_DAT`` with TxnID the ARID is logged, and every further
+       beat on that ARID is dropped without a log entry, up to and including
+       the next beat with RLAST.
+
+For example, with home IDs 5 and 69 both waiting on ARID 5, a three-beat burst
+for ID 5 completes ID 5 on its second beat, its third beat is dropped, and the
+next burst on ARID 5 fills ID 69 from its first beat.
 
 APB4 and interrupt
 ------------------
@@ -2477,6 +2504,13 @@ Errors
      - dropped, and never merged into the buffer
      - ERR_UNEXPECTED_RSP (a response or B) or ERR_UNEXPECTED_DAT (data or
        R)
+   * - An AXI R burst with RLAST on its first beat, or without RLAST on its
+       second
+     - the read ends at the RLAST (with a memory error) or at its second
+       beat, and later beats of a long burst are dropped up to its RLAST
+       (see AXI4 memory port)
+     - ERR_UNEXPECTED_DAT once per burst, and ERR_MEM_READ for a burst cut
+       short
    * - Anything on TxnID 0xFFF
      - dropped
      - not logged
@@ -2647,10 +2681,11 @@ means that the home could not tie the message to a line.
      - TxnID of the flit
    * - ERR_UNEXPECTED_DAT
      - 1 (tracker) for requester write data, 2 (snoop engine) for snoop
-       data, 5 (data buffer) for any other beat
-     - SrcID of the flit
+       data, 3 (memory port) for AXI R beats, 5 (data buffer) for any other
+       beat
+     - SrcID of the flit (0 for R)
      - 0
-     - TxnID of the flit
+     - TxnID of the flit (the ARID for R)
    * - ERR_SF_UNCORRECTABLE, ERR_SF_POISON_FULL
      - 4 (filter)
      - 0

@@ -1,11 +1,11 @@
 // Memory port as an AXI4 manager
 //
 // Every line is one INCR burst of two 32-byte beats, with ARID the home ID
-// modulo 64 and AWID the home ID modulo 32. A small FIFO per AXI ID keeps the
-// home IDs that share it in issue order, which is the order their responses
-// return. R beats go into the data buffer at memory rank, and a read the
-// tracker asked to go direct is answered from the buffer by this port. Write
-// data leaves on W in AW order, and only B confirms the write.
+// modulo 64 and AWID the home ID modulo 32. IDs that share an AXI ID are kept
+// in issue order, which is the order their responses return. The read side
+// lives in ahn_memport_axi_read, and a read the tracker asked to go direct is
+// answered from the buffer by this port. Write data leaves on W in AW order,
+// and only B confirms the write.
 module ahn_memport_axi
   import ahn_pkg::*;
 (
@@ -24,13 +24,13 @@ module ahn_memport_axi
     output logic      o_done_valid,
     output mem_done_t o_done,
 
-    input logic          i_retire_valid,
-    input retire_t       i_retire,
-    input logic          i_found_valid,
-    input hazard_found_t i_found,
-    input  logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
-    input  logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_top,
-    output logic [NUM_PART-1:0] o_debt,
+    input  logic                                         i_retire_valid,
+    input  retire_t                                      i_retire,
+    input  logic                                         i_found_valid,
+    input  hazard_found_t                                i_found,
+    input  logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
+    input  logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_top,
+    output logic          [  NUM_PART-1:0]               o_debt,
 
     // Requests as they leave, for the partition monitors
     output logic     o_issue_valid,
@@ -69,16 +69,12 @@ module ahn_memport_axi
     output qos_t                 o_axi_arqos,
 
     // AXI4 read data
-    input  logic                 i_axi_rvalid,
-    output logic                 o_axi_rready,
-    input  logic [AXI_RID_W-1:0] i_axi_rid,
-    input  data_t                i_axi_rdata,
-    /* verilator lint_off UNUSEDSIGNAL */  // OKAY and EXOKAY are alike for normal accesses
-    input  logic [          1:0] i_axi_rresp,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // beats are counted, so RLAST adds nothing
-    input  logic                 i_axi_rlast,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic  [AXI_RID_W-1:0] i_axi_rid,
+    input  data_t                 i_axi_rdata,
+    input  logic  [          1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
 
     // Read beats into the data buffer
     output logic  o_mem_valid,
@@ -96,16 +92,13 @@ module ahn_memport_axi
     output err_event_t o_err
 );
 
-  localparam int unsigned READ_ALIAS_W = ID_W - AXI_RID_W;
   localparam int unsigned WRITE_ALIAS_W = 2;
-  localparam int unsigned NUM_RID = 1 << AXI_RID_W;
   localparam int unsigned NUM_WID = 1 << AXI_WID_W;
   localparam logic [3:0] AXI_CACHE = 4'b0011;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [7:0] AXI_LEN_LINE = 8'd1;
   localparam logic [2:0] AXI_SIZE_BEAT = 3'd5;
 
-  typedef logic [READ_ALIAS_W-1:0] read_alias_t;
   typedef logic [WRITE_ALIAS_W-1:0] write_alias_t;
 
   function automatic logic is_read(input mem_op_e op);
@@ -116,26 +109,26 @@ module ahn_memport_axi
   // Scheduling
   // ------------------------------------------------------------------
 
-  logic                 push;
+  logic              push;
   /* verilator lint_off UNUSEDSIGNAL */  // the port keeps only the operation and QoS of a request
-  mem_req_t             push_req;
+  mem_req_t          push_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  id_mask_t             pending;
-  logic                 issue_valid;
-  logic                 issue_ready;
-  logic                 issue;
-  id_t                  issue_id;
-  mem_req_t             issue_req;
-  part_t                issue_charge_part;
-  logic     [      1:0] slots_freed;
-  logic     [   ID_W:0] slots_used;
-  logic                 ar_free;
-  logic                 aw_free;
-  id_t                  err_line_id;
-  line_t                err_line;
-  id_t                  reply_id;
+  id_mask_t          pending;
+  logic              issue_valid;
+  logic              issue_ready;
+  logic              issue;
+  id_t               issue_id;
+  mem_req_t          issue_req;
+  part_t             issue_charge_part;
+  logic     [   1:0] slots_freed;
+  logic     [ID_W:0] slots_used;
+  logic              ar_free;
+  logic              aw_free;
+  id_t               err_line_id;
+  line_t             err_line;
+  id_t               reply_id;
   /* verilator lint_off UNUSEDSIGNAL */  // a reply needs only the return fields
-  mem_req_t             reply_req;
+  mem_req_t          reply_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ahn_mem_sched u_sched (
@@ -246,50 +239,53 @@ module ahn_memport_axi
   assign o_axi_awprot = '0;
 
   // ------------------------------------------------------------------
-  // Order per AXI ID
+  // Read side
   // ------------------------------------------------------------------
 
-  // Each FIFO holds the upper bits of the home IDs in flight on one AXI ID,
-  // and is as deep as the number of home IDs that share that AXI ID (two or
-  // one for a read ID, three for a write ID), so it cannot overflow.
-  logic                 r_pop;
-  logic [AXI_RID_W-1:0] r_pop_rid;
-  logic                 b_pop;
-  logic [AXI_WID_W-1:0] b_pop_wid;
-  read_alias_t  [NUM_RID-1:0] read_head;
-  logic         [NUM_RID-1:0] read_empty;
-  write_alias_t [NUM_WID-1:0] write_head;
-  logic         [NUM_WID-1:0] write_empty;
+  logic                     read_done;
+  id_t                      read_done_id;
+  logic                     read_done_err;
+  id_mask_t                 read_wait;
+  logic                     read_protocol_err;
+  logic     [AXI_RID_W-1:0] read_protocol_rid;
 
-  for (genvar rid = 0; rid < NUM_RID; rid++) begin : g_read_order
-    localparam int unsigned DEPTH = (NUM_ID - 1 - rid) / NUM_RID + 1;
+  ahn_memport_axi_read u_read (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_issue       (issue && is_read(issue_req.op)),
+      .i_issue_id    (issue_id),
+      .i_ar_take     (ar_take),
+      .i_ar_home     (ar_home_r),
+      .i_axi_rvalid  (i_axi_rvalid),
+      .o_axi_rready  (o_axi_rready),
+      .i_axi_rid     (i_axi_rid),
+      .i_axi_rdata   (i_axi_rdata),
+      .i_axi_rresp   (i_axi_rresp),
+      .i_axi_rlast   (i_axi_rlast),
+      .o_mem_valid   (o_mem_valid),
+      .o_mem_id      (o_mem_id),
+      .o_mem_beat    (o_mem_beat),
+      .o_mem_data    (o_mem_data),
+      .i_mem_ready   (i_mem_ready),
+      .o_done        (read_done),
+      .o_done_id     (read_done_id),
+      .o_done_err    (read_done_err),
+      .o_waiting     (read_wait),
+      .o_protocol_err(read_protocol_err),
+      .o_protocol_rid(read_protocol_rid)
+  );
 
-    logic                       order_push;
-    logic                       order_pop;
-    logic                       full;
-    logic [$clog2(DEPTH+1)-1:0] count;
+  // ------------------------------------------------------------------
+  // Write order per AWID
+  // ------------------------------------------------------------------
 
-    assign order_push = ar_take && (o_axi_arid == AXI_RID_W'(rid));
-    assign order_pop  = r_pop && (r_pop_rid == AXI_RID_W'(rid));
-
-    ahn_fifo #(
-        .WIDTH(READ_ALIAS_W),
-        .DEPTH(DEPTH)
-    ) u_order (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (order_push),
-        .i_data (ar_home_r[ID_W-1-:READ_ALIAS_W]),
-        .i_pop  (order_pop),
-        .o_data (read_head[rid]),
-        .o_empty(read_empty[rid]),
-        .o_full (full),
-        .o_count(count)
-    );
-
-    logic unused_status;
-    assign unused_status = ^{full, count};
-  end
+  // Each FIFO holds the upper bits of the home IDs in flight on one AWID, and
+  // is as deep as the number of home IDs that share it (three), so it cannot
+  // overflow.
+  logic                         b_pop;
+  logic         [AXI_WID_W-1:0] b_pop_wid;
+  write_alias_t [  NUM_WID-1:0] write_head;
+  logic         [  NUM_WID-1:0] write_empty;
 
   for (genvar wid = 0; wid < NUM_WID; wid++) begin : g_write_order
     localparam int unsigned DEPTH = (NUM_ID - 1 - wid) / NUM_WID + 1;
@@ -320,45 +316,6 @@ module ahn_memport_axi
     logic unused_status;
     assign unused_status = ^{full, count};
   end
-
-  // ------------------------------------------------------------------
-  // Read data
-  // ------------------------------------------------------------------
-
-  // One register stage on R, so RREADY depends on no input.
-  logic                 r_valid_r;
-  logic [AXI_RID_W-1:0] r_id_r;
-  data_t                r_data_r;
-  logic                 r_err_r;
-  logic                 r_expected;
-  id_t                  r_home;
-  logic                 r_take;
-  logic                 r_last;
-
-  assign r_expected = !read_empty[r_id_r];
-  assign r_home = {read_head[r_id_r], r_id_r};
-  assign r_take = r_valid_r && (!r_expected || i_mem_ready);
-  assign o_axi_rready = i_rst_n && (!r_valid_r || r_take);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-    end else if (o_axi_rready) begin
-      r_valid_r <= i_axi_rvalid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_axi_rready && i_axi_rvalid) begin
-      r_id_r   <= i_axi_rid;
-      r_data_r <= i_axi_rdata;
-      r_err_r  <= i_axi_rresp[1];
-    end
-  end
-
-  assign o_mem_valid = r_valid_r && r_expected;
-  assign o_mem_id = r_home;
-  assign o_mem_data = r_data_r;
 
   // ------------------------------------------------------------------
   // Write responses
@@ -400,24 +357,15 @@ module ahn_memport_axi
 
   mem_op_e  [NUM_ID-1:0] op_r;
   qos_t     [NUM_ID-1:0] qos_r;
-  id_mask_t              read_wait_r;
-  id_mask_t              read_half_r;
   id_mask_t              write_wait_r;
   id_mask_t              err_r;
   id_mask_t              done_r;
-  id_mask_t              read_wait_nxt;
-  id_mask_t              read_half_nxt;
   id_mask_t              write_wait_nxt;
   id_mask_t              err_nxt;
   id_mask_t              done_nxt;
   id_mask_t              issue_hit;
   logic                  done_pick;
   id_t                   done_pick_id;
-
-  assign o_mem_beat = read_half_r[r_home];
-  assign r_last = r_take && r_expected && read_half_r[r_home];
-  assign r_pop = r_last;
-  assign r_pop_rid = r_id_r;
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
@@ -435,28 +383,18 @@ module ahn_memport_axi
   end
 
   always_comb begin
-    read_wait_nxt = read_wait_r;
-    read_half_nxt = read_half_r;
     write_wait_nxt = write_wait_r;
     err_nxt = err_r;
     done_nxt = done_r;
 
-    // Read beats
-    if (r_take && r_expected) begin
-      err_nxt[r_home] |= r_err_r;
-      if (read_half_r[r_home]) begin
-        read_wait_nxt[r_home] = 1'b0;
-        read_half_nxt[r_home] = 1'b0;
-        done_nxt[r_home] = 1'b1;
-      end else begin
-        read_half_nxt[r_home] = 1'b1;
-      end
+    if (read_done) begin
+      err_nxt[read_done_id]  = read_done_err;
+      done_nxt[read_done_id] = 1'b1;
     end
 
-    // Write responses
     if (b_pop) begin
       write_wait_nxt[b_home] = 1'b0;
-      err_nxt[b_home] |= b_err_r;
+      err_nxt[b_home] = b_err_r;
       done_nxt[b_home] = 1'b1;
     end
 
@@ -466,37 +404,27 @@ module ahn_memport_axi
 
     // Issue goes last, for the same reason as in the MESH port
     for (int id = 0; id < NUM_ID; id++) begin
-      if (issue_hit[id]) begin
-        err_nxt[id] = 1'b0;
-        if (is_read(issue_req.op)) begin
-          read_wait_nxt[id] = 1'b1;
-          read_half_nxt[id] = 1'b0;
-        end else begin
-          write_wait_nxt[id] = 1'b1;
-        end
+      if (issue_hit[id] && !is_read(issue_req.op)) begin
+        write_wait_nxt[id] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_wait_r <= '0;
-      read_half_r <= '0;
       write_wait_r <= '0;
       err_r <= '0;
       done_r <= '0;
     end else begin
-      read_wait_r <= read_wait_nxt;
-      read_half_r <= read_half_nxt;
       write_wait_r <= write_wait_nxt;
       err_r <= err_nxt;
       done_r <= done_nxt;
     end
   end
 
-  // A read frees its slot when its second beat enters the buffer, a write
+  // A read frees its slot when its last beat enters the buffer, a write
   // when its B arrives.
-  assign slots_freed = 2'(r_last) + 2'(b_pop);
+  assign slots_freed = 2'(read_done) + 2'(b_pop);
 
   // ------------------------------------------------------------------
   // Done and direct replies
@@ -518,7 +446,7 @@ module ahn_memport_axi
     end
   end
 
-  assign done_pick = (done_r != '0);
+  assign done_pick  = (done_r != '0);
 
   // A read the tracker sent direct expects no done. We answer the requester
   // from the buffer instead, as the subordinate would.
@@ -560,17 +488,17 @@ module ahn_memport_axi
   // Data buffer sends
   // ------------------------------------------------------------------
 
-  logic                          wsend_empty;
-  logic                          wsend_full;
-  logic [$clog2(NUM_ID+1)-1:0]   wsend_count;
-  id_t                           wsend_id;
-  logic                          wsend_pop;
-  logic                          pick_reply_r;
-  logic                          pick_reply;
+  logic                        wsend_empty;
+  logic                        wsend_full;
+  logic [$clog2(NUM_ID+1)-1:0] wsend_count;
+  id_t                         wsend_id;
+  logic                        wsend_pop;
+  logic                        pick_reply_r;
+  logic                        pick_reply;
 
   // A write's data is queued when its AW is raised. W then keeps AW order,
   // and W never waits for AWREADY, which AXI does not allow.
-  logic wsend_push;
+  logic                        wsend_push;
 
   assign wsend_push = issue && !is_read(issue_req.op);
 
@@ -615,7 +543,7 @@ module ahn_memport_axi
 
   always_comb begin
     o_send = '0;
-    o_send.qos = qos_r[pick_reply ? reply_id : wsend_id];
+    o_send.qos = qos_r[pick_reply?reply_id : wsend_id];
     o_send.zero_data = 1'b0;
     if (pick_reply) begin
       o_send.id = reply_id;
@@ -643,30 +571,28 @@ module ahn_memport_axi
 
   localparam int unsigned ERR_KINDS = 4;
 
-  logic                       r_unexpected;
   logic                       b_unexpected;
   logic                       write_err;
   logic                       read_err;
   logic       [ERR_KINDS-1:0] err_valid;
   err_event_t [ERR_KINDS-1:0] err_event;
 
-  assign r_unexpected = r_valid_r && !r_expected;
   assign b_unexpected = b_valid_r && !b_expected;
   assign write_err = b_pop && b_err_r;
-  assign read_err = r_last && (err_r[r_home] || r_err_r);
+  assign read_err = read_done && read_done_err;
 
   // Events carry the home ID, and the line is looked up as one leaves.
   always_comb begin
-    err_valid = {read_err, write_err, b_unexpected, r_unexpected};
+    err_valid = {read_err, write_err, b_unexpected, read_protocol_err};
     err_event = '0;
     err_event[0].code = ERR_UNEXPECTED_DAT;
-    err_event[0].txn_id = txn_t'(r_id_r);
+    err_event[0].txn_id = txn_t'(read_protocol_rid);
     err_event[1].code = ERR_UNEXPECTED_RSP;
     err_event[1].txn_id = txn_t'(b_id_r);
     err_event[2].code = ERR_MEM_WRITE;
     err_event[2].txn_id = txn_t'(b_home);
     err_event[3].code = ERR_MEM_READ;
-    err_event[3].txn_id = txn_t'(r_home);
+    err_event[3].txn_id = txn_t'(read_done_id);
   end
 
   ahn_mem_err #(
@@ -684,13 +610,13 @@ module ahn_memport_axi
 `ifndef SYNTHESIS
   id_mask_t busy;
 
-  assign busy = pending | read_wait_r | write_wait_r | done_r;
+  assign busy = pending | read_wait | write_wait_r | done_r;
 
   a_req_id_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !busy[push_req.id]);
   a_issue_id_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> !(read_wait_r[issue_id] || write_wait_r[issue_id] || done_r[issue_id]));
+    issue |-> !(read_wait[issue_id] || write_wait_r[issue_id] || done_r[issue_id]));
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
@@ -706,11 +632,6 @@ module ahn_memport_axi
     o_send_valid && !i_send_ready |=> o_send_valid && $stable(
       o_send
   ));
-  a_mem_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_valid && !i_mem_ready |=> o_mem_valid && $stable(
-      {o_mem_id, o_mem_beat, o_mem_data}
-  ));
   a_reply_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reply_push |-> !reply_full);
   a_reply_count :
@@ -721,13 +642,13 @@ module ahn_memport_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wsend_count) <= NUM_ID);
   a_slots_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used) == $countones(
-      read_wait_r
+      read_wait
   ) + $countones(
       write_wait_r
   ));
   a_done_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_pick |-> !read_wait_r[done_pick_id] && !write_wait_r[done_pick_id]);
+    done_pick |-> !read_wait[done_pick_id] && !write_wait_r[done_pick_id]);
 `endif
 
 endmodule

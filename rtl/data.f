@@ -7,6 +7,7 @@ ahn_mem_queue.sv
 ahn_bwreg.sv
 ahn_mem_sched.sv
 ahn_memport_mesh.sv
+ahn_memport_axi_read.sv
 ahn_memport_axi.sv
 ahn_mem_side.sv
 ahn_part_mon.sv

@@ -4,6 +4,7 @@ rtl/ahn_mem_age.sv
 rtl/ahn_mem_queue.sv
 rtl/ahn_bwreg.sv
 rtl/ahn_mem_sched.sv
+rtl/ahn_memport_axi_read.sv
 rtl/ahn_memport_axi.sv
 rtl/ahn_databuf_merge.sv
 rtl/ahn_databuf.sv

@@ -1,7 +1,8 @@
 // AXI memory port with the data buffer, against an AXI memory model that
 // returns different IDs out of order, interleaves R beats and stalls every
 // ready. Lines written by a requester are checked in memory after B, and
-// lines read are checked in the buffer or in the direct CompData.
+// lines read are checked in the buffer or in the direct CompData. The model
+// can also return bursts of the wrong length, with RLAST on their last beat.
 module tb_memport_axi;
   import ahn_pkg::*;
 
@@ -217,6 +218,7 @@ module tb_memport_axi;
   bit          line_busy[line_t];
   line_data_t read_expected[NUM_ID];
   int beats_seen[NUM_ID];
+  bit read_cut[NUM_ID];
 
   // ------------------------------------------------------------------
   // AXI memory model
@@ -225,10 +227,17 @@ module tb_memport_axi;
   line_data_t memory[line_t];
   int unsigned stall_percent;
   int unsigned error_percent;
+  int unsigned short_percent;
+  int unsigned long_percent;
+  int unsigned read_delay;
+  int unsigned bad_bursts;
+  int unsigned protocol_errors;
+  int          burst_beats[$];
 
   typedef struct {
     id_t   home;
     line_t line;
+    int    beats;
     int    beats_left;
     bit    err;
     longint due;
@@ -269,9 +278,22 @@ module tb_memport_axi;
         check(araddr[LINE_OFFSET_W-1:0] == '0 && arlen == 8'd1 && arsize == 3'd5 && arburst == 2'b01 &&
               arcache == 4'b0011 && arprot == 3'b000, "AR attributes");
         burst.line = araddr[PA_W-1:LINE_OFFSET_W];
-        burst.beats_left = 2;
         burst.err = ($urandom_range(0, 99) < error_percent);
-        burst.due = cycle + $urandom_range(2, 40);
+        burst.due = cycle + read_delay + $urandom_range(2, 40);
+
+        // Burst length, from the directed list first. A short burst ends the
+        // read with an error, and a long one still delivers its first two beats.
+        if (burst_beats.size() != 0) begin
+          burst.beats = burst_beats.pop_front();
+        end else begin
+          int shape;
+          shape = $urandom_range(0, 99);
+          if (shape < short_percent) burst.beats = 1;
+          else if (shape < short_percent + long_percent) burst.beats = $urandom_range(3, 4);
+          else burst.beats = 2;
+        end
+        burst.beats_left = burst.beats;
+        if (burst.beats != 2) bad_bursts++;
         burst.home = id_t'(0);
         // The home ID behind the AXI ID is found from the issue log
         begin
@@ -287,6 +309,7 @@ module tb_memport_axi;
           end
           if (!found) fail($sformatf("AR on ID %0d for line %h that was not issued", arid, burst.line));
           check(arqos == issued_qos[burst.home], "ARQOS is the request QoS");
+          read_cut[burst.home] = (burst.beats == 1);
         end
         reads_by_id[int'(arid)].push_back(burst);
         outstanding++;
@@ -374,11 +397,15 @@ module tb_memport_axi;
         rvalid <= 1'b0;
         if (read_active.size() != 0 && $urandom_range(0, 99) >= stall_percent) begin
           line_data_t value;
+          int beat;
           r_pick = $urandom_range(0, read_active.size() - 1);
           value = read_memory(read_active[r_pick].line);
+          beat = read_active[r_pick].beats - read_active[r_pick].beats_left;
           rvalid <= 1'b1;
           rid <= AXI_RID_W'(read_active[r_pick].home);
-          rdata <= value[(2 - read_active[r_pick].beats_left)*DATA_W+:DATA_W];
+          // Beats past the line carry the other half inverted
+          if (beat < 2) rdata <= value[beat*DATA_W+:DATA_W];
+          else rdata <= ~value[(beat%2)*DATA_W+:DATA_W];
           rresp <= read_active[r_pick].err ? 2'b10 : 2'b00;
           rlast <= (read_active[r_pick].beats_left == 1);
         end
@@ -497,6 +524,9 @@ module tb_memport_axi;
       request = issued_req[id];
       check(dat.opcode == DAT_COMP_DATA && dat.be == '1 && dat.data_id == dataid_t'(beats_seen[id]),
             "CompData beat shape");
+      if (read_cut[id]) begin
+        check(dat.resp_err == RESPERR_DERR, "a burst cut short by RLAST answers with DERR");
+      end
       if (dat.resp_err == RESPERR_OK) begin
         check(dat.data == read_expected[id][beats_seen[id]*DATA_W+:DATA_W],
               $sformatf("read data of line %h beat %0d", request.line, beats_seen[id]));
@@ -520,8 +550,12 @@ module tb_memport_axi;
   // Error events
   always @(posedge clk) begin
     if (rst_n && port_err.valid) begin
-      check(port_err.code inside {ERR_MEM_READ, ERR_MEM_WRITE}, $sformatf("error code %0d", port_err.code));
-      error_count++;
+      if (port_err.code == ERR_UNEXPECTED_DAT) begin
+        protocol_errors++;
+      end else begin
+        check(port_err.code inside {ERR_MEM_READ, ERR_MEM_WRITE}, $sformatf("error code %0d", port_err.code));
+        error_count++;
+      end
     end
     if (rst_n && db_err.valid) fail($sformatf("data buffer error %0d", db_err.code));
   end
@@ -624,6 +658,24 @@ module tb_memport_axi;
     end
   endtask
 
+  task automatic directed_read(input id_t id, input line_t line, input mem_op_e op);
+    mem_req_t request;
+    request = '0;
+    request.id = id;
+    request.op = op;
+    request.line = line;
+    request.qos = qos_t'(4);
+    request.return_nid = node_t'(8'h12);
+    request.return_txn_id = txn_t'(32'h400 + id);
+    request.return_resp = RESP_SC;
+    alloc_valid <= 1'b1;
+    alloc <= '0;
+    alloc.id <= id;
+    step();
+    alloc_valid <= 1'b0;
+    push_request(request);
+  endtask
+
   task automatic wait_idle(input int limit);
     int waited;
     waited = 0;
@@ -664,6 +716,11 @@ module tb_memport_axi;
     end
     stall_percent = 0;
     error_percent = 0;
+    short_percent = 0;
+    long_percent = 0;
+    read_delay = 0;
+    bad_bursts = 0;
+    protocol_errors = 0;
     aw_waits_for_w = 1'b0;
     w_beats = 0;
     w_mask = '0;
@@ -703,9 +760,38 @@ module tb_memport_axi;
     random_requests(REQUESTS / 4);
     wait_idle(20000);
     check(error_count > 0, "memory errors were logged");
+    check(protocol_errors == 0, "no unexpected read data while bursts have two beats");
 
-    $display("tb_memport_axi: %0d lines through the port, %0d direct replies, %0d errors", done_count,
-             reply_count, error_count);
+    // Pairs of reads on one ARID, all ARs out before the first beat. A long
+    // burst must not pass its extra beats to the next read of its ARID, and a
+    // short one must not take that read's first beat.
+    phase = "rlast_directed";
+    error_percent = 0;
+    read_delay = 60;
+    burst_beats = '{3, 2, 1, 2, 4, 2};
+    directed_read(id_t'(5), line_t'(16'h1005), MEM_READ_HOME);
+    directed_read(id_t'(69), line_t'(16'h1045), MEM_READ_HOME);
+    directed_read(id_t'(6), line_t'(16'h1006), MEM_READ_HOME);
+    directed_read(id_t'(70), line_t'(16'h1046), MEM_READ_DMT);
+    directed_read(id_t'(7), line_t'(16'h1007), MEM_READ_DMT);
+    directed_read(id_t'(71), line_t'(16'h1047), MEM_READ_DMT);
+    wait_idle(5000);
+    check(burst_beats.size() == 0, "every directed burst was used");
+    check(protocol_errors == bad_bursts, $sformatf("%0d RLAST errors logged for %0d bad bursts", protocol_errors,
+                                                   bad_bursts));
+
+    phase = "rlast_random";
+    read_delay = 0;
+    stall_percent = 40;
+    short_percent = 10;
+    long_percent = 10;
+    random_requests(REQUESTS / 4);
+    wait_idle(20000);
+    check(protocol_errors == bad_bursts, $sformatf("%0d RLAST errors logged for %0d bad bursts", protocol_errors,
+                                                   bad_bursts));
+
+    $display("tb_memport_axi: %0d lines through the port, %0d direct replies, %0d errors, %0d bursts of the wrong length",
+             done_count, reply_count, error_count, bad_bursts);
     $display("tb_memport_axi: %0d passed, 0 failed", passed);
     $finish;
   end
