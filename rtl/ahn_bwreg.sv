@@ -20,7 +20,6 @@ module ahn_bwreg
     /* verilator lint_off UNUSEDSIGNAL */  // the memory operation and return fields are not graded
     input mem_req_t i_push,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     i_push_wait,
 
     // Heads that a back-invalidation slot waits on
     input logic          i_found_valid,
@@ -33,12 +32,14 @@ module ahn_bwreg
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Issue decisions
-    input  id_mask_t i_pending,
-    output id_mask_t o_eligible,
-    output logic     o_push_allowed,
-    input  logic     i_issue,
-    input  id_t      i_issue_id,
-    output part_t    o_issue_charge_part,
+    input  id_mask_t            i_pending,
+    output id_mask_t            o_eligible,
+    output logic [NUM_PART-1:0] o_part_token,
+    output id_mask_t            o_binv_head,
+    input  logic                i_issue,
+    input  logic                i_issue_direct,
+    input  id_mask_t            i_pick,
+    output part_t               o_issue_charge_part,
 
     // Partitions waiting behind each request ID
     input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
@@ -140,12 +141,25 @@ module ahn_bwreg
   // Back-invalidation writes are charged to no partition. A request sent in
   // the cycle it arrives is sent on its own tokens and has no attributes
   // stored yet.
+  // The queue's pick is one-hot, and reading it out by OR saves the ID
+  // encoder on the way to the monitor output.
   part_t [NUM_ID-1:0] payer_r;
+  part_t              pick_payer;
+  logic               pick_bypass;
   part_t              issue_part;
   logic               issue_bypass;
 
-  assign issue_part = push_hit[i_issue_id] ? i_push.part_id : payer_r[i_issue_id];
-  assign issue_bypass = push_hit[i_issue_id] ? i_push.bypass_tokens : bypass_r[i_issue_id];
+  always_comb begin
+    pick_payer  = '0;
+    pick_bypass = 1'b0;
+    for (int id = 0; id < NUM_ID; id++) begin
+      pick_payer |= {PART_W{i_pick[id]}} & payer_r[id];
+      pick_bypass |= i_pick[id] && bypass_r[id];
+    end
+  end
+
+  assign issue_part = i_issue_direct ? i_push.part_id : pick_payer;
+  assign issue_bypass = i_issue_direct ? i_push.bypass_tokens : pick_bypass;
   assign issue_charged = i_issue && !issue_bypass;
   assign o_issue_charge_part = issue_part;
 
@@ -216,6 +230,11 @@ module ahn_bwreg
   // ------------------------------------------------------------------
 
   id_mask_t                              waiting;
+  id_mask_t                              held_min_ok;
+  id_mask_t                              held_max_ok;
+  logic                                  push_min_ok;
+  logic                                  push_max_ok;
+  logic                                  push_top;
   id_mask_t                              min_ok;
   id_mask_t                              max_ok;
   id_mask_t                              top;
@@ -230,7 +249,8 @@ module ahn_bwreg
   part_t    [  NUM_ID-1:0]               lender_min;
   part_t    [  NUM_ID-1:0]               lender_max;
   part_t    [  NUM_ID-1:0]               payer_nxt;
-  id_mask_t [  LEVELS-1:0]               level;
+  id_mask_t [  LEVELS-1:0]               held_level;
+  logic     [  LEVELS-1:0]               push_level;
   id_mask_t                              eligible_nxt;
   id_mask_t                              eligible_r;
   logic     [         2:0]               level_nxt;
@@ -247,13 +267,22 @@ module ahn_bwreg
     end
   endfunction
 
+  // A request sent in the cycle it arrives counts as waiting too, which keeps
+  // the late send decision off the level pick. A send on arrival needs an
+  // empty queue, and the queue masks the eligible mask with its own pending
+  // bits, so that entry never issues.
   always_comb begin
+    push_min_ok = min_token[i_push.part_id];
+    push_max_ok = max_token[i_push.part_id];
+    push_top = i_push.qos[QOS_W-1-:CLASS_W] == CLASS_W'(TOP_CLASS);
     for (int id = 0; id < NUM_ID; id++) begin
+      held_min_ok[id] = min_token[part_r[id]];
+      held_max_ok[id] = max_token[part_r[id]];
       own_part[id] = push_hit[id] ? i_push.part_id : part_r[id];
-      waiting[id] = i_pending[id] || (push_hit[id] && i_push_wait);
-      min_ok[id] = min_token[own_part[id]];
-      max_ok[id] = max_token[own_part[id]];
-      top[id] = push_hit[id] ? (i_push.qos[QOS_W-1-:CLASS_W] == CLASS_W'(TOP_CLASS)) : top_r[id];
+      waiting[id] = i_pending[id] || push_hit[id];
+      min_ok[id] = push_hit[id] ? push_min_ok : held_min_ok[id];
+      max_ok[id] = push_hit[id] ? push_max_ok : held_max_ok[id];
+      top[id] = push_hit[id] ? push_top : top_r[id];
       skip[id] = binv_head_r[id] || (push_hit[id] ? i_push.bypass_tokens : bypass_r[id]);
     end
 
@@ -288,22 +317,35 @@ module ahn_bwreg
     end
 
     // A request lent a level also sits in every later one, which does no
-    // harm, because only the first level that is not empty counts.
-    level[0] = waiting & skip;
-    level[1] = waiting & ((min_ok & top) | lend_top_min);
-    level[2] = waiting & ((min_ok & ~top) | lend_min);
-    level[3] = waiting & ((max_ok & top) | lend_top_max);
-    level[4] = waiting & ((max_ok & ~top) | lend_max);
+    // harm, because only the first level that is not empty counts. The
+    // queued requests and the arriving one are graded apart, so the request
+    // input reaches the level pick only at its last OR. An arriving ID is
+    // never pending.
+    held_level[0] = i_pending & (binv_head_r | bypass_r);
+    held_level[1] = i_pending & ((held_min_ok & top_r) | lend_top_min);
+    held_level[2] = i_pending & ((held_min_ok & ~top_r) | lend_min);
+    held_level[3] = i_pending & ((held_max_ok & top_r) | lend_top_max);
+    held_level[4] = i_pending & ((held_max_ok & ~top_r) | lend_max);
 
-    eligible_nxt = '0;
-    level_nxt = '0;
-    for (int l = LEVELS - 1; l >= 0; l--) begin
-      if (level[l] != '0) begin
-        eligible_nxt = level[l];
-        level_nxt = 3'(l);
-      end
-    end
+    push_level[0] = i_push.bypass_tokens || binv_head_r[i_push.id];
+    push_level[1] = (push_min_ok && push_top) || lend_top_min[i_push.id];
+    push_level[2] = (push_min_ok && !push_top) || lend_min[i_push.id];
+    push_level[3] = (push_max_ok && push_top) || lend_top_max[i_push.id];
+    push_level[4] = (push_max_ok && !push_top) || lend_max[i_push.id];
+  end
 
+  ahn_bwreg_level #(
+      .LEVELS(LEVELS)
+  ) u_level (
+      .i_held      (held_level),
+      .i_push_valid(i_push_valid),
+      .i_push_hit  (push_hit),
+      .i_push_level(push_level),
+      .o_eligible  (eligible_nxt),
+      .o_level     (level_nxt)
+  );
+
+  always_comb begin
     // Partition charged
     // The own partition pays whenever its own tokens place the request in the
     // chosen level. When level[2] or level[4] is chosen, no waiting request has
@@ -349,10 +391,9 @@ module ahn_bwreg
 
   assign o_eligible = eligible_r & ~spent_id;
 
-  // A request that arrives while nothing waits may go at once if it passes
-  // the token test.
-  assign o_push_allowed = i_push.bypass_tokens || binv_head_r[i_push.id] ||
-                          min_token[i_push.part_id] || max_token[i_push.part_id];
+  // Token test of a request that arrives while nothing waits
+  assign o_part_token = min_token | max_token;
+  assign o_binv_head  = binv_head_r;
 
 `ifndef SYNTHESIS
   a_charge_onehot :
@@ -365,7 +406,7 @@ module ahn_bwreg
     (eligible_nxt & ~skip & ~min_ok & ~max_ok & ~lend_min & ~lend_max) == '0);
   a_payer_has_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue_charged && !push_hit[i_issue_id] && (level_r != 3'd0) |->
+    issue_charged && !i_issue_direct && (level_r != 3'd0) |->
       ((level_r <= 3'd2) ? min_token[issue_part] : max_token[issue_part]));
   for (genvar id = 0; id < NUM_REQ_ID; id++) begin : g_payer_checks
     a_payer_own_or_waiter :

@@ -17,8 +17,10 @@ module ahn_mem_queue
 
     input  id_mask_t i_eligible,
     output id_mask_t o_pending,
+    output logic     o_empty,
     output logic     o_pick_valid,
     output id_t      o_pick_id,
+    output id_mask_t o_pick_onehot,
     output mem_req_t o_pick,
     input  logic     i_pop,
 
@@ -30,6 +32,7 @@ module ahn_mem_queue
 );
 
   id_mask_t              pending_r;
+  logic                  empty_r;
   mem_req_t [NUM_ID-1:0] request_r;
   id_mask_t              push_hit;
   id_mask_t              wait_hit;
@@ -55,6 +58,22 @@ module ahn_mem_queue
           pending_r[id] <= 1'b0;
         end
       end
+    end
+  end
+
+  // The empty flag is registered from the next pending bits, so the send
+  // on arrival starts at a flop rather than at a 96-bit zero test, which
+  // is both slow and almost never true under random simulation. The zero
+  // test leaves out the pick, so the late pop and push only select.
+  logic others_empty;
+
+  assign others_empty = (pending_r & ~oldest) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      empty_r <= 1'b1;
+    end else begin
+      empty_r <= !(i_push_valid && !i_push_direct) && (i_pop ? others_empty : empty_r);
     end
   end
 
@@ -93,7 +112,9 @@ module ahn_mem_queue
   end
 
   assign o_pick_valid = (eligible != '0);
+  assign o_pick_onehot = oldest;
   assign o_pending = pending_r;
+  assign o_empty = empty_r;
   assign o_line = request_r[i_line_id].line;
   assign o_request = request_r[i_request_id];
 
@@ -107,6 +128,8 @@ module ahn_mem_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(oldest));
   a_pick_when_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible != '0) |-> $onehot(oldest));
+  a_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_r == (pending_r == '0));
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_pick_valid);
   a_pop_not_pushed :

@@ -91,17 +91,25 @@ module ahn_mem_sched
   end
 
   // Queue and regulator
-  id_mask_t              pending;
-  id_mask_t              eligible;
-  logic                  pick_valid;
-  id_t                   pick_id;
-  mem_req_t              pick;
-  logic                  push_allowed;
-  logic                  direct_ok;
-  logic                  direct;
-  logic                  queue_pop;
-  logic     [SLOT_W-1:0] slots_used_r;
-  logic                  slot_free;
+  id_mask_t                             pending;
+  logic                                 empty;
+  id_mask_t                             eligible;
+  logic                                 pick_valid;
+  id_t                                  pick_id;
+  id_mask_t                             pick_onehot;
+  mem_req_t                             pick;
+  logic                  [NUM_PART-1:0] part_token;
+  id_mask_t                             binv_head;
+  logic                                 trk_allowed;
+  logic                                 binv_allowed;
+  logic                                 push_allowed;
+  logic                                 direct_trk;
+  logic                                 direct_binv;
+  logic                                 direct_ok;
+  logic                                 direct;
+  logic                                 queue_pop;
+  logic                  [  SLOT_W-1:0] slots_used_r;
+  logic                                 slot_free;
 
   ahn_mem_queue u_queue (
       .i_clk        (i_clk),
@@ -111,8 +119,10 @@ module ahn_mem_sched
       .i_push_direct(direct),
       .i_eligible   (eligible),
       .o_pending    (pending),
+      .o_empty      (empty),
       .o_pick_valid (pick_valid),
       .o_pick_id    (pick_id),
+      .o_pick_onehot(pick_onehot),
       .o_pick       (pick),
       .i_pop        (queue_pop),
       .i_line_id    (i_line_id),
@@ -127,16 +137,17 @@ module ahn_mem_sched
       .i_cfg              (i_cfg),
       .i_push_valid       (push),
       .i_push             (push_req),
-      .i_push_wait        (!direct),
       .i_found_valid      (i_found_valid),
       .i_found            (i_found),
       .i_retire_valid     (i_retire_valid),
       .i_retire           (i_retire),
       .i_pending          (pending),
       .o_eligible         (eligible),
-      .o_push_allowed     (push_allowed),
+      .o_part_token       (part_token),
+      .o_binv_head        (binv_head),
       .i_issue            (o_issue_valid && i_issue_ready),
-      .i_issue_id         (o_issue_id),
+      .i_issue_direct     (direct_ok),
+      .i_pick             (pick_onehot),
       .o_issue_charge_part(o_issue_charge_part),
       .i_waiter_part      (i_waiter_part),
       .i_waiter_top       (i_waiter_top),
@@ -147,14 +158,33 @@ module ahn_mem_sched
 
   // Direct issue
   // A request taken while nothing waits in the queue is the oldest, so we send
-  // it without the round trip through the queue.
-  assign direct_ok = push && (pending == '0) && push_allowed && slot_free;
+  // it without the round trip through the queue. The token test runs on both
+  // inputs beside the intake choice, which then only selects.
+  assign trk_allowed = i_trk_req.bypass_tokens || binv_head[i_trk_req.id] ||
+                       part_token[i_trk_req.part_id];
+  assign binv_allowed = i_binv_req.bypass_tokens || binv_head[i_binv_req.id] ||
+                        part_token[i_binv_req.part_id];
+  assign push_allowed = (source == SRC_BINV) ? binv_allowed : trk_allowed;
+  assign direct_trk = o_trk_req_ready && trk_allowed && empty && slot_free;
+  assign direct_binv = o_binv_req_ready && binv_allowed && empty && slot_free;
+  assign direct_ok = direct_trk || direct_binv;
   assign direct = direct_ok && i_issue_ready;
   assign queue_pop = pick_valid && slot_free && i_issue_ready;
 
   assign o_issue_valid = direct_ok || (pick_valid && slot_free);
-  assign o_issue_id = direct_ok ? push_req.id : pick_id;
-  assign o_issue = direct_ok ? push_req : pick;
+
+  always_comb begin
+    if (direct_trk) begin
+      o_issue_id = i_trk_req.id;
+      o_issue = i_trk_req;
+    end else if (direct_binv) begin
+      o_issue_id = i_binv_req.id;
+      o_issue = i_binv_req;
+    end else begin
+      o_issue_id = pick_id;
+      o_issue = pick;
+    end
+  end
   assign o_pending = pending;
   assign o_slots_used = slots_used_r;
 
@@ -190,6 +220,8 @@ module ahn_mem_sched
     o_issue_valid |-> slots_used_r < SLOT_W'(i_cfg.mem_slots));
   a_direct_passes_tokens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) direct |-> push_allowed);
+  a_direct_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_ok |-> pending == '0);
 `endif
 
 endmodule

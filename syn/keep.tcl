@@ -13,6 +13,7 @@
 foreach pattern {
   ahn_retry_queue$* ahn_link_rx$* ahn_link_tx$* ahn_trk_entry$*
   ahn_mem_sched$* ahn_mem_queue$* ahn_mem_age$* ahn_mem_err$*
+  ahn_bwreg$* ahn_bwreg_level$*
   ahn_sf_s3$* ahn_sf_park$* ahn_sf_next$* ahn_sf_wq$*
 } {
   setattr -mod -set keep_hierarchy 1 $pattern
