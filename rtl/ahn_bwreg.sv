@@ -140,10 +140,9 @@ module ahn_bwreg
 
   // Back-invalidation writes are charged to no partition. A request sent in
   // the cycle it arrives is sent on its own tokens and has no attributes
-  // stored yet.
-  // The queue's pick is one-hot, and reading it out by OR saves the ID
-  // encoder on the way to the monitor output.
-  part_t [NUM_ID-1:0] payer_r;
+  // stored yet. The queue's pick is one-hot, and reading it out by OR saves
+  // the ID encoder on the way to the monitor output.
+  part_t [NUM_ID-1:0] payer;
   part_t              pick_payer;
   logic               pick_bypass;
   part_t              issue_part;
@@ -153,7 +152,7 @@ module ahn_bwreg
     pick_payer  = '0;
     pick_bypass = 1'b0;
     for (int id = 0; id < NUM_ID; id++) begin
-      pick_payer |= {PART_W{i_pick[id]}} & payer_r[id];
+      pick_payer |= {PART_W{i_pick[id]}} & payer[id];
       pick_bypass |= i_pick[id] && bypass_r[id];
     end
   end
@@ -248,7 +247,10 @@ module ahn_bwreg
   part_t    [  NUM_ID-1:0]               own_part;
   part_t    [  NUM_ID-1:0]               lender_min;
   part_t    [  NUM_ID-1:0]               lender_max;
-  part_t    [  NUM_ID-1:0]               payer_nxt;
+  id_mask_t                              own_pays;
+  id_mask_t                              own_pays_r;
+  part_t    [  NUM_ID-1:0]               lender_min_r;
+  part_t    [  NUM_ID-1:0]               lender_max_r;
   id_mask_t [  LEVELS-1:0]               held_level;
   logic     [  LEVELS-1:0]               push_level;
   id_mask_t                              eligible_nxt;
@@ -345,18 +347,21 @@ module ahn_bwreg
       .o_level     (level_nxt)
   );
 
+  // Partition charged
+  // The own partition pays whenever its own tokens place the request in the
+  // chosen level. When level[2] or level[4] is chosen, no waiting request has
+  // a class 3 lender, so the lender sets above are the right ones there too.
+  // Both lenders are registered, and the late level sets only one flag per
+  // ID. The payer is put together in the next cycle, where part_r already
+  // holds the own partition of a request that has just arrived.
   always_comb begin
-    // Partition charged
-    // The own partition pays whenever its own tokens place the request in the
-    // chosen level. When level[2] or level[4] is chosen, no waiting request has
-    // a class 3 lender, so the lender sets above are the right ones there too.
     for (int id = 0; id < NUM_ID; id++) begin
       unique case (level_nxt)
-        3'd1: payer_nxt[id] = (min_ok[id] && top[id]) ? own_part[id] : lender_min[id];
-        3'd2: payer_nxt[id] = min_ok[id] ? own_part[id] : lender_min[id];
-        3'd3: payer_nxt[id] = (max_ok[id] && top[id]) ? own_part[id] : lender_max[id];
-        3'd4: payer_nxt[id] = max_ok[id] ? own_part[id] : lender_max[id];
-        default: payer_nxt[id] = own_part[id];
+        3'd1: own_pays[id] = min_ok[id] && top[id];
+        3'd2: own_pays[id] = min_ok[id];
+        3'd3: own_pays[id] = max_ok[id] && top[id];
+        3'd4: own_pays[id] = max_ok[id];
+        default: own_pays[id] = 1'b1;
       endcase
     end
   end
@@ -365,11 +370,27 @@ module ahn_bwreg
     if (!i_rst_n) begin
       eligible_r <= '0;
       level_r <= '0;
-      payer_r <= '0;
+      own_pays_r <= '0;
+      lender_min_r <= '0;
+      lender_max_r <= '0;
     end else begin
       eligible_r <= eligible_nxt;
       level_r <= level_nxt;
-      payer_r <= payer_nxt;
+      own_pays_r <= own_pays;
+      lender_min_r <= lender_min;
+      lender_max_r <= lender_max;
+    end
+  end
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      if (own_pays_r[id]) begin
+        payer[id] = part_r[id];
+      end else if (level_r >= 3'd3) begin
+        payer[id] = lender_max_r[id];
+      end else begin
+        payer[id] = lender_min_r[id];
+      end
     end
   end
 
@@ -385,7 +406,7 @@ module ahn_bwreg
       endcase
     end
     for (int id = 0; id < NUM_ID; id++) begin
-      spent_id[id] = spent[payer_r[id]];
+      spent_id[id] = spent[payer[id]];
     end
   end
 
@@ -408,6 +429,23 @@ module ahn_bwreg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_charged && !i_issue_direct && (level_r != 3'd0) |->
       ((level_r <= 3'd2) ? min_token[issue_part] : max_token[issue_part]));
+  // Payer in its direct form, chosen in the cycle of the level
+  part_t [NUM_ID-1:0] payer_nxt;
+
+  always_comb begin
+    for (int id = 0; id < NUM_ID; id++) begin
+      unique case (level_nxt)
+        3'd1: payer_nxt[id] = (min_ok[id] && top[id]) ? own_part[id] : lender_min[id];
+        3'd2: payer_nxt[id] = min_ok[id] ? own_part[id] : lender_min[id];
+        3'd3: payer_nxt[id] = (max_ok[id] && top[id]) ? own_part[id] : lender_max[id];
+        3'd4: payer_nxt[id] = max_ok[id] ? own_part[id] : lender_max[id];
+        default: payer_nxt[id] = own_part[id];
+      endcase
+    end
+  end
+
+  a_payer_rebuilt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> payer == $past(payer_nxt));
   for (genvar id = 0; id < NUM_REQ_ID; id++) begin : g_payer_checks
     a_payer_own_or_waiter :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
