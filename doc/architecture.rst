@@ -127,14 +127,15 @@ Units
      - in design
    * - Memory port
      - ``ahn_memport_mesh``, ``ahn_memport_axi``
-     - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI),
-       with the shared scheduler ``ahn_mem_sched`` (request queue ``ahn_mem_queue``,
-       memory slots) and the error output ``ahn_mem_err``. ``ahn_mem_side``
+     - Memory reads and writes to the subordinate (MESH) or AXI4 (AXI, read
+       side in ``ahn_memport_axi_read``), with the shared scheduler
+       ``ahn_mem_sched`` (request queue ``ahn_mem_queue``, memory slots) and
+       the error output ``ahn_mem_err``. ``ahn_mem_side``
        picks the port by ``MEM_PORT`` and drives the other build's outputs
        idle.
      - in design, both ports
    * - Bandwidth regulation
-     - ``ahn_bwreg``, ``ahn_part_mon``
+     - ``ahn_bwreg``, ``ahn_bwreg_level``, ``ahn_part_mon``
      - Token buckets per partition and the memory issue order, tracker and
        bandwidth monitors per partition.
      - in design
@@ -858,6 +859,28 @@ module, the queue, the scheduler and the error log of the memory port, and
 the filter's S3, parking, next-operation and write-queue logic are kept as
 modules of their own (``syn/keep.tcl``), so a rare pick reaches the logic it
 steers as a free input of that logic's mapping.
+
+Both memory ports then stalled in the scheduler, which holds the bandwidth
+regulator. The regulator sorts the waiting requests into five levels and
+keeps the first level that is not empty. Under random simulation the first
+level is almost never empty, so the payer select of all 96 IDs behind the
+other four looked constant, and the send on arrival tested the 96 pending
+bits for zero as well. The level pick is now the module ``ahn_bwreg_level``,
+kept like the regulator itself, and the queue registers its empty flag from
+the next pending bits. With that, the scheduler maps in a few minutes.
+
+The regulator also sat on the worst path of both ports. The request input
+went through the intake choice, the per-ID attributes and the 96-bit ORs of
+each level before the level pick, and the chosen level then selected a
+payer for every ID. We now grade the queued requests and the arriving one
+apart, so the request joins the level pick only at its last OR. The
+arriving request counts as waiting even when it is sent at once, which is
+harmless because a send on arrival needs an empty queue and the queue masks
+the eligible mask with its own pending bits. Both lenders of every ID are
+registered, the level sets one flag per ID that says whether the own
+partition pays, and the payer is formed in the next cycle from flops. The
+charged partition of an issue is read from the queue's one-hot pick by OR,
+without the ID encoder.
 
 The ingress has no such cone. It was slow because one Yosys process mapped
 admission, the credit arbiter and the 128 retry queues one after another,

@@ -263,10 +263,10 @@ it raises AWREADY. The home may hold
 of the port is low while ``i_rst_n`` is low.
 
 The home reads only bit 1 of RRESP and BRESP (OKAY and EXOKAY are treated
-alike). A read whose line the tracker
-would have sent by DMT in MESH becomes a home read, and the home then sends
-the CompData to R from its buffer with the fields the subordinate would have
-used (TxnID R's, DBID the home ID, Resp as requested). An R or B beat on an
+alike). A read whose line the tracker would have sent by DMT in MESH becomes
+a home read, and the home then sends the CompData to R from its buffer with
+the fields the subordinate would have used (TxnID R's, DBID the home ID,
+Resp as requested). An R or B beat on an
 AXI ID with nothing outstanding is dropped and logged. Memory errors of the AXI
 port are logged with source node 0 and TxnID the home ID, and an
 unexpected R or B with TxnID the AXI ID.

@@ -52,7 +52,7 @@ Built and tested at the top level, in both builds (MESH: memory is a subordinate
 - Stash: WriteUniqueFullStash, StashOnceUnique and StashOnceShared with the target from the request, the stash snoop and DataPull, delivery to the target by DMT, DCT or the buffer, and the decline fallback.
 - Snoop engine with multicast and response collection, and a data buffer with merge by source rank and beat checks (source, repeat, DataID) before a merge. The MESH memory port counts each subordinate beat of a home read once, so a repeated beat or one with DataID 2 or 3 is dropped and logged and the read waits for its real beat.
 - Bandwidth regulator with a minimum and a maximum token bucket per partition and one memory scheduler for both ports, under the memory slot limit. Back-invalidation work bypasses the buckets.
-- AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses.
+- AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses. RLAST is checked against the beat count, so a burst of the wrong length is logged and cannot shift the reads that follow on its ARID.
 - Partition monitors (trackers held and their peak, memory lines read and written by the partition charged), read over APB from a snapshot.
 - A partition whose buckets are both in debt is refused IDs above its minimum quota (new requests are retried and its credits withheld) until a refill ends the debt, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on. A request that a request of another partition waits behind on its line may be sent on that waiter's tokens, and the send is then charged to the waiter, so inside the home no request waits for another partition's tokens and no partition pays for a send it did not gain from.
 - APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, event counters (retries, grants, filter ECC, exclusive passes and failures, atomics, stashes pulled and declined), error log and interrupt, and the C header `sw/ahn_regs.h`.
@@ -158,7 +158,6 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | The memory-rate check of `partition_flood` cannot fail on its rate | every maximum rate is at its reset value and memory serves 0.3 lines per cycle; only its checks that each line is charged to exactly one partition can fail there |
 | No top-level test sends on a lender's tokens | a send on lent tokens needs a request of one partition waiting on the line of another partition's request that has no tokens of its own; the memory port unit test covers it (`regulator_lent_charge`, `regulator_lent_class`) |
 | The hold and release cycles of the memory debt are not measured by a test | the Bandwidth regulation section states them (admission held from the third cycle after the send that causes the debt, resumed one cycle after a refill, grants one cycle later); `debt_hold_same_line` infers the debt from the monitors with a 16-cycle margin |
-| The AXI port ignores RLAST | a memory that breaks AXI by returning more than two beats for one burst would have its third beat taken as beat 0 of the next read on the same ARID; found by reading the port, no test |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | Some snoop errors are reached only by directed tests | `random` injects errors on every snoop, but it never poisons a set, so broadcast snoops and a full-line answer to a read are reached only by `broadcast_read_dataless` and `broadcast_snoop_error`. Copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` and `lost_dirty_write_error` only |
 | The reference model stops on a few broadcast cases | a broadcast lookup that hits the line's own entry (the poisoned-way table overflowed), and a broadcast of WriteUnique or WriteNoSnp, are not predicted; no test reaches them. A broadcast read that writes memory before R's CompData is matched to the oldest request waiting for the line, which would be wrong behind an older retried request whose RetryAck has not been seen (no directed test has retries there) |
