@@ -45,10 +45,10 @@ module ahn_mem_sched
 
     output id_mask_t              o_pending,
     output logic     [SLOT_W-1:0] o_slots_used,
-    input  id_t      i_line_id,
-    output line_t    o_line,
-    input  id_t      i_request_id,
-    output mem_req_t o_request,
+    input  id_t                   i_line_id,
+    output line_t                 o_line,
+    input  id_t                   i_request_id,
+    output mem_req_t              o_request,
 
     // Partitions in debt
     output logic [NUM_PART-1:0] o_debt
@@ -91,25 +91,25 @@ module ahn_mem_sched
   end
 
   // Queue and regulator
-  id_mask_t                             pending;
-  logic                                 empty;
-  id_mask_t                             eligible;
-  logic                                 pick_valid;
-  id_t                                  pick_id;
-  id_mask_t                             pick_onehot;
-  mem_req_t                             pick;
-  logic                  [NUM_PART-1:0] part_token;
-  id_mask_t                             binv_head;
-  logic                                 trk_allowed;
-  logic                                 binv_allowed;
-  logic                                 push_allowed;
-  logic                                 direct_trk;
-  logic                                 direct_binv;
-  logic                                 direct_ok;
-  logic                                 direct;
-  logic                                 queue_pop;
-  logic                  [  SLOT_W-1:0] slots_used_r;
-  logic                                 slot_free;
+  id_mask_t                pending;
+  logic                    empty;
+  id_mask_t                eligible;
+  logic                    pick_valid;
+  id_t                     pick_id;
+  id_mask_t                pick_onehot;
+  mem_req_t                pick;
+  logic     [NUM_PART-1:0] part_token;
+  id_mask_t                binv_head;
+  logic                    trk_allowed;
+  logic                    binv_allowed;
+  logic                    push_allowed;
+  logic                    direct_trk;
+  logic                    direct_binv;
+  logic                    direct_ok;
+  logic                    direct;
+  logic                    queue_pop;
+  logic     [  SLOT_W-1:0] slots_used_r;
+  logic                    slot_free;
 
   ahn_mem_queue u_queue (
       .i_clk        (i_clk),
