@@ -135,7 +135,7 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `ahn_databuf` | 151,216 | 21,746 | 8 | +64 ps | RXDAT input to the memory-data ready output |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
 | `ahn_memport_mesh` (before the regulator's level pick became a kept module) | | | 0 | not finished | in ABC on the memory scheduler, which holds the regulator, at the 30-minute limit |
-| `ahn_memport_mesh` (before the payer was formed from registered lenders) | 152,106 | 18,832 | 0 | -189 ps | tracker request valid input through the intake choice, the arriving request's levels and the level pick to the payer registers, in 941 s |
+| `ahn_memport_mesh` | 150,786 | 19,248 | 0 | +28 ps | tracker request input through the send on arrival to the charged partition at the issue output, in 530 s |
 | `ahn_memport_axi` | 152,035 | 19,305 | 0 | +16 ps | minimum bucket register through the token test, the eligible mask, the age matrix and the one-hot payer read-out to the charged partition at the issue output, in 940 s |
 | `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR |
 | `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
@@ -145,7 +145,7 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, the tracker (-284 ps) was timed before later changes, and the MESH memory port was last timed at -189 ps, before the payer change that brought the AXI port to +16 ps. `make pnr` and coverage are not set up yet |
+| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit (-79 ps, after four attempts, and its merged form with the turn of capped partitions is not timed), the linked ingress fails by 2,010 ps on a path not yet analysed, and the tracker (-284 ps) was timed before later changes. `make pnr` and coverage are not set up yet |
 | `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
 | `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
