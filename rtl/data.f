@@ -10,9 +10,11 @@ ahn_databuf.sv
 ahn_mem_err.sv
 ahn_mem_age.sv
 ahn_mem_queue.sv
+ahn_bwreg_level.sv
 ahn_bwreg.sv
 ahn_mem_sched.sv
 ahn_memport_mesh.sv
+ahn_memport_axi_read.sv
 ahn_memport_axi.sv
 ahn_mem_side.sv
 ahn_part_mon.sv

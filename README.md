@@ -52,7 +52,7 @@ Built and tested at the top level, in both builds (MESH: memory is a subordinate
 - Stash: WriteUniqueFullStash, StashOnceUnique and StashOnceShared with the target from the request, the stash snoop and DataPull, delivery to the target by DMT, DCT or the buffer, and the decline fallback.
 - Snoop engine with multicast and response collection, and a data buffer with merge by source rank and beat checks (source, repeat, DataID) before a merge. The MESH memory port counts each subordinate beat of a home read once, so a repeated beat or one with DataID 2 or 3 is dropped and logged and the read waits for its real beat.
 - Bandwidth regulator with a minimum and a maximum token bucket per partition and one memory scheduler for both ports, under the memory slot limit. Back-invalidation work bypasses the buckets.
-- AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses.
+- AXI4 memory port: 256-bit data, 64 read and 32 write IDs, one two-beat INCR burst per line, WSTRB for partial writes, per-ID order, write confirmed by B, SLVERR and DECERR mapped to error responses. RLAST is checked against the beat count, so a burst of the wrong length is logged and cannot shift the reads that follow on its ARID.
 - Partition monitors (trackers held and their peak, memory lines read and written by the partition charged), read over APB from a snapshot.
 - A partition whose buckets are both in debt is refused IDs above its minimum quota (new requests are retried and its credits withheld) until a refill ends the debt, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on. A request that a request of another partition waits behind on its line may be sent on that waiter's tokens, and the send is then charged to the waiter, so inside the home no request waits for another partition's tokens and no partition pays for a send it did not gain from.
 - APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, event counters (retries, grants, filter ECC, exclusive passes and failures, atomics, stashes pulled and declined), error log and interrupt, and the C header `sw/ahn_regs.h`.
@@ -138,8 +138,9 @@ Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% o
 | `ahn_snoop` | 154,346 | 17,519 | 0 | +443 ps | tracker job valid input to its ready output; 20 minutes with timing |
 | `ahn_databuf`, area (18 minutes) | 205,555 | 21,746 | 8 | +124 ps | RXDAT input to the memory-data ready output, depth 21 |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
-| `ahn_memport_mesh` (before the age matrix left the memory queue) | 117,817 | 17,757 | 0 | -133 ps | tracker request valid input through the direct send to the issue output |
-| `ahn_memport_axi` | | | 0 | not finished | the memory scheduler was in ABC at the 1-hour limit, after the age matrix left the memory queue |
+| `ahn_memport_mesh` (before the regulator's level pick became a kept module) | | | 0 | not finished | in ABC on the memory scheduler, which holds the regulator, at the 30-minute limit |
+| `ahn_memport_mesh` | 150,786 | 19,248 | 0 | +28 ps | tracker request input through the send on arrival to the charged partition at the issue output, in 530 s |
+| `ahn_memport_axi` | 152,035 | 19,305 | 0 | +16 ps | minimum bucket register through the token test, the eligible mask, the age matrix and the one-hot payer read-out to the charged partition at the issue output, in 940 s |
 | `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR |
 | `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
 | `ahn_top`, MESH and AXI, linked | | | | not run | the tracker, data buffer and memory ports have no netlist from the bottom-up flow yet |
@@ -206,7 +207,6 @@ The cover points were counted over the 78 MESH runs of `dv/tests/cases/regress.t
 | The memory-rate check of `partition_flood` cannot fail on its rate | every maximum rate is at its reset value and memory serves 0.3 lines per cycle; only its checks that each line is charged to exactly one partition can fail there |
 | No top-level test sends on a lender's tokens | a send on lent tokens needs a request of one partition waiting on the line of another partition's request that has no tokens of its own; the memory port unit test covers it (`regulator_lent_charge`, `regulator_lent_class`) |
 | The hold and release cycles of the memory debt are not measured by a test | the Bandwidth regulation section states them (admission held from the third cycle after the send that causes the debt, resumed one cycle after a refill, grants one cycle later); `debt_hold_same_line` infers the debt from the monitors with a 16-cycle margin |
-| The AXI port ignores RLAST | a memory that breaks AXI by returning more than two beats for one burst would have its third beat taken as beat 0 of the next read on the same ARID; found by reading the port, no test |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | Some snoop errors are reached only by directed tests | `random` injects errors on every snoop, but it never poisons a set, so broadcast snoops and a full-line answer to a read are reached only by `broadcast_read_dataless` and `broadcast_snoop_error`. Copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` and `lost_dirty_write_error` only |
 | The reference model stops on a few broadcast cases | a broadcast lookup that hits the line's own entry (the poisoned-way table overflowed), and a broadcast of WriteUnique or WriteNoSnp, are not predicted; no test reaches them. A broadcast read that writes memory before R's CompData is matched to the oldest request waiting for the line, which would be wrong behind an older retried request whose RetryAck has not been seen (no directed test has retries there) |
