@@ -445,6 +445,7 @@ module ahn_snoop
 `endif
 `ifdef AHN_SNOOP_COUNT_CHECK
   localparam int unsigned DONE_IDLE_MAX = 2;
+  localparam logic [1:0] STATE_I = 2'b00;
 
   id_mask_t                   count_open_r;
   rn_mask_t [NUM_ID-1:0]      count_targets_r;

@@ -22,13 +22,17 @@ smtbmc yices
 
 [script]
 plugin -i slang
-count: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 ahn_pkg.sv ahn_fifo.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
-any_data_id: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 -D AHN_FORMAL_SEARCH -D AHN_FORMAL_ANY_DATA_ID ahn_pkg.sv ahn_fifo.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
-two_answers: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 -D AHN_FORMAL_SEARCH -D AHN_FORMAL_TWO_ANSWERS ahn_pkg.sv ahn_fifo.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
+count: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 ahn_pkg.sv ahn_snoop_pkg.sv ahn_fifo.sv ahn_snoop_fold.sv ahn_snoop_done.sv ahn_snoop_issue.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
+any_data_id: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 -D AHN_FORMAL_SEARCH -D AHN_FORMAL_ANY_DATA_ID ahn_pkg.sv ahn_snoop_pkg.sv ahn_fifo.sv ahn_snoop_fold.sv ahn_snoop_done.sv ahn_snoop_issue.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
+two_answers: read_slang -D SYNTHESIS -D FORMAL -D AHN_NUM_ID=3 -D AHN_NUM_RN=3 -D AHN_FORMAL_SEARCH -D AHN_FORMAL_TWO_ANSWERS ahn_pkg.sv ahn_snoop_pkg.sv ahn_fifo.sv ahn_snoop_fold.sv ahn_snoop_done.sv ahn_snoop_issue.sv ahn_snoop.sv ahn_snoop_formal.sv --top ahn_snoop_formal
 prep -top ahn_snoop_formal
 
 [files]
 ../../rtl/ahn_pkg.sv
+../../rtl/ahn_snoop_pkg.sv
 ../../rtl/ahn_fifo.sv
+../../rtl/ahn_snoop_fold.sv
+../../rtl/ahn_snoop_done.sv
+../../rtl/ahn_snoop_issue.sv
 ../../rtl/ahn_snoop.sv
 ahn_snoop_formal.sv

@@ -135,21 +135,21 @@ module ahn_snoop_formal
         second_in_flight[id] |= rn_mask_t'(1) << u_snoop.dat_r.rn;
       end
     end
-    issue_left = u_snoop.issue_left_r |
-        (u_snoop.issue_fwd_r ? (rn_mask_t'(1) << u_snoop.issue_job_r.fwd_rn) : '0) |
-        (u_snoop.issue_stash_r ? (rn_mask_t'(1) << u_snoop.issue_job_r.stash_rn) : '0);
+    issue_left = u_snoop.u_issue.issue_left_r |
+        (u_snoop.u_issue.issue_fwd_r ? (rn_mask_t'(1) << u_snoop.u_issue.issue_job_r.fwd_rn) : '0) |
+        (u_snoop.u_issue.issue_stash_r ? (rn_mask_t'(1) << u_snoop.u_issue.issue_job_r.stash_rn) : '0);
     for (int i = 0; i < JOB_DEPTH; i++) begin
-      queued[i] = snp_job_t'(u_snoop.u_job_fifo.storage_r[u_snoop.u_job_fifo.read_ptr_r^1'(i)]);
-      queued_valid[i] = (32'(u_snoop.u_job_fifo.count_r) > i) && (send_set(queued[i]) != '0);
+      queued[i] = snp_job_t'(u_snoop.u_issue.u_job_fifo.storage_r[u_snoop.u_issue.u_job_fifo.read_ptr_r^1'(i)]);
+      queued_valid[i] = (32'(u_snoop.u_issue.u_job_fifo.count_r) > i) && (send_set(queued[i]) != '0);
     end
   end
 
   always_comb begin
     if (started) begin
       // Job queue and the snoop being sent
-      assert (32'(u_snoop.u_job_fifo.count_r) <= JOB_DEPTH);
-      assert (u_snoop.u_job_fifo.write_ptr_r ==
-              (u_snoop.u_job_fifo.read_ptr_r ^ u_snoop.u_job_fifo.count_r[0]));
+      assert (32'(u_snoop.u_issue.u_job_fifo.count_r) <= JOB_DEPTH);
+      assert (u_snoop.u_issue.u_job_fifo.write_ptr_r ==
+              (u_snoop.u_issue.u_job_fifo.read_ptr_r ^ u_snoop.u_issue.u_job_fifo.count_r[0]));
       for (int i = 0; i < JOB_DEPTH; i++) begin
         if (queued_valid[i]) begin
           assert (queued[i].id < id_t'(NUM_ID));
@@ -160,27 +160,27 @@ module ahn_snoop_formal
           assert (!queued[i].stash_valid || ((queued[i].stash_rn < rn_t'(NUM_RN)) &&
                                              !queued[i].fwd_valid &&
                                              queued[i].targets[queued[i].stash_rn]));
-          assert (!u_snoop.issue_valid_r || (queued[i].id != u_snoop.issue_job_r.id));
+          assert (!u_snoop.u_issue.issue_valid_r || (queued[i].id != u_snoop.u_issue.issue_job_r.id));
         end
       end
       if (queued_valid[0] && queued_valid[1]) begin
         assert (queued[0].id != queued[1].id);
       end
-      if (u_snoop.issue_valid_r) begin
-        assert (u_snoop.issue_job_r.id < id_t'(NUM_ID));
-        assert (u_snoop.active_r[u_snoop.issue_job_r.id]);
+      if (u_snoop.u_issue.issue_valid_r) begin
+        assert (u_snoop.u_issue.issue_job_r.id < id_t'(NUM_ID));
+        assert (u_snoop.active_r[u_snoop.u_issue.issue_job_r.id]);
         assert (issue_left != '0);
-        assert ((issue_left & ~u_snoop.count_targets_r[u_snoop.issue_job_r.id]) == '0);
-        assert (u_snoop.count_snooped_r[u_snoop.issue_job_r.id] ==
-                (u_snoop.count_targets_r[u_snoop.issue_job_r.id] & ~issue_left));
-        if (u_snoop.issue_fwd_r) begin
-          assert (u_snoop.issue_job_r.fwd_rn < rn_t'(NUM_RN));
-          assert (!u_snoop.issue_left_r[u_snoop.issue_job_r.fwd_rn]);
-          assert (!u_snoop.issue_stash_r);
+        assert ((issue_left & ~u_snoop.count_targets_r[u_snoop.u_issue.issue_job_r.id]) == '0);
+        assert (u_snoop.count_snooped_r[u_snoop.u_issue.issue_job_r.id] ==
+                (u_snoop.count_targets_r[u_snoop.u_issue.issue_job_r.id] & ~issue_left));
+        if (u_snoop.u_issue.issue_fwd_r) begin
+          assert (u_snoop.u_issue.issue_job_r.fwd_rn < rn_t'(NUM_RN));
+          assert (!u_snoop.u_issue.issue_left_r[u_snoop.u_issue.issue_job_r.fwd_rn]);
+          assert (!u_snoop.u_issue.issue_stash_r);
         end
-        if (u_snoop.issue_stash_r) begin
-          assert (u_snoop.issue_job_r.stash_rn < rn_t'(NUM_RN));
-          assert (!u_snoop.issue_left_r[u_snoop.issue_job_r.stash_rn]);
+        if (u_snoop.u_issue.issue_stash_r) begin
+          assert (u_snoop.u_issue.issue_job_r.stash_rn < rn_t'(NUM_RN));
+          assert (!u_snoop.u_issue.issue_left_r[u_snoop.u_issue.issue_job_r.stash_rn]);
         end
       end
 
