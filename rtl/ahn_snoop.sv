@@ -155,6 +155,7 @@ module ahn_snoop
       rsp_r.fwded <= (i_rxrsp.opcode == RSP_SNP_RESP_FWDED);
       rsp_r.data_pull <= i_rxrsp.data_pull;
       rsp_r.beat <= 1'b0;
+      rsp_r.beat_ok <= 1'b0;
       rsp_r.beat_full <= 1'b0;
       rsp_r.buffered <= 1'b0;
     end
@@ -171,6 +172,7 @@ module ahn_snoop
       dat_r.fwded <= (i_rxdat.opcode == DAT_SNP_RESP_DATA_FWDED);
       dat_r.data_pull <= 1'b0;
       dat_r.beat <= i_rxdat.data_id[0];
+      dat_r.beat_ok <= !i_rxdat.data_id[1];
       dat_r.beat_full <= (i_rxdat.be == '1);
       dat_r.buffered <= (i_rxdat.txn_id < TXN_W'(NUM_ID)) &&
           o_expect_snp_data[i_rxdat.txn_id[ID_W-1:0]];

@@ -27,6 +27,8 @@ module ahn_snoop_fold
   localparam logic [1:0] STATE_SD = 2'b11;
 
   logic rsp_pull;
+  logic dat_ok;
+  logic dat_after_rsp;
   snoop_rsp_t rsp_folded;
   snp_done_t dat_base;
 
@@ -41,10 +43,13 @@ module ahn_snoop_fold
     rsp_folded.data_pull = rsp_pull;
   end
 
-  assign o_dat_first = i_dat.valid && i_dat.id_ok && i_dat.rn_ok && i_active[i_dat.id] &&
-                       i_pending[i_dat.id][i_dat.rn];
-  assign o_dat_second = i_dat.valid && i_dat.id_ok && i_dat.rn_ok && i_active[i_dat.id] &&
-                        i_owing[i_dat.id][i_dat.rn];
+  // A beat with DataID 2 or 3 never counts, because the data buffer drops it.
+  // A beat from the target whose response matches in the same cycle is that
+  // target's second answer, so it is left unmatched and logged as a stray.
+  assign dat_ok = i_dat.valid && i_dat.id_ok && i_dat.rn_ok && i_dat.beat_ok && i_active[i_dat.id];
+  assign dat_after_rsp = o_rsp_match && (i_rsp.id == i_dat.id) && (i_rsp.rn == i_dat.rn);
+  assign o_dat_first = dat_ok && i_pending[i_dat.id][i_dat.rn] && !dat_after_rsp;
+  assign o_dat_second = dat_ok && i_owing[i_dat.id][i_dat.rn];
 
   // Fold one response into a summary. The state a target keeps is the low two
   // bits of Resp, and bit 2 says it passed dirty data.

@@ -18,6 +18,7 @@ package ahn_snoop_pkg;
     logic     fwded;
     logic     data_pull;
     logic     beat;
+    logic     beat_ok;
     logic     beat_full;
     logic     buffered;
   } snoop_rsp_t;
