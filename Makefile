@@ -41,8 +41,8 @@ test:
 
 # Proofs at small sizes, one log and one line each. Anything but a pass (a
 # failure, an undecided proof or a time-out) fails the target, except a
-# proof listed in dv/formal/known_failures.txt that fails with a
-# counterexample. A proof is an sby file, or file:task for one of its tasks.
+# proof listed in dv/formal/known_failures.txt, if that file is present, that
+# fails with a counterexample. A proof is an sby file, or file:task for one of its tasks.
 FORMAL_PROOFS := ahn_credit_arb ahn_admission ahn_hazard ahn_link ahn_sf ahn_snoop:count \
                  ahn_snoop:any_data_id ahn_snoop:two_answers
 
@@ -55,7 +55,7 @@ formal:
 	  (cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$$name $$file.sby $$task) >$$log 2>&1; \
 	  if grep -q "DONE (PASS" $$log; then \
 	    echo "formal: $$name PASS"; \
-	  elif grep -q "DONE (FAIL" $$log && grep -Eq "^$$name[[:space:]]" dv/formal/known_failures.txt; then \
+	  elif grep -q "DONE (FAIL" $$log && grep -sEq "^$$name[[:space:]]" dv/formal/known_failures.txt; then \
 	    echo "formal: $$name KNOWN"; \
 	  else \
 	    tail -20 $$log; echo "formal: $$name FAIL"; failed=1; \

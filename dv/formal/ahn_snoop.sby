@@ -1,8 +1,8 @@
 # Response count of the snoop engine: snoops go once to the targets of an
 # open job, a job is done only after every target has answered once, strays
 # never count, and a done job is reported without delay. The count task is
-# the proof. The other two let a target send a data beat with DataID 2 or 3,
-# or a response and a data beat in one cycle, and are known to fail.
+# the proof. The other two are bounded searches that also let a target send a
+# data beat with DataID 2 or 3, or a response and a data beat in one cycle.
 [tasks]
 count
 any_data_id

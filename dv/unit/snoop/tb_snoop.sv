@@ -429,6 +429,50 @@ module tb_snoop;
     check_err(ERR_UNEXPECTED_RSP, 13, RN_BASE + 8'd4, 4);
     check_quiet();
 
+    // A beat with DataID 2 or 3 is dropped and logged, and the job still
+    // waits for its real second beat
+    phase = "data_id_2_3";
+    job   = make_job(26, SNP_SHARED, 32'h0000_0400);
+    send_job(1'b0, job);
+    check_snoop(job, 10, 1'b0, first);
+    snoop_beat(26, 10, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    snoop_beat(26, 10, DAT_SNP_RESP_DATA, RESP_SC, 2, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 26, RN_BASE + 8'd10, 4);
+    check_no_done(4);
+    expect_true(expect_snp[26], "snoop data still expected after a beat with DataID 2");
+    snoop_beat(26, 10, DAT_SNP_RESP_DATA, RESP_SC, 3, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 26, RN_BASE + 8'd10, 4);
+    check_no_done(4);
+    snoop_beat(26, 10, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    want = empty_done(26);
+    want.holders = 32'h0000_0400;
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    check_done(want, 5);
+    check_quiet();
+
+    // A response and a data beat from one target in one cycle: the response
+    // is the answer, and the beat is a second answer, dropped and logged
+    phase = "response_and_beat_together";
+    job   = make_job(27, SNP_SHARED, 32'h0000_1800);
+    send_job(1'b0, job);
+    check_snoop(job, 11, 1'b0, first);
+    check_snoop(job, 12, 1'b0, first);
+    rxrsp_valid <= 1'b1;
+    rxrsp <= '0;
+    rxrsp.opcode <= RSP_SNP_RESP;
+    rxrsp.txn_id <= 12'd27;
+    rxrsp.src_id <= RN_BASE + 8'd11;
+    rxrsp.resp <= RESP_I;
+    snoop_beat(27, 11, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    rxrsp_valid <= 1'b0;
+    check_err(ERR_UNEXPECTED_DAT, 27, RN_BASE + 8'd11, 4);
+    snoop_rsp(27, 12, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    check_done(empty_done(27), 5);
+    snoop_beat(27, 11, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 27, RN_BASE + 8'd11, 4);
+    check_quiet();
+
     // Data to a dataless snoop is dropped by the buffer, so we log each beat,
     // and the summary claims no data
     phase = "data_to_dataless_snoop";
