@@ -162,7 +162,7 @@ module ahn_sf_formal
                 (line_set(u_sf.u_park.req_r[index].line) < sf_set_t'(SETS)));
       end
       for (int index = 0; index < SF_POISON_ENTRIES; index++) begin
-        assert (u_sf.poison_r[index].set < sf_set_t'(SETS));
+        assert (u_sf.u_poison.poison_r[index].set < sf_set_t'(SETS));
       end
       for (int index = 0; index < SF_PARK_DEPTH; index++) begin
         for (int other = 0; other < SF_PARK_DEPTH; other++) begin
