@@ -2477,6 +2477,13 @@ Errors
      - dropped, and never merged into the buffer
      - ERR_UNEXPECTED_RSP (a response or B) or ERR_UNEXPECTED_DAT (data or
        R)
+   * - A second answer from a snoop target to one snoop, for example a
+       snoop data beat from a target whose SnpResp arrives in the same
+       cycle or earlier (the SnpResp is then the answer)
+     - not counted toward the snoop. The data buffer takes snoop data by
+       TxnID and DataID only, so such a beat is still merged while the
+       job expects snoop data
+     - ERR_UNEXPECTED_RSP (a response) or ERR_UNEXPECTED_DAT (a data beat)
    * - Anything on TxnID 0xFFF
      - dropped
      - not logged

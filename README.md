@@ -69,7 +69,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit testbench in `dv/unit/` and every top-level run in `dv/tests/cases/regress.txt` |
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
-| `make formal` | SymbiYosys proofs in `dv/formal/` at small sizes, one log and one PASS line each, by k-induction (unbounded) unless stated: the credit arbiter's order at four requesters, admission's ID accounting and top-class entries at 8 IDs, the hazard CAM's arrival order per line with every lookup sent exactly once at four entries, the link's credits at the product sizes, the snoop engine's count of each target's answer at three IDs and three requesters, and a bounded check (8 cycles from reset) that the snoop filter's S3 sees the last write to its set, at four sets. Two bounded searches of ten cycles on the snoop engine fail on known faults and are reported as KNOWN (`dv/formal/known_failures.txt`). See the Verification section of `doc/architecture.rst`. Each property also runs as an assertion in every simulation |
+| `make formal` | SymbiYosys proofs in `dv/formal/` at small sizes, one log and one PASS line each, by k-induction (unbounded) unless stated: the credit arbiter's order at four requesters, admission's ID accounting and top-class entries at 8 IDs, the hazard CAM's arrival order per line with every lookup sent exactly once at four entries, the link's credits at the product sizes, the snoop engine's count of each target's answer at three IDs and three requesters, and a bounded check (8 cycles from reset) that the snoop filter's S3 sees the last write to its set, at four sets. Two bounded searches of ten cycles on the snoop engine check that it counts no data beat with DataID 2 or 3 and no data beat from a target whose response arrives in the same cycle. A proof listed in `dv/formal/known_failures.txt`, when that file is present, is reported as KNOWN if it fails with a counterexample. See the Verification section of `doc/architecture.rst`. Each property also runs as an assertion in every simulation |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
 | `make model` | the two rumur models in `dv/model/` (outside CI; each model bounded to 5 requests or operations, see `doc/models.rst`) |
 | `bash dv/mutants/prove.sh <id>` | eqy proof that a surviving mutant is equivalent, from `dv/mutants/eqy/<id>.eqy` (outside CI, minutes each); proved rows are listed in `dv/mutants/proved.tsv` |
