@@ -1366,22 +1366,18 @@ For example, a late response for the previous use of an ID counts for the
 new job if it arrives after that job is taken. The Interface chapter rules
 this out, because an ID is reused only when nothing is owed on it.
 
-The other two are faults. Two more tasks of the snoop proof each lift one
-of them, search ten cycles from reset and fail, and
-``dv/formal/known_failures.txt`` lists them, so ``make formal`` reports
-them as KNOWN:
+The other two are rules the engine enforces. Two more tasks of the snoop
+proof each lift one of them and search ten cycles from reset. They are
+bounded searches, not proofs, and both pass:
 
-- ``any_data_id``: a snoop data beat with DataID 2 or 3 is counted as one of
-  its target's two beats. The data buffer drops it, as the Interface chapter
-  requires, but the engine reports the job done after only one real beat,
-  and nothing is logged. The search fails ``a_done_after_every_answer`` in
-  cycle 9.
-- ``two_answers``: a SnpResp and a data beat from one target for one job in
-  the same cycle both count. The response clears the target, the beat then
-  leaves it owing a second beat, and the beat's state is folded into the
-  holders too. The search fails ``a_done_holders`` in cycle 9. Read from the
-  RTL and not proved, a second answer in any later cycle is dropped and
-  logged.
+- ``any_data_id``: a snoop data beat with DataID 2 or 3 never counts
+  toward its target's two beats. The data buffer drops such a beat, and the
+  engine logs it as ERR_UNEXPECTED_DAT and keeps waiting for the real beat.
+- ``two_answers``: when a SnpResp and a data beat from one target for one
+  job arrive in the same cycle, the response is the target's answer. The
+  beat is a second answer, which is not counted and is logged as
+  ERR_UNEXPECTED_DAT. A second answer in any later cycle is handled the same
+  way (read from the RTL, not proved).
 
 The following times were measured by ``make formal`` on a shared 8-core
 machine at a load average of about 18.
@@ -1406,13 +1402,16 @@ machine at a load average of about 18.
      - PASS
      - 7 s (7 s)
    * - ``ahn_snoop_any_data_id``
-     - FAIL, listed as KNOWN
-     - 15 s (14 s)
+     - PASS
+     - 108 s (108 s)
    * - ``ahn_snoop_two_answers``
-     - FAIL, listed as KNOWN
-     - 13 s (12 s)
+     - PASS
+     - 113 s (113 s)
 
-An earlier run at a load average of about 22 took up to five times as long
-(72 s for ``ahn_snoop_any_data_id``). Each log is in
+The two snoop searches were timed in a later ``make formal`` run at a load
+average of about 9. A search that passes covers all ten cycles, so it takes
+longer than the failing search it replaced, which stopped in cycle 9. An
+earlier run at a load average of about 22 took up to five times as long as
+the figures above. Each log is in
 ``build/formal/<proof>.log`` and each run folder beside it.
 
