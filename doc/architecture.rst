@@ -1412,6 +1412,6 @@ The two snoop searches were timed in a later ``make formal`` run at a load
 average of about 9. A search that passes covers all ten cycles, so it takes
 longer than the failing search it replaced, which stopped in cycle 9. An
 earlier run at a load average of about 22 took up to five times as long as
-the figures above. Each log is in
+the run of the other figures. Each log is in
 ``build/formal/<proof>.log`` and each run folder beside it.
 
