@@ -2511,6 +2511,13 @@ Errors
        (see AXI4 memory port)
      - ERR_UNEXPECTED_DAT once per burst, and ERR_MEM_READ for a burst cut
        short
+   * - A second answer from a snoop target to one snoop, for example a
+       snoop data beat from a target whose SnpResp arrives in the same
+       cycle or earlier (the SnpResp is then the answer)
+     - not counted toward the snoop. The data buffer takes snoop data by
+       TxnID and DataID only, so such a beat is still merged while the
+       job expects snoop data
+     - ERR_UNEXPECTED_RSP (a response) or ERR_UNEXPECTED_DAT (a data beat)
    * - Anything on TxnID 0xFFF
      - dropped
      - not logged
