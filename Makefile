@@ -61,24 +61,21 @@ coverage-report:
 # Proofs at small sizes, one log and one line each. Anything but a pass (a
 # failure, an undecided proof or a time-out) fails the target, except a
 # proof listed in dv/formal/known_failures.txt, if that file is present, that
-# fails with a counterexample. A proof is an sby file, or file:task for one of its tasks.
+# fails with a counterexample. A proof is an sby file, or file:task for one of
+# its tasks. dv/formal/prove.sh runs one and writes its line.
+# The proofs run side by side, each on one core.
+FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS := ahn_credit_arb ahn_admission ahn_hazard ahn_link ahn_sf ahn_snoop:count \
                  ahn_snoop:any_data_id ahn_snoop:two_answers
 
 formal:
+	@rm -rf $(BUILD)/formal
 	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} bash dv/formal/prove.sh {} $(abspath $(BUILD))/formal
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  file=$${proof%%:*}; task=$${proof#$$file}; task=$${task#:}; \
-	  name=$$file$${task:+_$$task}; log=$(abspath $(BUILD))/formal/$$name.log; \
-	  (cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$$name $$file.sby $$task) >$$log 2>&1; \
-	  if grep -q "DONE (PASS" $$log; then \
-	    echo "formal: $$name PASS"; \
-	  elif grep -q "DONE (FAIL" $$log && grep -sEq "^$$name[[:space:]]" dv/formal/known_failures.txt; then \
-	    echo "formal: $$name KNOWN"; \
-	  else \
-	    tail -20 $$log; echo "formal: $$name FAIL"; failed=1; \
-	  fi; \
+	  name=$$(echo $$proof | tr : _); \
+	  grep -Eq " (PASS|KNOWN)$$" $(BUILD)/formal/$$name.result 2>/dev/null || failed=1; \
 	done; \
 	exit $$failed
 
