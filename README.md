@@ -69,7 +69,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit testbench in `dv/unit/` and every top-level run in `dv/tests/cases/regress.txt` |
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test |
-| `make coverage` | every test of `make test` on the coverage build, then the coverage report: line and branch coverage of `rtl/` by file, and the count of every cover point in `dv/tb/tb_cover.sv`. It fails below 90% of lines or of branches, or on a cover point without a hit |
+| `make coverage` | (outside CI) every test of `make test` on the coverage build, then the coverage report: line and branch coverage of `rtl/` by file, and the count of every cover point in `dv/tb/tb_cover.sv`. It fails below 90% of lines or of branches, or on a cover point without a hit |
 | `make test COVERAGE=1 ...` and `make coverage-report` | any set of tests on the coverage build, and the report over the runs of the last such `make test` |
 | `make formal` | SymbiYosys proofs in `dv/formal/` at small sizes, one log and one PASS line each, by k-induction (unbounded) unless stated: the credit arbiter's order at four requesters, admission's ID accounting and top-class entries at 8 IDs, the hazard CAM's arrival order per line with every lookup sent exactly once at four entries, the link's credits at the product sizes, the snoop engine's count of each target's answer at three IDs and three requesters, and a bounded check (8 cycles from reset) that the snoop filter's S3 sees the last write to its set, at four sets. Two bounded searches of ten cycles on the snoop engine check that it counts no data beat with DataID 2 or 3 and no data beat from a target whose response arrives in the same cycle. A proof listed in `dv/formal/known_failures.txt`, when that file is present, is reported as KNOWN if it fails with a counterexample. See the Verification section of `doc/architecture.rst`. Each property also runs as an assertion in every simulation |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test |
@@ -81,7 +81,7 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache of the unmutated build.
 
-CI runs `.ci/run`, which installs ccache and python3 with apt if they are missing, runs `make lint` beside `make elab`, then `make formal`, `make test COVERAGE=1`, `make coverage-report` and `make mutants COVERAGE=1`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies, while the 165 test runs themselves take a few minutes of CPU time. The mutant copies are built with coverage too, because they take every object that their edit leaves unchanged from the cache of the test builds. The coverage stage passes while every miss is listed in `dv/coverage/known_misses.txt` and below under known issues, and it prints the figures and each miss either way.
+CI runs `.ci/run`, which installs ccache and python3 with apt if they are missing, checks that the tools and the proof solvers (Yices and Bitwuzla) are there, runs `make lint` beside `make elab`, then `make formal`, `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies. Coverage is not a CI stage, because its builds would take CI past the 2-core limit (see known issues).
 
 The figures below come from `.ci/run` on a fresh clone with an empty HOME on one 8-core Xeon at 2.0 GHz, for the commit before the README's last edits, with `make model` running beside it for its first minutes. The run passed: lint and elab clean, the proof passed, 161 test runs passed with 4 known failures, and the mutants stage read 48 killed, 2 proved equivalent, 1 waived and 3 known survivors. M21 was then found not to be proved on the restructured admission and moved to the known survivors, so the same results read 48 killed, 1 proved, 1 waived and 4 known survivors (the stage was not rerun). The 2-core run was not repeated for this change. The previous landing took 4,414 s with `taskset -c 0,1`; this run used about 10,600 s of CPU time, so on 2 cores it is expected to take between 5,000 and 6,000 s, inside the 120-minute limit but not well inside it.
 
@@ -120,34 +120,36 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 
 Every top-level run with retries counts each retry's wait in segments, as the Starvation section gives it, checks every segment against 64 and prints the worst per class, held partitions included. Beside it each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 309 grants in `retry_flood`, 254 in `retry_rr_eight_vs_one` and 45 in `fairness_saturate`). The protocol model (`make model`) grants least recently granted first only in part, see known issues; its run found no error in 2,436,897 states in 68 s on 8 threads, and the filter pipeline model none in 1,870,552 states in 41 s.
 
-Synthesis at 450 MHz (2,222 ps), ASAP7 slow corner, before placement, with 30% of the period outside each port of the unit that is the top (`make synth UNITS=<unit>`, MESH build). Slack is taken after the resizer's design repair. Rows marked "area" used `ABC_AREA=1`. Runs marked as not finished hit their limit (30 minutes, and 1 hour for the newer runs) while several syntheses and test builds shared the machine, so their units got a fraction of a core each.
+### Synthesis
 
-| Unit | Cells | Flops | Macros | Worst slack | Worst path |
-| --- | --- | --- | --- | --- | --- |
-| `ahn_link` | 47,599 | 9,605 | 0 | +714 ps | TX source valid input to its ready output |
-| `ahn_admission` | 23,644 | 2,098 | 0 | -29 ps | credited request's node input through a chain of six buffers and the 88 compares to the credit hit output (with the turn of a capped partition; -79 ps before it, to the credit ID output) |
-| `ahn_admission`, area, before the lowest-credit flags | 18,429 | 1,798 | 0 | -54 ps | credit partition input to the credit ID output |
-| `ahn_credit_arb` | 20,218 | 4,226 | 0 | +434 ps | after-allocation mask input through the winner's partition select and the class pick to the grant output (+228 ps with every candidate checked, +49 ps for the round robin before it) |
-| `ahn_ingress` linked with admission and the arbiter | 151,051 | 12,154 | 0 | -502 ps (raw -611 ps) | request's partition input, unbuffered with 141 loads, through the after-allocation masks, the arbiter's check and the grant to a retry queue's entries (Timing section of the architecture chapter) |
-| `ahn_ingress` linked, area, before the new arbiter | 194,292 | 10,086 | 0 | -2,010 ps | request input through the ingress head and the arbiter into admission's usage registers, depth 60 |
-| `ahn_hazard` | 51,184 | 8,275 | 0 | +709 ps | allocation input to the lookup output register |
-| `ahn_sf` | 59,086 | 5,164 | 64 | +327 ps (raw -155 ps) | parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable; 13 minutes with timing |
-| `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output |
-| `ahn_tracker`, area (15 minutes) | 202,140 | 21,370 | 0 | -347 ps (raw -1,023 ps), 5,462 failing ends | lookup result valid input through the first step to an entry's message fields, depth 35 |
-| `ahn_tracker`, speed script (mapped in 32 minutes, so the run reached its limit in timing, and the flow's timing step with `syn/timing.tcl` was then run on its netlist) | 160,823 | 21,370 | 0 | -769 ps (raw -1,126 ps), 5,638 failing ends | snoop done input through the summary rules to an entry's view register, where one small gate drives all 88 entries |
-| `ahn_snoop` | 154,346 | 17,519 | 0 | +443 ps | tracker job valid input to its ready output; 20 minutes with timing |
-| `ahn_databuf`, area (18 minutes) | 205,555 | 21,746 | 8 | +124 ps | RXDAT input to the memory-data ready output, depth 21 |
-| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables |
-| `ahn_memport_mesh` (before the regulator's level pick became a kept module) | | | 0 | not finished | in ABC on the memory scheduler, which holds the regulator, at the 30-minute limit |
-| `ahn_memport_mesh` | 150,786 | 19,248 | 0 | +28 ps | tracker request input through the send on arrival to the charged partition at the issue output, in 530 s |
-| `ahn_memport_axi` | 152,035 | 19,305 | 0 | +16 ps | minimum bucket register through the token test, the eligible mask, the age matrix and the one-hot payer read-out to the charged partition at the issue output, in 940 s |
-| `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR |
-| `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters |
-| `ahn_top`, MESH and AXI, linked | | | | not run | the tracker, data buffer and memory ports have no netlist from the bottom-up flow yet |
+Synthesis at 450 MHz (2,222 ps) in the ASAP7 flow, slow corner, before placement, from one run of `make synth VARIANT=MESH` on this RTL with the flow's speed script. Every unit is synthesized as its own top, four side by side, with 30% of the period outside each of its ports. The top is synthesized with the units as black boxes, and the netlists are then linked and timed together under the top SDC, where only the top ports carry budgets. Slack is taken after the resizer's design repair, with the unrepaired figure in parentheses where it differs. The time is the unit's wall time with timing, against the 30-minute limit. The memory port of the AXI build was run alone (`make synth UNITS=ahn_memport_axi`), and the linked AXI build has not been run.
+
+| Unit | Cells | Flops | Macros | Worst slack | Worst path | Time |
+| --- | --- | --- | --- | --- | --- | --- |
+| `ahn_link` | 49,366 | 9,605 | 0 | +732 ps | TX source valid input to its ready output | 188 s |
+| `ahn_ingress`, linked with its two units | 151,051 | 12,154 | 0 | -502 ps (-611 ps) | request input, unbuffered with 141 loads, through the after-allocation masks, the arbiter's check and the grant to a retry queue's partition register, depth 40 | 265 s |
+| `ahn_admission` | 23,644 | 2,098 | 0 | -29 ps | credited request's node input through a chain of six buffers and the 88 compares to the credit hit output | 193 s |
+| `ahn_credit_arb` | 20,218 | 4,226 | 0 | +434 ps | after-allocation mask input through the winner's partition select and the class pick to the grant output | 392 s |
+| `ahn_hazard` | 55,460 | 9,595 | 0 | +708 ps | allocation input to the lookup output register | 786 s |
+| `ahn_sf` | 59,086 | 5,164 | 64 | +327 ps (-155 ps) | a parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable | 402 s |
+| `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output | 87 s |
+| `ahn_tracker` | 160,866 | 21,370 | 0 | -769 ps (-1,126 ps), 5,638 failing ends | snoop done input through the summary rules to an entry's view register, one gate driving 264 entry pins, depth 26 | 1,095 s |
+| `ahn_snoop` (before the two count fixes, which add one ID and requester compare to the fold) | 154,346 | 17,519 | 0 | +443 ps | tracker job valid input to its ready output | 599 s |
+| `ahn_databuf` | 150,063 | 21,746 | 8 | +36 ps | RXDAT input to the memory-data ready output, depth 20 | 834 s |
+| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables | 249 s |
+| `ahn_memport_mesh` | 150,786 | 19,248 | 0 | +28 ps | tracker request input through the send on arrival to the charged partition at the issue output | 710 s |
+| `ahn_memport_axi` (AXI build, run alone) | 152,035 | 19,305 | 0 | +16 ps | minimum bucket register through the token test, the eligible mask and the age matrix to the charged partition at the issue output | 940 s |
+| `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR | 170 s |
+| `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters | 137 s |
+| `ahn_top`, MESH, linked | 999,318 | 126,270 | 80 | -1,294 ps, 59,046 failing ends | reset input to PSLVERR, because `i_rst_n` reaches all 126,270 flops with no reset tree before placement; every unit's worst path starts at `i_rst_n` | 697 s |
+| `ahn_top`, MESH, linked, paths from `i_rst_n` left out | | | | -406 ps, 11,762 failing ends | RXREQ link buffer's read pointer through the ingress head, the arbiter's grant and a retry queue's remove to its partition register, depth 46. Other failing units: part monitors -297 ps (tracker entry through the monitor's write counters), admission -203 ps, tracker -199 ps, memory port -152 ps (tracker entry to the regulator's payer flags) | by hand, see below |
+| `ahn_top`, AXI, linked | | | | not run | | |
+
+The last MESH row comes from the timing script of `make synth` (`syn/timing.tcl`) with one line added after the design is loaded, `set_false_path -from [get_ports i_rst_n]`, run by hand through the flow on the linked netlist of the same run. It is not a make target. It shows the data paths between units that the reset fanout hides.
 
 ### Coverage
 
-The whole `make coverage` has not been run yet (see known issues). The figures below come from the eleven unit testbenches other than `top_smoke`, each run as in `make test COVERAGE=1 TEST=<unit>` and reported by `make coverage-report` over all eleven. They count the lines and branches that Verilator instruments, after the exclusions of `dv/coverage/exclusions.txt`, and only in the RTL files that the unit testbenches compile. The top, the tracker and its `ahn_trk_*` modules, the `*_side` wrappers and `ahn_port_checks` are reached only by the top-level testbench and have no figures yet.
+`make coverage` runs outside CI and has not been run over the whole suite yet (see known issues). The figures below were taken on the RTL before this change's timing splits of the snoop engine, filter, tracker, data buffer and memory ports, from the eleven unit testbenches other than `top_smoke`, each run as in `make test COVERAGE=1 TEST=<unit>` and reported by `make coverage-report` over all eleven. They count the lines and branches that Verilator instruments, after the exclusions of `dv/coverage/exclusions.txt`, and only in the RTL files that the unit testbenches compile. The top, the tracker and its `ahn_trk_*` modules, the `*_side` wrappers and `ahn_port_checks` are reached only by the top-level testbench and have no figures yet.
 
 | File | Lines hit | Branches hit |
 | --- | --- | --- |
@@ -193,7 +195,8 @@ The cover points were counted over the 78 MESH runs of `dv/tests/cases/regress.t
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not shown for the whole design, and several units fail or were not timed | the bottom-up flow (`make synth` without `UNITS`) ran its unit, black-box top and link steps, but the linked `ahn_top` was never run because the snoop engine, the filter's S3, the memory scheduler, the tracker and the data buffer did not finish mapping within an hour on a loaded machine. Admission fails as a unit by 29 ps on its credit lookup, whose key synthesis buffers as one chain, the linked ingress fails by 502 ps on paths from the request input through the grant, partly on nets between units that nothing in the flow buffers, and the tracker (-284 ps) and MESH memory port (-133 ps) were timed before later changes. `make pnr` and coverage are not set up yet |
+| 450 MHz is not met by the whole design | the linked MESH design fails by 1,294 ps because the synchronous reset input reaches all 126,270 flops with no tree, and by 406 ps on data paths once paths from `i_rst_n` are left out (by hand, see Synthesis). The reset needs a registered distribution per unit, which moves each unit's reset by a cycle and was not done. The failing data paths run from the RXREQ link buffer through the ingress head and the grant into the retry queues and admission's usage counts, and from the tracker's entries into the partition monitors and the regulator's payer flags. As units, the tracker fails by 769 ps (one gate of the summary rules drives all 88 entries, and the resizer's repair does not buffer it before placement), admission by 29 ps and the linked ingress by 502 ps; each had two or more attempts. The AXI build has not been linked, and the snoop engine was synthesized before its two count fixes |
+| The reset paths are timed, but the unit rows hide their cost | each unit alone sees its own reset fanout only, which the resizer buffers within the 30% port budget; only the linked run shows the full fanout |
 | `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
 | `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
@@ -215,12 +218,16 @@ The cover points were counted over the 78 MESH runs of `dv/tests/cases/regress.t
 | That every output valid is known after reset has not been checked | the check is in `ahn_port_checks` and compiled only for four-state simulators, because Verilator has two states. The gate-level run from X in Icarus that would run it is not set up yet |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | The memory port unit test drops a retire given in the cycle after another | earlier cases leave memory slots held; the lent-charge cases free them first |
-| CI time on 2 cores was not measured for this change | the 8-core run took 1,450 s and about 10,600 s of CPU time, so a 2-core run is expected at 5,000 to 6,000 s against the 7,200 s limit; most of it is the C++ compile of the testbenches and mutant copies |
+| CI time on 2 cores was not measured for this change | `.ci/run` was measured on 6 cores of the 8-core machine (`taskset -c 2-7`), while a synthesis run held the other two; see the CI table. Its CPU time is about that of the last 2-core estimate, 5,000 to 6,000 s against the 7,200 s limit |
 | Mutants M21, M37, M62 and M69 survive | M21 and M69 each make a loop run one step past its array and read the element there, which is X in SystemVerilog. The X reaches the ports (admission's head and credit IDs for M21, the credit arbiter's grant for M69), so neither is equivalent, but Verilator reads a known value there, and no four-state simulation of the RTL is set up because Icarus does not read admission's streaming concatenation. M62 makes the retry queue's remove shift run two steps further. That leaves an unknown value only in the slot past the count of waiting retries, which a push rewrites before it is counted, so it is believed equivalent. eqy compares the two copies from any state in which their registers agree, so its run (`bash dv/mutants/prove.sh M62`) fails on the shifted slots. M37 changes a reset value that is rewritten before it is read. Its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes and were not repeated. M69 is one of eight rows (M63 to M70) drawn on the credit arbiter and the turn of a capped partition, of which the ingress unit test kills six and eqy proves M70. M02 is waived, and the lines of M12, M13, M16, M18, M25, M27, M28, M59 and M60 are gone (`dv/mutants/retired.tsv`) |
 | Mutants M23, M41 and M61 fail their tests only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array, which SystemVerilog ignores, so no test catches them. eqy proves them equivalent, as it does M42, M45 and M70 (`dv/mutants/proved.tsv`, `bash dv/mutants/prove.sh <id>`), and `make mutants` counts a proved row as proved whatever its test says |
-| `make coverage` has not been run over the whole suite, so the 90% line and branch target is not shown | the coverage build of the top-level testbench verilates to about 100 MB of C++ in 166 files, against about 60 MB in 84 to 90 files for the plain build, and its compile was stopped with about an eighth of it done after 45 minutes on the shared machine. The only RTL figures are those of the unit testbenches under Coverage above, which reach 33 RTL files. The 13 other files with logic (the top, the `*_side` wrappers, `ahn_port_checks`, the tracker and its `ahn_trk_*` modules) are compiled only by the top-level testbench. `dv/coverage/known_misses.txt` lists the line and branch targets and the missed cover points so that the CI coverage stage passes and prints its figures |
+| The eqy proofs of M45, M61 and M70 were run on the RTL before this change's timing work | the filter's S3, the retry queues and the credit arbiter were then restructured, and the rows still find their text, but the proofs were not rerun, so these three rows count as proved on an older form of their lines |
+| A stray snoop data beat can still be merged into the data buffer | the snoop engine no longer counts a data beat with DataID 2 or 3, or a second answer from a target, and logs it, but the buffer takes snoop data by TxnID and DataID without a source check, so while the job expects snoop data such a beat is merged. Found by reading `ahn_databuf_merge.sv`, no test |
+| A memory burst cut short by RLAST leaves the second half of its line stale | the read is answered with DERR, as the AXI4 memory port section gives it, so a requester that ignores DERR would see old data |
+| Uninitialized state starts at zero in simulation, and X is never seen | the testbenches build with `--x-initial unique` but no run passes `+verilator+rand+reset+2`, and Verilator has two states, so a read past an array (M21, M69) or a missing reset is not caught by a test |
+| The filter proof is bounded at 8 cycles from reset, and the admission proof carries traffic on 2 of 16 partitions | k-induction on the filter timed out after 15 minutes; 8 cycles reach the S4 and write-queue bypasses but not a drained write (9) nor a read of the macro after a write (11) |
+| Coverage is not in CI and `make coverage` has not been run over the whole suite, so the 90% line and branch target is not shown | the coverage build of the top-level testbench took 2,336 s of CPU time to compile against 704 s for the plain build (both at the default -Os, MESH, no object cache). At -O0 it compiles in 411 s, but its runs are five times slower (`random` 32.6 s against 6.7 s). Tests and mutant copies on either coverage build would take CI past the 2-core limit, so CI runs the plain build, and `make coverage` stays outside it. The per-file table above comes from the unit testbenches on the RTL before this change's timing splits |
 | The cover points have been counted in the MESH build only, and 13 of 214 bins were missed there | the AXI build with the cover points has not been compiled. The missed bins are `pcrd_return[3]`, the error codes ERR_BAD_SLICE, ERR_NO_CREDIT, ERR_SF_POISON_FULL and ERR_UNEXPECTED_RSP as read from the log, the meetings `followup_and_later_request`, `poison_clear_and_lookup` and `quota_write_under_arrivals`, the AXI meetings `axi_read_id_reused`, `axi_write_id_reused` and `requester_data_and_axi_r`, and CleanShared and WriteBackPtl leaving their line in O |
-| CI with coverage on 2 cores is expected to exceed 120 minutes | tests and mutant copies are built with coverage (the copies must match the test builds to take their objects from the cache). The coverage build of a unit testbench took 5% (`hazard`) and 35% (`binv`) more CPU time than the plain build, and the top-level testbench generates 1.7 times the C++. Applied to the 10,600 s of CPU time of the last 8-core run, this gives roughly 15,000 to 18,000 s, or 7,500 to 9,000 s on 2 cores. Not measured |
 | Twelve rows of the Where requests meet table have no cover point of their own | nine turn on state that only the RTL holds (a head that has looked up, memory debt, marks, parked lookups, a freed ID in the same cycle as an arrival), two errors of the memory port fall under the overflow bin, a late message for a retired ID under the unexpected-message error bins, and one TxnID on two requests is forbidden to requesters; `dv/coverage/cover_points.txt` lists them |
 | Three meeting cover points are approximations at the ports | an atomic and the UD holder's request are counted on consecutive RXREQ cycles, a quota write within four cycles of an arrival, and two errors in one cycle as any overflow of the error log |
 | A run that stops leaves no coverage counts | Verilator writes the counts only at a normal finish, so the known failures add nothing to the figures; the report names the runs without counts |
