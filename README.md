@@ -83,16 +83,16 @@ A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. 
 
 CI runs `.ci/run`, which installs ccache and python3 with apt if they are missing, checks that the tools and the proof solvers (Yices and Bitwuzla) are there, runs `make lint` beside `make elab`, then `make formal`, `make test` and `make mutants`, and prints the core count and each stage's wall and CPU time. Nearly all of that time is the C++ compile of the verilated testbenches (twelve unit testbenches and the top-level testbench in two variants) and of the mutant copies. Coverage is not a CI stage, because its builds would take CI past the 2-core limit (see known issues).
 
-The figures below come from `.ci/run` on a fresh clone with an empty HOME on one 8-core Xeon at 2.0 GHz, for the commit before the README's last edits, with `make model` running beside it for its first minutes. The run passed: lint and elab clean, the proof passed, 161 test runs passed with 4 known failures, and the mutants stage read 48 killed, 2 proved equivalent, 1 waived and 3 known survivors. M21 was then found not to be proved on the restructured admission and moved to the known survivors, so the same results read 48 killed, 1 proved, 1 waived and 4 known survivors (the stage was not rerun). The 2-core run was not repeated for this change. The previous landing took 4,414 s with `taskset -c 0,1`; this run used about 10,600 s of CPU time, so on 2 cores it is expected to take between 5,000 and 6,000 s, inside the 120-minute limit but not well inside it.
+The figures below come from `.ci/run` on a fresh clone with an empty HOME, for the commit before the README's last edits, pinned to 6 cores of an 8-core Xeon at 2.0 GHz (`taskset -c 2-7`) while a synthesis run held the other two. The run passed: lint and elab clean, all eight proofs passed, 161 test runs passed with 4 known failures, and the mutants stage read 49 killed, 6 proved equivalent, 1 waived and 4 known survivors. It used about 11,200 s of CPU time. The 2-core run was not measured for this change (see known issues).
 
-| Stage | Wall time, 8 cores | CPU time |
+| Stage | Wall time, 6 cores | CPU time |
 | --- | --- | --- |
-| lint (beside elab) | 57 s | 90 s |
-| elab | 101 s | 104 s |
-| formal | 2 s | 2 s |
-| test | 648 s | 4,969 s |
-| mutants | 697 s | 5,460 s |
-| total | 1,450 s | |
+| lint (beside elab) | 55 s | 100 s |
+| elab | 86 s | 101 s |
+| formal | 196 s | 420 s |
+| test | 999 s | 5,394 s |
+| mutants | 949 s | 5,191 s |
+| total | 2,233 s | |
 
 ## Measured results
 
@@ -221,7 +221,6 @@ The cover points were counted over the 78 MESH runs of `dv/tests/cases/regress.t
 | CI time on 2 cores was not measured for this change | `.ci/run` was measured on 6 cores of the 8-core machine (`taskset -c 2-7`), while a synthesis run held the other two; see the CI table. Its CPU time is about that of the last 2-core estimate, 5,000 to 6,000 s against the 7,200 s limit |
 | Mutants M21, M37, M62 and M69 survive | M21 and M69 each make a loop run one step past its array and read the element there, which is X in SystemVerilog. The X reaches the ports (admission's head and credit IDs for M21, the credit arbiter's grant for M69), so neither is equivalent, but Verilator reads a known value there, and no four-state simulation of the RTL is set up because Icarus does not read admission's streaming concatenation. M62 makes the retry queue's remove shift run two steps further. That leaves an unknown value only in the slot past the count of waiting retries, which a push rewrites before it is counted, so it is believed equivalent. eqy compares the two copies from any state in which their registers agree, so its run (`bash dv/mutants/prove.sh M62`) fails on the shifted slots. M37 changes a reset value that is rewritten before it is read. Its eqy runs stopped while still partitioning the AXI port after 35 and 10 minutes and were not repeated. M69 is one of eight rows (M63 to M70) drawn on the credit arbiter and the turn of a capped partition, of which the ingress unit test kills six and eqy proves M70. M02 is waived, and the lines of M12, M13, M16, M18, M25, M27, M28, M59 and M60 are gone (`dv/mutants/retired.tsv`) |
 | Mutants M23, M41 and M61 fail their tests only through Verilator's handling of an out-of-range access | each makes a loop run one step past its array, which SystemVerilog ignores, so no test catches them. eqy proves them equivalent, as it does M42, M45 and M70 (`dv/mutants/proved.tsv`, `bash dv/mutants/prove.sh <id>`), and `make mutants` counts a proved row as proved whatever its test says |
-| The eqy proofs of M45, M61 and M70 were run on the RTL before this change's timing work | the filter's S3, the retry queues and the credit arbiter were then restructured, and the rows still find their text, but the proofs were not rerun, so these three rows count as proved on an older form of their lines |
 | A stray snoop data beat can still be merged into the data buffer | the snoop engine no longer counts a data beat with DataID 2 or 3, or a second answer from a target, and logs it, but the buffer takes snoop data by TxnID and DataID without a source check, so while the job expects snoop data such a beat is merged. Found by reading `ahn_databuf_merge.sv`, no test |
 | A memory burst cut short by RLAST leaves the second half of its line stale | the read is answered with DERR, as the AXI4 memory port section gives it, so a requester that ignores DERR would see old data |
 | Uninitialized state starts at zero in simulation, and X is never seen | the testbenches build with `--x-initial unique` but no run passes `+verilator+rand+reset+2`, and Verilator has two states, so a read past an array (M21, M69) or a missing reset is not caught by a test |
