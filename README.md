@@ -122,7 +122,7 @@ Every top-level run with retries counts each retry's wait in segments, as the St
 
 ### Synthesis
 
-Synthesis at 450 MHz (2,222 ps) in the ASAP7 flow, slow corner, before placement, from one run of `make synth VARIANT=MESH` on this RTL with the flow's speed script. Every unit is synthesized as its own top, four side by side, with 30% of the period outside each of its ports. The top is synthesized with the units as black boxes, and the netlists are then linked and timed together under the top SDC, where only the top ports carry budgets. Slack is taken after the resizer's design repair, with the unrepaired figure in parentheses where it differs. The time is the unit's wall time with timing, against the 30-minute limit. The memory port of the AXI build was run alone (`make synth UNITS=ahn_memport_axi`), and the linked AXI build has not been run.
+Synthesis at 450 MHz (2,222 ps) in the ASAP7 flow, slow corner, before placement, from `make synth VARIANT=MESH` and then `make synth VARIANT=AXI` on this RTL with the flow's speed script. The AXI run synthesized only its data buffer, its memory port, its top and the snoop engine, which had changed since the MESH run, and reused the other units. Every unit is synthesized as its own top, four side by side, with 30% of the period outside each of its ports. The top is synthesized with the units as black boxes, and the netlists are then linked and timed together under the top SDC, where only the top ports carry budgets. Slack is taken after the resizer's design repair, with the unrepaired figure in parentheses where it differs. The time is the unit's wall time with timing, against the 30-minute limit. The MESH linked rows were taken before the snoop engine's two count fixes.
 
 | Unit | Cells | Flops | Macros | Worst slack | Worst path | Time |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -134,18 +134,20 @@ Synthesis at 450 MHz (2,222 ps) in the ASAP7 flow, slow corner, before placement
 | `ahn_sf` | 59,086 | 5,164 | 64 | +327 ps (-155 ps) | a parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable | 402 s |
 | `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output | 87 s |
 | `ahn_tracker` | 160,866 | 21,370 | 0 | -769 ps (-1,126 ps), 5,638 failing ends | snoop done input through the summary rules to an entry's view register, one gate driving 264 entry pins, depth 26 | 1,095 s |
-| `ahn_snoop` (before the two count fixes, which add one ID and requester compare to the fold) | 154,346 | 17,519 | 0 | +443 ps | tracker job valid input to its ready output | 599 s |
+| `ahn_snoop` | 152,902 | 17,520 | 0 | +435 ps | a data response register through the fold and the completion test to the done pick, depth 40 (+443 ps before the two count fixes, in the MESH run) | 612 s |
 | `ahn_databuf` | 150,063 | 21,746 | 8 | +36 ps | RXDAT input to the memory-data ready output, depth 20 | 834 s |
+| `ahn_databuf`, AXI build | 151,980 | 22,618 | 8 | +36 ps | RXDAT input to the memory-data ready output, depth 20 | 722 s |
 | `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables | 249 s |
 | `ahn_memport_mesh` | 150,786 | 19,248 | 0 | +28 ps | tracker request input through the send on arrival to the charged partition at the issue output | 710 s |
-| `ahn_memport_axi` (AXI build, run alone) | 152,035 | 19,305 | 0 | +16 ps | minimum bucket register through the token test, the eligible mask and the age matrix to the charged partition at the issue output | 940 s |
+| `ahn_memport_axi` (AXI build) | 152,035 | 19,305 | 0 | +16 ps | minimum bucket register through the token test, the eligible mask and the age matrix to the charged partition at the issue output | 651 s |
 | `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR | 170 s |
 | `ahn_part_mon` | 12,326 | 2,496 | 0 | +928 ps | clear input to the write counters | 137 s |
 | `ahn_top`, MESH, linked | 999,318 | 126,270 | 80 | -1,294 ps, 59,046 failing ends | reset input to PSLVERR, because `i_rst_n` reaches all 126,270 flops with no reset tree before placement; every unit's worst path starts at `i_rst_n` | 697 s |
 | `ahn_top`, MESH, linked, paths from `i_rst_n` left out | | | | -406 ps, 11,762 failing ends | RXREQ link buffer's read pointer through the ingress head, the arbiter's grant and a retry queue's remove to its partition register, depth 46. Other failing units: part monitors -297 ps (tracker entry through the monitor's write counters), admission -203 ps, tracker -199 ps, memory port -152 ps (tracker entry to the regulator's payer flags) | by hand, see below |
-| `ahn_top`, AXI, linked | | | | not run | | |
+| `ahn_top`, AXI, linked | 1,000,583 | 127,200 | 80 | -1,300 ps, 60,266 failing ends | reset input to PSLVERR, as in the MESH build | 575 s |
+| `ahn_top`, AXI, linked, paths from `i_rst_n` left out | | | | -406 ps, 11,608 failing ends | the same ingress path as in the MESH build. Other failing units: part monitors -230 ps, admission -203 ps, tracker -199 ps, memory port -158 ps | by hand, see below |
 
-The last MESH row comes from the timing script of `make synth` (`syn/timing.tcl`) with one line added after the design is loaded, `set_false_path -from [get_ports i_rst_n]`, run by hand through the flow on the linked netlist of the same run. It is not a make target. It shows the data paths between units that the reset fanout hides.
+The rows with paths from `i_rst_n` left out come from the timing script of `make synth` (`syn/timing.tcl`) with one line added after the design is loaded, `set_false_path -from [get_ports i_rst_n]`, run by hand through the flow on the linked netlist of the same run. They are not a make target. It shows the data paths between units that the reset fanout hides.
 
 ### Coverage
 
@@ -195,7 +197,7 @@ The cover points were counted over the 78 MESH runs of `dv/tests/cases/regress.t
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not met by the whole design | the linked MESH design fails by 1,294 ps because the synchronous reset input reaches all 126,270 flops with no tree, and by 406 ps on data paths once paths from `i_rst_n` are left out (by hand, see Synthesis). The reset needs a registered distribution per unit, which moves each unit's reset by a cycle and was not done. The failing data paths run from the RXREQ link buffer through the ingress head and the grant into the retry queues and admission's usage counts, and from the tracker's entries into the partition monitors and the regulator's payer flags. As units, the tracker fails by 769 ps (one gate of the summary rules drives all 88 entries, and the resizer's repair does not buffer it before placement), admission by 29 ps and the linked ingress by 502 ps; each had two or more attempts. The AXI build has not been linked, and the snoop engine was synthesized before its two count fixes |
+| 450 MHz is not met by the whole design | the linked design fails by 1,294 ps (MESH) and 1,300 ps (AXI) because the synchronous reset input reaches all of its flops with no tree, and by 406 ps in both builds on data paths once paths from `i_rst_n` are left out (by hand, see Synthesis). The reset needs a registered distribution per unit, which moves each unit's reset by a cycle and was not done. The failing data paths run from the RXREQ link buffer through the ingress head and the grant into the retry queues and admission's usage counts, and from the tracker's entries into the partition monitors and the regulator's payer flags. As units, the tracker fails by 769 ps (one gate of the summary rules drives all 88 entries, and the resizer's repair does not buffer it before placement), admission by 29 ps and the linked ingress by 502 ps; each had two or more attempts. The MESH build was linked before the snoop engine's two count fixes, and the AXI build after them |
 | The reset paths are timed, but the unit rows hide their cost | each unit alone sees its own reset fanout only, which the resizer buffers within the 30% port budget; only the linked run shows the full fanout |
 | `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
 | `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
