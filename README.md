@@ -151,47 +151,69 @@ The rows with paths from `i_rst_n` left out come from the timing script of `make
 
 ### Coverage
 
-`make coverage` runs outside CI and has not been run over the whole suite yet (see known issues). The figures below were taken on the RTL before this change's timing splits of the snoop engine, filter, tracker, data buffer and memory ports, from the eleven unit testbenches other than `top_smoke`, each run as in `make test COVERAGE=1 TEST=<unit>` and reported by `make coverage-report` over all eleven. They count the lines and branches that Verilator instruments, after the exclusions of `dv/coverage/exclusions.txt`, and only in the RTL files that the unit testbenches compile. The top, the tracker and its `ahn_trk_*` modules, the `*_side` wrappers and `ahn_port_checks` are reached only by the top-level testbench and have no figures yet.
+`make coverage` runs outside CI. It was run once on this RTL, on 8 cores with `JOBS=4` beside a synthesis run: all 165 runs of `make test` on the coverage build, of which 161 passed and the 4 known failures stopped early and wrote no counts. The figures count the lines and branches that Verilator instruments in `rtl/`, after the exclusions of `dv/coverage/exclusions.txt`; packages and wrappers without logic have no points. The target of 90% of lines and of branches is met. 205 of the 214 cover points of `dv/tb/tb_cover.sv` were hit, and the 9 misses fail the target: `pcrd_return[3]`, the error codes ERR_BAD_SLICE, ERR_NO_CREDIT, ERR_SF_POISON_FULL and ERR_UNEXPECTED_RSP as read from the log, the meetings `followup_and_later_request`, `poison_clear_and_lookup` and `quota_write_under_arrivals`, and `clean_shared_o`.
 
 | File | Lines hit | Branches hit |
 | --- | --- | --- |
-| `ahn_admission.sv` | 224 / 224 (100.0%) | 68 / 69 (98.6%) |
+| `ahn_admission.sv` | 281 / 281 (100.0%) | 91 / 94 (96.8%) |
 | `ahn_atomic.sv` | 97 / 97 (100.0%) | 26 / 26 (100.0%) |
 | `ahn_atomic_path.sv` | 34 / 34 (100.0%) | 14 / 14 (100.0%) |
 | `ahn_binv.sv` | 111 / 111 (100.0%) | 41 / 42 (97.6%) |
-| `ahn_bwreg.sv` | 138 / 139 (99.3%) | 40 / 44 (90.9%) |
-| `ahn_credit_arb.sv` | 137 / 137 (100.0%) | 42 / 44 (95.5%) |
-| `ahn_databuf.sv` | 118 / 118 (100.0%) | 28 / 28 (100.0%) |
-| `ahn_databuf_merge.sv` | 131 / 131 (100.0%) | 50 / 50 (100.0%) |
+| `ahn_bwreg.sv` | 168 / 170 (98.8%) | 43 / 46 (93.5%) |
+| `ahn_bwreg_level.sv` | 12 / 12 (100.0%) | 2 / 2 (100.0%) |
+| `ahn_credit_arb.sv` | 144 / 144 (100.0%) | 42 / 44 (95.5%) |
+| `ahn_databuf.sv` | 35 / 35 (100.0%) | 4 / 4 (100.0%) |
+| `ahn_databuf_masks.sv` | 51 / 51 (100.0%) | 26 / 26 (100.0%) |
+| `ahn_databuf_merge.sv` | 82 / 83 (98.8%) | 30 / 30 (100.0%) |
+| `ahn_databuf_send.sv` | 86 / 86 (100.0%) | 24 / 24 (100.0%) |
 | `ahn_fifo.sv` | 19 / 19 (100.0%) | 10 / 10 (100.0%) |
-| `ahn_hazard.sv` | 141 / 141 (100.0%) | 46 / 46 (100.0%) |
-| `ahn_ingress.sv` | 186 / 192 (96.9%) | 25 / 26 (96.2%) |
-| `ahn_link_rx.sv` | 7 / 7 (100.0%) | 2 / 2 (100.0%) |
-| `ahn_link_tx.sv` | 30 / 30 (100.0%) | 12 / 12 (100.0%) |
+| `ahn_filter_side.sv` | 3 / 3 (100.0%) | no branches |
+| `ahn_hazard.sv` | 174 / 174 (100.0%) | 58 / 58 (100.0%) |
+| `ahn_ingress.sv` | 191 / 191 (100.0%) | 24 / 24 (100.0%) |
+| `ahn_link_rx.sv` | 14 / 14 (100.0%) | 4 / 4 (100.0%) |
+| `ahn_link_tx.sv` | 35 / 35 (100.0%) | 14 / 14 (100.0%) |
 | `ahn_mem_age.sv` | 11 / 11 (100.0%) | 2 / 2 (100.0%) |
-| `ahn_mem_err.sv` | 39 / 41 (95.1%) | 14 / 16 (87.5%) |
-| `ahn_mem_queue.sv` | 24 / 24 (100.0%) | 8 / 8 (100.0%) |
-| `ahn_mem_sched.sv` | 20 / 20 (100.0%) | 12 / 12 (100.0%) |
-| `ahn_memport_axi.sv` | 156 / 156 (100.0%) | 54 / 54 (100.0%) |
+| `ahn_mem_err.sv` | 41 / 41 (100.0%) | 15 / 16 (93.8%) |
+| `ahn_mem_queue.sv` | 29 / 29 (100.0%) | 10 / 10 (100.0%) |
+| `ahn_mem_sched.sv` | 29 / 29 (100.0%) | 10 / 10 (100.0%) |
+| `ahn_mem_side.sv` | 2 / 2 (100.0%) | 4 / 4 (100.0%) |
+| `ahn_memport_axi.sv` | 130 / 130 (100.0%) | 46 / 46 (100.0%) |
+| `ahn_memport_axi_read.sv` | 45 / 45 (100.0%) | 18 / 18 (100.0%) |
 | `ahn_memport_mesh.sv` | 172 / 172 (100.0%) | 40 / 40 (100.0%) |
 | `ahn_operand_store.sv` | 39 / 39 (100.0%) | 20 / 20 (100.0%) |
 | `ahn_part_mon.sv` | 33 / 33 (100.0%) | 6 / 6 (100.0%) |
+| `ahn_port_checks.sv` | 23 / 23 (100.0%) | 6 / 6 (100.0%) |
 | `ahn_ram_1p.sv` | 16 / 18 (88.9%) | 8 / 12 (66.7%) |
 | `ahn_ram_1r1w.sv` | 13 / 13 (100.0%) | 7 / 8 (87.5%) |
 | `ahn_regs.sv` | 232 / 232 (100.0%) | 44 / 44 (100.0%) |
-| `ahn_retry_queue.sv` | 49 / 49 (100.0%) | 19 / 20 (95.0%) |
-| `ahn_sf.sv` | 209 / 209 (100.0%) | 56 / 56 (100.0%) |
+| `ahn_retry_queue.sv` | 53 / 53 (100.0%) | 21 / 22 (95.5%) |
+| `ahn_sf.sv` | 180 / 180 (100.0%) | 40 / 40 (100.0%) |
 | `ahn_sf_array.sv` | 18 / 18 (100.0%) | 14 / 14 (100.0%) |
 | `ahn_sf_ecc_dec.sv` | 10 / 10 (100.0%) | no branches |
 | `ahn_sf_next.sv` | 97 / 97 (100.0%) | 18 / 18 (100.0%) |
-| `ahn_sf_park.sv` | 61 / 61 (100.0%) | 24 / 24 (100.0%) |
-| `ahn_sf_s3.sv` | 86 / 86 (100.0%) | 22 / 22 (100.0%) |
+| `ahn_sf_park.sv` | 79 / 79 (100.0%) | 24 / 24 (100.0%) |
+| `ahn_sf_poison.sv` | 36 / 36 (100.0%) | 18 / 18 (100.0%) |
+| `ahn_sf_s3.sv` | 73 / 73 (100.0%) | 14 / 14 (100.0%) |
+| `ahn_sf_s3_compare.sv` | 7 / 7 (100.0%) | no branches |
+| `ahn_sf_s3_match.sv` | 15 / 15 (100.0%) | no branches |
 | `ahn_sf_victim.sv` | 22 / 22 (100.0%) | 4 / 4 (100.0%) |
 | `ahn_sf_wq.sv` | 35 / 35 (100.0%) | 10 / 10 (100.0%) |
-| `ahn_snoop.sv` | 238 / 238 (100.0%) | 62 / 62 (100.0%) |
-| total of these files | 2953 / 2964 (99.6%) | 848 / 865 (98.0%) |
-
-The cover points were counted over the 78 MESH runs of `dv/tests/cases/regress.txt` on a build with user coverage alone (`--coverage-user`, without line coverage, so that it compiles like the plain build). 76 runs finished and wrote counts; the two known failures stop before the end and write none. 201 of the 214 bins were hit. The 13 missed bins are listed in `dv/coverage/known_misses.txt`, and three of them can be hit only in the AXI build.
+| `ahn_snoop.sv` | 197 / 197 (100.0%) | 52 / 52 (100.0%) |
+| `ahn_snoop_done.sv` | 3 / 3 (100.0%) | no branches |
+| `ahn_snoop_fold.sv` | 23 / 23 (100.0%) | 12 / 12 (100.0%) |
+| `ahn_snoop_issue.sv` | 66 / 66 (100.0%) | 16 / 16 (100.0%) |
+| `ahn_tracker.sv` | 35 / 35 (100.0%) | 4 / 4 (100.0%) |
+| `ahn_trk_atomic.sv` | 4 / 4 (100.0%) | 2 / 2 (100.0%) |
+| `ahn_trk_decide.sv` | 27 / 27 (100.0%) | 14 / 14 (100.0%) |
+| `ahn_trk_entry.sv` | 108 / 108 (100.0%) | 38 / 38 (100.0%) |
+| `ahn_trk_issue.sv` | 116 / 116 (100.0%) | 26 / 26 (100.0%) |
+| `ahn_trk_lookup.sv` | 20 / 20 (100.0%) | 10 / 10 (100.0%) |
+| `ahn_trk_monitor.sv` | 28 / 28 (100.0%) | 8 / 8 (100.0%) |
+| `ahn_trk_retire.sv` | 7 / 7 (100.0%) | 6 / 6 (100.0%) |
+| `ahn_trk_rx.sv` | 35 / 38 (92.1%) | 0 / 2 (0.0%) |
+| `ahn_trk_sched.sv` | 45 / 45 (100.0%) | 20 / 20 (100.0%) |
+| `ahn_trk_snooped.sv` | 16 / 16 (100.0%) | 4 / 4 (100.0%) |
+| total | 3707 / 3715 (99.8%) | 1064 / 1082 (98.3%) |
 
 ## Known issues
 
@@ -227,8 +249,8 @@ The cover points were counted over the 78 MESH runs of `dv/tests/cases/regress.t
 | A memory burst cut short by RLAST leaves the second half of its line stale | the read is answered with DERR, as the AXI4 memory port section gives it, so a requester that ignores DERR would see old data |
 | Uninitialized state starts at zero in simulation, and X is never seen | the testbenches build with `--x-initial unique` but no run passes `+verilator+rand+reset+2`, and Verilator has two states, so a read past an array (M21, M69) or a missing reset is not caught by a test |
 | The filter proof is bounded at 8 cycles from reset, and the admission proof carries traffic on 2 of 16 partitions | k-induction on the filter timed out after 15 minutes; 8 cycles reach the S4 and write-queue bypasses but not a drained write (9) nor a read of the macro after a write (11) |
-| Coverage is not in CI and `make coverage` has not been run over the whole suite, so the 90% line and branch target is not shown | the coverage build of the top-level testbench took 2,336 s of CPU time to compile against 704 s for the plain build (both at the default -Os, MESH, no object cache). At -O0 it compiles in 411 s, but its runs are five times slower (`random` 32.6 s against 6.7 s). Tests and mutant copies on either coverage build would take CI past the 2-core limit, so CI runs the plain build, and `make coverage` stays outside it. The per-file table above comes from the unit testbenches on the RTL before this change's timing splits |
-| The cover points have been counted in the MESH build only, and 13 of 214 bins were missed there | the AXI build with the cover points has not been compiled. The missed bins are `pcrd_return[3]`, the error codes ERR_BAD_SLICE, ERR_NO_CREDIT, ERR_SF_POISON_FULL and ERR_UNEXPECTED_RSP as read from the log, the meetings `followup_and_later_request`, `poison_clear_and_lookup` and `quota_write_under_arrivals`, the AXI meetings `axi_read_id_reused`, `axi_write_id_reused` and `requester_data_and_axi_r`, and CleanShared and WriteBackPtl leaving their line in O |
+| Coverage is not in CI, and its cover-point target is not met | the coverage build of the top-level testbench took 2,336 s of CPU time to compile against 704 s for the plain build (both at the default -Os, MESH, no object cache). At -O0 it compiles in 411 s, but its runs are five times slower (`random` 32.6 s against 6.7 s). Tests and mutant copies on either coverage build would take CI past the 2-core limit, so CI runs the plain build, and `make coverage` was run once by hand (lines 99.8%, branches 98.3%, 205 of 214 cover points; the 9 missed points are listed in the Coverage section) |
+| Nine cover points are missed | no test sends PCrdReturn in class 3, a request to another slice, a request without a credit, fills the poisoned-way table, sends an unexpected response, or reaches the three meeting points and CleanShared from an owner that the Coverage section names; tests for them were not written |
 | Twelve rows of the Where requests meet table have no cover point of their own | nine turn on state that only the RTL holds (a head that has looked up, memory debt, marks, parked lookups, a freed ID in the same cycle as an arrival), two errors of the memory port fall under the overflow bin, a late message for a retired ID under the unexpected-message error bins, and one TxnID on two requests is forbidden to requesters; `dv/coverage/cover_points.txt` lists them |
 | Three meeting cover points are approximations at the ports | an atomic and the UD holder's request are counted on consecutive RXREQ cycles, a quota write within four cycles of an arrival, and two errors in one cycle as any overflow of the error log |
 | A run that stops leaves no coverage counts | Verilator writes the counts only at a normal finish, so the known failures add nothing to the figures; the report names the runs without counts |
