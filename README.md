@@ -250,7 +250,7 @@ The rows with paths from `i_rst_n` left out come from the timing script of `make
 | Uninitialized state starts at zero in simulation, and X is never seen | the testbenches build with `--x-initial unique` but no run passes `+verilator+rand+reset+2`, and Verilator has two states, so a read past an array (M21, M69) or a missing reset is not caught by a test |
 | The filter proof is bounded at 8 cycles from reset, and the admission proof carries traffic on 2 of 16 partitions | k-induction on the filter timed out after 15 minutes; 8 cycles reach the S4 and write-queue bypasses but not a drained write (9) nor a read of the macro after a write (11) |
 | Coverage is not in CI, and its cover-point target is not met | the coverage build of the top-level testbench took 2,336 s of CPU time to compile against 704 s for the plain build (both at the default -Os, MESH, no object cache). At -O0 it compiles in 411 s, but its runs are five times slower (`random` 32.6 s against 6.7 s). Tests and mutant copies on either coverage build would take CI past the 2-core limit, so CI runs the plain build, and `make coverage` was run once by hand (lines 99.8%, branches 98.3%, 205 of 214 cover points; the 9 missed points are listed in the Coverage section) |
-| Nine cover points are missed | no test sends PCrdReturn in class 3, a request to another slice, a request without a credit, fills the poisoned-way table, sends an unexpected response, or reaches the three meeting points and CleanShared from an owner that the Coverage section names; tests for them were not written |
+| Nine cover points are missed | the points listed in the Coverage section are reached by no test yet (for example PCrdReturn in class 3, the error codes that only malformed or unexpected traffic raises, and CleanShared that ends with the line in state O); tests for them were not written |
 | Twelve rows of the Where requests meet table have no cover point of their own | nine turn on state that only the RTL holds (a head that has looked up, memory debt, marks, parked lookups, a freed ID in the same cycle as an arrival), two errors of the memory port fall under the overflow bin, a late message for a retired ID under the unexpected-message error bins, and one TxnID on two requests is forbidden to requesters; `dv/coverage/cover_points.txt` lists them |
 | Three meeting cover points are approximations at the ports | an atomic and the UD holder's request are counted on consecutive RXREQ cycles, a quota write within four cycles of an arrival, and two errors in one cycle as any overflow of the error log |
 | A run that stops leaves no coverage counts | Verilator writes the counts only at a normal finish, so the known failures add nothing to the figures; the report names the runs without counts |
