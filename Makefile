@@ -62,7 +62,7 @@ coverage-report:
 # failure, an undecided proof or a time-out) fails the target, except a
 # proof listed in dv/formal/known_failures.txt, if that file is present, that
 # fails with a counterexample. A proof is an sby file, or file:task for one of
-# its tasks. dv/formal/prove.sh runs one and writes its line.
+# its tasks. dv/formal/prove.sh runs one, and xargs fails when any of them does.
 # The proofs run side by side, each on one core.
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS := ahn_credit_arb ahn_admission ahn_hazard ahn_link ahn_sf ahn_snoop:count \
@@ -72,12 +72,6 @@ formal:
 	@rm -rf $(BUILD)/formal
 	@mkdir -p $(BUILD)/formal
 	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} bash dv/formal/prove.sh {} $(abspath $(BUILD))/formal
-	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(echo $$proof | tr : _); \
-	  grep -Eq " (PASS|KNOWN)$$" $(BUILD)/formal/$$name.result 2>/dev/null || failed=1; \
-	done; \
-	exit $$failed
 
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
