@@ -364,7 +364,7 @@ module ahn_hazard
   // The hazard only needs to know that a head's lookup has completed.
   logic unused_response;
   assign unused_response = ^{i_sf_rsp.hit, i_sf_rsp.state, i_sf_rsp.owner, i_sf_rsp.presence,
-                             i_sf_rsp.broadcast, i_sf_rsp.dropped};
+                             i_sf_rsp.broadcast, i_sf_rsp.dropped, i_sf_rsp.retry};
   // Retire bookkeeping by partition and class belongs to admission.
   logic unused_retire;
   assign unused_retire = ^{i_retire.part_id, i_retire.req_class};

@@ -556,7 +556,8 @@ package ahn_pkg;
   } sf_op_e;
 
   // hazard -> sf (lookup, ready), tracker -> sf (update, ready). A stash
-  // lookup with a valid target sets stash and carries the target in rn.
+  // lookup with a valid target sets stash and carries the target in rn. An
+  // update whose lookup was broadcast sets upd_record.
   typedef struct packed {
     sf_op_e    op;
     id_t       id;
@@ -570,9 +571,10 @@ package ahn_pkg;
     rn_mask_t  upd_presence;
     logic      excl;
     logic      stash;
+    logic      upd_record;
   } sf_req_t;
 
-  // sf -> tracker, hazard (no ready): lookup result or update done
+  // sf -> tracker, hazard (no ready): lookup result, update done or update to resend
   typedef struct packed {
     sf_op_e    op;
     id_t       id;
@@ -582,6 +584,7 @@ package ahn_pkg;
     rn_mask_t  presence;
     logic      broadcast;
     logic      dropped;
+    logic      retry;
   } sf_rsp_t;
 
   // sf -> binv (no ready): victim moved out of the filter into a free slot

@@ -61,6 +61,9 @@ module ahn_sf
   logic park_room;
   logic [SF_PARK_W:0] park_free_count;
   logic [SF_PARK_W:0] new_lookups_in_flight;
+  logic [SF_PARK_W:0] record_updates_in_flight;
+  logic [SF_PARK_W:0] parkers_in_flight;
+  logic update_park_room;
   logic replay_valid;
   sf_park_t replay_index;
   sf_req_t replay_req;
@@ -106,6 +109,7 @@ module ahn_sf
   logic s3_answer;
   logic s3_park;
   logic s3_park_slot;
+  logic s3_retry;
   logic [NUM_BINV-1:0] wait_mask;
   logic s3_broadcast;
   logic s3_allocate;
@@ -127,6 +131,7 @@ module ahn_sf
   sf_op_t s4_op_r;
   logic s4_answer_r;
   logic s4_park_r;
+  logic s4_retry_r;
   logic [NUM_BINV-1:0] s4_wait_r;
   logic s4_wait_any_r;
   logic s4_hit_r;
@@ -189,7 +194,26 @@ module ahn_sf
     end
   end
 
-  assign park_room = park_free_count > new_lookups_in_flight;
+  // Updates that follow a broadcast lookup may park too. They are taken
+  // without a room check, because holding the update port could stall the
+  // heads that back-invalidation slots wait on, and one finding no room is
+  // answered retry in S3 instead.
+  always_comb begin
+    record_updates_in_flight = '0;
+    if (s2_valid_r && (s2_op_r.kind == SF_KIND_UPDATE) && s2_op_r.req.upd_record && !s2_op_r.replay) begin
+      record_updates_in_flight = record_updates_in_flight + 1'b1;
+    end
+    if (s3_valid_r && (s3_op_r.kind == SF_KIND_UPDATE) && s3_op_r.req.upd_record && !s3_op_r.replay) begin
+      record_updates_in_flight = record_updates_in_flight + 1'b1;
+    end
+    if (s4_valid_r && (s4_op_r.kind == SF_KIND_UPDATE) && s4_op_r.req.upd_record && !s4_op_r.replay) begin
+      record_updates_in_flight = record_updates_in_flight + 1'b1;
+    end
+  end
+
+  assign parkers_in_flight = new_lookups_in_flight + record_updates_in_flight;
+  assign park_room = park_free_count > parkers_in_flight;
+  assign update_park_room = s3_op_r.replay || (park_free_count >= parkers_in_flight);
 
   // Priority: poison clear, replay, tracker update, new lookup
   assign clear_go = accepting && clear_any && bank_ok[clear_bank];
@@ -214,7 +238,7 @@ module ahn_sf
       s1_op.clear_way = clear_way;
       s1_op.clear_index = clear_index;
     end else if (replay_go) begin
-      s1_op.kind = SF_KIND_LOOKUP;
+      s1_op.kind = (replay_req.op == SF_OP_UPDATE) ? SF_KIND_UPDATE : SF_KIND_LOOKUP;
       s1_op.replay = 1'b1;
       s1_op.park_index = replay_index;
       s1_op.req = replay_req;
@@ -373,46 +397,48 @@ module ahn_sf
   assign overflow_now = poison_overflow || (s4_valid_r && s4_new_double_r && poison_full);
 
   ahn_sf_s3 u_s3 (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_valid          (s3_valid_r),
-      .i_op             (s3_op_r),
-      .i_ram_entry      (s3_ram_entry_r),
-      .i_ram_count      (s3_ram_count_r),
-      .i_single         (s3_single_r),
-      .i_double         (s3_double_r),
-      .i_source         (source),
-      .i_poison         (poison),
-      .i_s4_double_valid(s4_valid_r && s4_new_double_r),
-      .i_s4_set         (s4_op_r.set),
-      .i_s4_double_way  (s4_new_double_way_r),
-      .i_overflow       (overflow_now),
-      .i_pointer        (pointer_r),
-      .i_binv_slots     (i_binv_slots),
-      .i_binv_free      (i_binv_free),
-      .i_s4_victim_valid(s4_victim_out),
-      .i_s4_victim_slot (s4_victim_slot_r),
-      .i_s4_victim_line (s4_victim_line_r),
-      .o_hit            (s3_hit),
-      .o_hit_entry      (s3_hit_entry),
-      .o_hit_count      (s3_hit_count),
-      .o_answer         (s3_answer),
-      .o_park           (s3_park),
-      .o_park_slot      (s3_park_slot),
-      .o_wait           (wait_mask),
-      .o_broadcast      (s3_broadcast),
-      .o_allocate       (s3_allocate),
-      .o_need_victim    (s3_need_victim),
-      .o_write          (s3_write),
-      .o_write_way      (s3_write_way),
-      .o_slot_index     (slot_index),
-      .o_victim_entry   (alloc_entry),
-      .o_new_double     (new_double),
-      .o_new_double_way (new_double_way),
-      .o_corrected      (corrected_any),
-      .o_corrected_way  (corrected_way),
-      .o_corrected_entry(corrected_entry),
-      .o_corrected_count(corrected_count)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (s3_valid_r),
+      .i_op              (s3_op_r),
+      .i_ram_entry       (s3_ram_entry_r),
+      .i_ram_count       (s3_ram_count_r),
+      .i_single          (s3_single_r),
+      .i_double          (s3_double_r),
+      .i_source          (source),
+      .i_poison          (poison),
+      .i_s4_double_valid (s4_valid_r && s4_new_double_r),
+      .i_s4_set          (s4_op_r.set),
+      .i_s4_double_way   (s4_new_double_way_r),
+      .i_overflow        (overflow_now),
+      .i_update_park_room(update_park_room),
+      .i_pointer         (pointer_r),
+      .i_binv_slots      (i_binv_slots),
+      .i_binv_free       (i_binv_free),
+      .i_s4_victim_valid (s4_victim_out),
+      .i_s4_victim_slot  (s4_victim_slot_r),
+      .i_s4_victim_line  (s4_victim_line_r),
+      .o_hit             (s3_hit),
+      .o_hit_entry       (s3_hit_entry),
+      .o_hit_count       (s3_hit_count),
+      .o_answer          (s3_answer),
+      .o_park            (s3_park),
+      .o_park_slot       (s3_park_slot),
+      .o_retry           (s3_retry),
+      .o_wait            (wait_mask),
+      .o_broadcast       (s3_broadcast),
+      .o_allocate        (s3_allocate),
+      .o_need_victim     (s3_need_victim),
+      .o_write           (s3_write),
+      .o_write_way       (s3_write_way),
+      .o_slot_index      (slot_index),
+      .o_victim_entry    (alloc_entry),
+      .o_new_double      (new_double),
+      .o_new_double_way  (new_double_way),
+      .o_corrected       (corrected_any),
+      .o_corrected_way   (corrected_way),
+      .o_corrected_entry (corrected_entry),
+      .o_corrected_count (corrected_count)
   );
 
   // S4: answer, new entry, queue the write
@@ -430,7 +456,8 @@ module ahn_sf
       s4_op_r <= s3_op_r;
       s4_answer_r <= s3_answer;
       s4_park_r <= s3_park;
-      s4_wait_r <= wait_mask & ~i_binv_retire;
+      s4_retry_r <= s3_retry;
+      s4_wait_r <= wait_mask & ~i_binv_retire & {NUM_BINV{s3_op_r.kind == SF_KIND_LOOKUP}};
       s4_wait_any_r <= s3_park_slot && !(|i_binv_retire);
       s4_hit_r <= s3_hit;
       s4_old_r <= s3_hit ? s3_hit_entry : '0;
@@ -439,8 +466,8 @@ module ahn_sf
       s4_broadcast_r <= s3_broadcast && (s3_op_r.kind == SF_KIND_LOOKUP);
       s4_write_r <= s3_write;
       s4_write_way_r <= s3_write_way;
-      s4_allocate_r <= s3_write && s3_allocate && (s3_op_r.kind == SF_KIND_LOOKUP);
-      s4_victim_r <= s3_answer && s3_need_victim && (s3_op_r.kind == SF_KIND_LOOKUP);
+      s4_allocate_r <= s3_write && s3_allocate && (s3_op_r.kind != SF_KIND_CLEAR);
+      s4_victim_r <= s3_answer && s3_need_victim && !s3_park_slot && (s3_op_r.kind != SF_KIND_CLEAR);
       s4_victim_slot_r <= slot_index;
       s4_victim_line_r <= {alloc_entry.tag, s3_op_r.set, line_slice(s3_op_r.req.line)};
       s4_victim_entry_r <= alloc_entry;
@@ -520,7 +547,8 @@ module ahn_sf
     o_rsp.owner = s4_old_r.owner;
     o_rsp.presence = s4_old_r.presence;
     o_rsp.broadcast = s4_broadcast_r;
-    o_rsp.dropped = (s4_op_r.kind == SF_KIND_UPDATE) && !s4_hit_r;
+    o_rsp.dropped = (s4_op_r.kind == SF_KIND_UPDATE) && !s4_hit_r && !s4_allocate_r && !s4_retry_r;
+    o_rsp.retry = s4_retry_r;
   end
 
   assign o_victim_valid = s4_victim_out;
@@ -607,7 +635,14 @@ module ahn_sf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_victim_valid |-> (o_rsp_valid && s4_push));
   a_park_or_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s4_valid_r && (s4_op_r.kind == SF_KIND_LOOKUP)) |-> (s4_park_r != s4_answer_r));
+      (s4_valid_r && (s4_op_r.kind != SF_KIND_CLEAR)) |-> (s4_park_r != s4_answer_r));
+  a_retry_only_marked_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_valid_r && s4_retry_r) |->
+      ((s4_op_r.kind == SF_KIND_UPDATE) && s4_op_r.req.upd_record && !s4_op_r.replay && !s4_write_r));
+  a_parked_update_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_valid_r && s4_park_r && (s4_op_r.kind == SF_KIND_UPDATE)) |-> s4_op_r.req.upd_record);
   a_no_push_to_full_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_push && queue_full) |-> drain_valid);
   a_no_ops_during_init :

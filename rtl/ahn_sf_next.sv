@@ -198,6 +198,6 @@ module ahn_sf_next
 
   logic unused_request;
   assign unused_request = ^{i_req.op, i_req.id, i_req.part_id, i_req.below_min, i_req.excl,
-                            i_req.stash};
+                            i_req.stash, i_req.upd_record};
 
 endmodule

@@ -20,6 +20,7 @@ module ahn_sf_s3
     input  sf_set_t                               i_s4_set,
     input  sf_way_t                               i_s4_double_way,
     input  logic                                  i_overflow,
+    input  logic                                  i_update_park_room,
     input  sf_way_t                               i_pointer,
     input  binv_slot_t [        NUM_BINV-1:0]     i_binv_slots,
     input  logic       [        NUM_BINV-1:0]     i_binv_free,
@@ -32,6 +33,7 @@ module ahn_sf_s3
     output logic                                  o_answer,
     output logic                                  o_park,
     output logic                                  o_park_slot,
+    output logic                                  o_retry,
     output logic       [        NUM_BINV-1:0]     o_wait,
     output logic                                  o_broadcast,
     output logic                                  o_allocate,
@@ -74,6 +76,8 @@ module ahn_sf_s3
   logic [NUM_BINV-1:0] free_slots;
   logic slot_found;
   logic set_poisoned;
+  logic lookup_allocates;
+  logic record_allocates;
 
   // The set and tag compares sit in modules that synthesis keeps apart. Their
   // outputs are almost never true under random simulation, and ABC stalls on
@@ -208,12 +212,19 @@ module ahn_sf_s3
     end
   end
 
-  // Lookup outcome
+  // Lookup outcome. An update that follows a broadcast lookup and misses
+  // writes its holders into a new way, poisoned set or not, so that no copy
+  // it reports is left unrecorded once software clears the poisoned way.
   assign set_poisoned = (|way_poisoned) || o_new_double;
-  assign o_allocate = !o_hit && sf_lookup_allocates(i_op.req);
+  assign lookup_allocates = !o_hit && sf_lookup_allocates(i_op.req);
+  assign record_allocates = i_op.req.upd_record && !o_hit && (i_op.req.upd_state != SF_I) && !i_overflow
+      && alloc_found;
+  assign o_allocate = (i_op.kind == SF_KIND_UPDATE) ? record_allocates : lookup_allocates;
   assign o_broadcast = i_overflow || (!o_hit && set_poisoned) || (o_allocate && !alloc_found);
-  assign o_need_victim = o_allocate && !o_broadcast && alloc_taken;
+  assign o_need_victim = o_allocate && alloc_taken && ((i_op.kind == SF_KIND_UPDATE) || !o_broadcast);
   assign o_park_slot = o_need_victim && !slot_found;
+
+  assign o_retry = (i_op.kind == SF_KIND_UPDATE) && o_park_slot && !i_update_park_room;
 
   always_comb begin
     o_park = 1'b0;
@@ -232,8 +243,10 @@ module ahn_sf_s3
         end
       end
       SF_KIND_UPDATE: begin
-        o_answer = 1'b1;
-        o_write  = o_hit;
+        o_park   = o_park_slot && i_update_park_room;
+        o_answer = !o_park;
+        o_write  = o_hit || (o_allocate && !o_park_slot);
+        o_write_way = o_hit ? hit_way : alloc_way;
       end
       default: begin
         o_write = 1'b1;

@@ -104,6 +104,7 @@ module ahn_tracker
   logic [ENTRIES-1:0] alloc_hit;
   logic [ENTRIES-1:0] start_hit;
   logic [ENTRIES-1:0] update_done_hit;
+  logic [ENTRIES-1:0] update_retry_hit;
   logic [ENTRIES-1:0] snooped_hit;
   logic [ENTRIES-1:0] mem_done_hit;
   logic [ENTRIES-1:0] ack_hit;
@@ -181,17 +182,18 @@ module ahn_tracker
       .ENTRIES(ENTRIES),
       .GROUP  (TRK_GROUP)
   ) u_lookup (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rsp_valid  (i_sf_rsp_valid),
-      .i_rsp        (i_sf_rsp),
-      .i_req        (entry_req),
-      .o_start      (start_hit),
-      .o_update_done(update_done_hit),
-      .o_view       (start_view),
-      .o_step       (start_step),
-      .o_excl_pass  (excl_pass),
-      .o_excl_fail  (excl_fail)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rsp_valid   (i_sf_rsp_valid),
+      .i_rsp         (i_sf_rsp),
+      .i_req         (entry_req),
+      .o_start       (start_hit),
+      .o_update_done (update_done_hit),
+      .o_update_retry(update_retry_hit),
+      .o_view        (start_view),
+      .o_step        (start_step),
+      .o_excl_pass   (excl_pass),
+      .o_excl_fail   (excl_fail)
   );
 
   // Snoop summaries
@@ -294,6 +296,7 @@ module ahn_tracker
         .i_sent          (sent_hit[n]),
         .i_alu_done      (alu_done_hit[n]),
         .i_update_done   (update_done_hit[n]),
+        .i_update_retry  (update_retry_hit[n]),
         .i_taken         (taken[n]),
         .i_retire        (retire_grant[n]),
         .o_active        (entry_active[n]),

@@ -39,6 +39,7 @@ module ahn_trk_entry
     input logic      i_sent,
     input logic      i_alu_done,
     input logic      i_update_done,
+    input logic      i_update_retry,
     input trk_todo_t i_taken,
     input logic      i_retire,
 
@@ -112,6 +113,11 @@ module ahn_trk_entry
     if (i_snooped && i_snooped_info.update) begin
       todo_set.upd = 1'b1;
       owed_set.upd = 1'b1;
+    end
+
+    // The filter had no room for the update yet
+    if (i_update_retry) begin
+      todo_set.upd = 1'b1;
     end
 
     owed_clear = '0;
@@ -272,7 +278,7 @@ module ahn_trk_entry
   a_events_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_start || i_snooped || i_mem_done || i_beat || i_ack || i_sent || i_update_done ||
-       i_alu_done) |-> active_r);
+       i_update_retry || i_alu_done) |-> active_r);
   a_start_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> owed_r.lookup);
   a_snooped_owed :
@@ -283,6 +289,8 @@ module ahn_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sent |-> owed_r.sent);
   a_update_done_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update_done |-> owed_r.upd);
+  a_update_retry_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update_retry |-> (owed_r.upd && !todo_r.upd));
   a_alu_done_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alu_done |-> owed_r.alu);
   a_taken_todo :

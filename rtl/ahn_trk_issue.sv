@@ -302,6 +302,7 @@ module ahn_trk_issue
     o_update.upd_presence = upd_view.presence;
     o_update.excl = 1'b0;
     o_update.stash = 1'b0;
+    o_update.upd_record = upd_view.broadcast;
   end
 
 `ifndef SYNTHESIS

@@ -24,6 +24,7 @@ module ahn_trk_lookup
 
     output logic      [ENTRIES-1:0] o_start,
     output logic      [ENTRIES-1:0] o_update_done,
+    output logic      [ENTRIES-1:0] o_update_retry,
     output trk_view_t [ GROUPS-1:0] o_view,
     output trk_step_t [ GROUPS-1:0] o_step,
     output logic                    o_excl_pass,
@@ -47,7 +48,8 @@ module ahn_trk_lookup
   always_comb begin
     for (int n = 0; n < ENTRIES; n++) begin
       o_start[n] = lookup_valid && (i_rsp.id == id_t'(n));
-      o_update_done[n] = i_rsp_valid && (i_rsp.op == SF_OP_UPDATE) && (i_rsp.id == id_t'(n));
+      o_update_done[n] = i_rsp_valid && (i_rsp.op == SF_OP_UPDATE) && (i_rsp.id == id_t'(n)) && !i_rsp.retry;
+      o_update_retry[n] = i_rsp_valid && (i_rsp.op == SF_OP_UPDATE) && (i_rsp.id == id_t'(n)) && i_rsp.retry;
     end
   end
 

@@ -530,7 +530,7 @@ package ahn_trk_pkg;
         end
       end
     end else if (takes_unique(req.opcode)) begin
-      info.update = (view.state != SF_I);
+      info.update = (view.state != SF_I) || view.broadcast;
       info.view.state = SF_U;
       info.view.owner = req.rn;
       info.view.presence = self;

@@ -907,13 +907,63 @@ static void serialize(txn_rec *t) {
   g_checks++;
 }
 
+/* The update of a broadcast request that missed writes the holders it found into a way of its own,
+   poisoned set or not, and is dropped only while the poisoned-way table has overflowed. Reads and
+   CleanUnique and MakeUnique send one, after a follow-up too; other classes leave no copy to
+   record. A ReadOnce records the holders as the responses left them, a shared read records them
+   with R, and a unique one R alone. */
+static void record_broadcast(txn_rec *t) {
+  line_rec *L = t->L;
+  int op = t->req.opcode;
+  int r = t->req.rn;
+  uint32_t kept = 0;
+  int dirty_owner = -1, count = 0;
+  if (g_sf_overflow) return;
+  for (int i = 0; i < NUM_RN; i++) {
+    if (!((t->snp_targets >> i) & 1) || (t->resp_state[i] & 3) == RESP_I) continue;
+    kept |= 1u << i;
+    count++;
+    if ((t->resp_state[i] & 3) == RESP_SD) dirty_owner = i;
+  }
+  if (t->followup == 2 && (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE)) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (t->followup == 2) {
+    if (!t->fu_keep) return;
+    L->sf_state = SF_S; L->sf_pres = 1u << r;
+  } else if (op == REQ_READ_UNIQUE || t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (op == REQ_READ_ONCE) {
+    if (!kept) return;
+    L->sf_pres = kept;
+    if (count == 1) {
+      L->sf_state = SF_U;
+      for (int i = 0; i < NUM_RN; i++)
+        if ((kept >> i) & 1) L->sf_owner = i;
+    } else if (dirty_owner >= 0) {
+      L->sf_state = SF_O; L->sf_owner = dirty_owner;
+    } else {
+      L->sf_state = SF_S;
+    }
+  } else if (is_shared_read(op)) {
+    L->sf_pres = kept | (1u << r);
+    L->sf_state = dirty_owner >= 0 ? SF_O : SF_S;
+    L->sf_owner = dirty_owner >= 0 ? dirty_owner : r;
+  } else {
+    return;
+  }
+  L->unrecorded = 0;
+}
+
 /* Filter update after the snoop responses */
 static void final_update(txn_rec *t) {
   line_rec *L = t->L;
   int op = t->req.opcode;
   int r = t->req.rn;
   if (t->binv || !t->bound) return;
-  if (t->bcast && L->sf_state == SF_I) return;
+  if (t->bcast && L->sf_state == SF_I) {
+    record_broadcast(t);
+    return;
+  }
   if (t->followup == 2 && (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE)) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
   } else if (t->followup == 2 && t->fu_keep) {
@@ -990,6 +1040,18 @@ static void cover_retire(txn_rec *t) {
   if (t->snp_mask && t->snp_mask != FULL_MASK && t->hread_beats) cover(COV_MEET, MEET_SNOOP_AND_MEMORY_DATA, 0, 0);
 }
 
+/* Once a broadcast request's update is in, every copy of its line is recorded, unless the
+   poisoned-way table has overflowed */
+static int check_broadcast_recorded(txn_rec *t) {
+  line_rec *L = t->L;
+  if (!t->bcast || t->binv || g_sf_overflow || L->unrecorded) return 0;
+  for (int i = 0; i < NUM_RN; i++)
+    if (L->rn_state[i] != ST_I && !((L->sf_pres >> i) & 1))
+      return fail("%s from requester %d on line 0x%llx broadcast and left requester %d unrecorded",
+                  op_name(t->req.opcode), t->req.rn, (unsigned long long)t->line, i);
+  return 0;
+}
+
 static int try_complete(txn_rec *t) {
   if (!t->active || !t->bound) return 0;
   if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread ||
@@ -1005,6 +1067,7 @@ static int try_complete(txn_rec *t) {
       read_followup(t))
     return 0;
   final_update(t);
+  if (check_broadcast_recorded(t)) return 1;
   cover_retire(t);
   t->L->active = -1;
   t->active = 0;
@@ -2620,6 +2683,10 @@ int cm_rn_state(int r, long long line, int state, long long mask) {
   for (int i = 0; i < NUM_ID && !held; i++)
     if (g_txn[i].active && g_txn[i].binv && g_txn[i].line == (uint64_t)line && ((g_txn[i].snp_allowed >> r) & 1))
       held = 1;
+  /* A request that broadcast records every copy of its line with its update, before it
+     completes, and its completion checks that */
+  for (int i = 0; i < NUM_ID && !held; i++)
+    if (g_txn[i].active && !g_txn[i].binv && g_txn[i].bcast && g_txn[i].line == (uint64_t)line) held = 1;
   if (!held && !L->unrecorded)
     return fail("filter inclusion broken on line 0x%llx: requester %d entered %s but is not in the presence set 0x%08x (state %s)",
                 (unsigned long long)line, r, st_name[state], L->sf_pres, sf_name[L->sf_state]);

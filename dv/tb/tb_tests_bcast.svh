@@ -210,8 +210,8 @@
                 cm_log_status())
       check_one_error();
 
-      // The lookup wrote nothing and the update was dropped, so the probe misses as well,
-      // broadcasts SnpUnique and takes every copy
+      // The update recorded every copy the request left, or the class sent none and the probe
+      // misses and broadcasts, so either way its SnpUnique takes every copy
       probe_unique(k, probe, '{r, q, helper});
       poison_clear(k, way, what);
       check_line(k, n + 5);

@@ -289,6 +289,12 @@ package sf_model_pkg;
         return problem;
       end
 
+      return place(set, result, req.line, victim_valid, victim);
+    endfunction
+
+    // A new entry written into a set, taking a free way or evicting the line
+    // with the fewest sharers
+    function string place(int set, entry_t result, line_t line, bit victim_valid, victim_t victim);
       if (!lines.exists(set)) lines[set] = {};
       if (lines[set].size() < capacity(set)) begin
         if (victim_valid)
@@ -310,7 +316,7 @@ package sf_model_pkg;
             ) != sf_set_t'(set) || line_slice(
                 victim.line
             ) != line_slice(
-                req.line
+                line
             ))
           return $sformatf("victim line %h has the wrong set or slice", victim.line);
         if (count_bits(lines[set][chosen].presence) != fewest)
@@ -338,20 +344,42 @@ package sf_model_pkg;
       return "";
     endfunction
 
-    function string update(sf_req_t req, sf_rsp_t rsp);
+    // An update that misses normally finds its line evicted and is dropped.
+    // An update marked as following a broadcast lookup records its holders
+    // instead, poisoned set or not, unless the table has overflowed. It parks
+    // or is retried when that needs a victim while no slot is free.
+    function string update(sf_req_t req, sf_rsp_t rsp, bit victim_valid, victim_t victim);
       int set = int'(line_set(req.line));
       sf_tag_t tag = line_tag(req.line);
       int index = find(set, tag);
-      if (rsp.op != SF_OP_UPDATE || rsp.dropped != (index < 0) || rsp.hit != (index >= 0)) begin
+      bit records;
+      records = (index < 0) && req.upd_record && (req.upd_state != SF_I) && !overflow && (capacity(set) > 0);
+      if (rsp.op != SF_OP_UPDATE || rsp.hit != (index >= 0) || rsp.dropped != ((index < 0) && !records)
+          || (rsp.retry && !records)) begin
         return $sformatf(
-            "update line %h: expected dropped %0d, seen op %s hit %0d dropped %0d",
+            "update line %h marked %0d: expected hit %0d dropped %0d, seen op %s hit %0d dropped %0d retry %0d",
             req.line,
-            index < 0,
+            req.upd_record,
+            index >= 0,
+            (index < 0) && !records,
             rsp.op.name(),
             rsp.hit,
-            rsp.dropped
+            rsp.dropped,
+            rsp.retry
         );
       end
+      if (records) begin
+        entry_t result;
+        if (rsp.retry) begin
+          if (victim_valid) return "victim on a retried update";
+          if (!lines.exists(set) || lines[set].size() < capacity(set))
+            return $sformatf("update of line %h retried while set %0d has a free way", req.line, set);
+          return "";
+        end
+        result = '{tag: tag, state: req.upd_state, owner: req.upd_owner, presence: req.upd_presence};
+        return place(set, result, req.line, victim_valid, victim);
+      end
+      if (victim_valid) return "victim on an update that does not allocate";
       if (index >= 0) begin
         if (rsp.state != lines[set][index].state || rsp.presence != lines[set][index].presence)
           return $sformatf(

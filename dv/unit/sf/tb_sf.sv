@@ -86,6 +86,7 @@ module tb_sf;
   int retire_min = 4;
   int retire_max = 40;
   int victims_seen = 0;
+  int update_retries = 0;
 
   // Random traffic
   bit auto_update = 0;
@@ -155,7 +156,7 @@ module tb_sf;
   endfunction
 
   function automatic void send_update(int id, line_t line, sf_state_e state, int owner,
-                                      rn_mask_t presence);
+                                      rn_mask_t presence, bit record = 0);
     sf_req_t req;
     req = '0;
     req.op = SF_OP_UPDATE;
@@ -165,6 +166,7 @@ module tb_sf;
     req.upd_state = state;
     req.upd_owner = rn_t'(owner);
     req.upd_presence = presence;
+    req.upd_record = record;
     answer.delete(id);
     update_queue.push_back(req);
   endfunction
@@ -344,13 +346,19 @@ module tb_sf;
         fail($sformatf("answer for unknown update ID %0d", rsp.id));
       req = in_flight_update[int'(rsp.id)];
       in_flight_update.delete(int'(rsp.id));
-      if (victim_valid) fail("victim on an update");
       set = int'(line_set(req.line));
       problem = model.take_damage(set, err.valid, err, stat.corrected);
       if (problem != "") fail(problem);
-      problem = model.update(req, rsp);
+      problem = model.update(req, rsp, victim_valid, victim);
       if (problem != "") fail(problem);
       checks++;
+
+      // A retried update is sent again, as the tracker does
+      if (rsp.retry) begin
+        update_retries++;
+        update_queue.push_back(req);
+        return;
+      end
       answer[int'(rsp.id)] = rsp;
       answer_cycle[int'(rsp.id)] = cycle;
       if (auto_update) release_id(int'(rsp.id), req.line);
@@ -385,7 +393,7 @@ module tb_sf;
 
       victim_pending = 1'b0;
       if (victim_valid) begin
-        if (!(rsp_valid && rsp.op == SF_OP_LOOKUP)) fail("victim without a lookup answer");
+        if (!rsp_valid) fail("victim without an answer");
         if (slot_busy[victim.slot]) fail($sformatf("victim given to busy slot %0d", victim.slot));
         victim_pending = 1'b1;
         victim_held = victim;
@@ -498,11 +506,11 @@ module tb_sf;
   endtask
 
   task automatic update_now(line_t line, sf_state_e state, int owner, rn_mask_t presence,
-                            output sf_rsp_t result);
+                            output sf_rsp_t result, input bit record = 0);
     int id;
     id = take_id();
     line_busy[line] = 1;
-    send_update(id, line, state, owner, presence);
+    send_update(id, line, state, owner, presence, record);
     wait_answer(id);
     result = answer[id];
     release_id(id, line);

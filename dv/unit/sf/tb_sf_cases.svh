@@ -856,6 +856,118 @@ task automatic case_broadcast_writes_nothing();
   finish_case();
 endtask
 
+// An update that follows a broadcast lookup writes the holders it carries into
+// a way of its own, poisoned set or not, so that the copies it reports stay
+// recorded after software clears the poisoned way. An update without that
+// mark is still dropped when its line has no entry. With every slot busy the
+// marked update parks like a lookup, and with the park table full as well it
+// is answered retry and sent again.
+task automatic case_broadcast_update_records();
+  sf_rsp_t result;
+  int set = 1850;
+  int way;
+  int id;
+  int retries;
+  int ids[$];
+  line_t damaged = make_line(set, 80);
+  line_t read = make_line(set, 81);
+  line_t plain = make_line(set, 82);
+  line_t late = make_line(set, 83);
+  line_t later = make_line(set, 84);
+  longint start;
+  case_name = "sf_broadcast_update_records";
+
+  // Start from an empty poisoned-way table
+  @(posedge clk);
+  #2;
+  ctrl.reinit = 1'b1;
+  wait_cycles(2);
+  model.reset();
+  check_init("reinitialization");
+
+  lookup_now(REQ_READ_SHARED, 2, damaged, result);
+  damage_way(set, damaged, 17, 44, way);
+  lookup_now(REQ_READ_SHARED, 10, read, result);
+  check(result.broadcast && !result.hit, "read in the poisoned set not broadcast");
+  update_now(read, SF_S, 10, 32'h0000_0500, result, 1);
+  check(!result.dropped && !result.hit && !result.retry, "marked update in a poisoned set not written");
+  lookup_now(REQ_READ_NO_SNP, 0, read, result);
+  check(result.hit && !result.broadcast && result.state == SF_S && result.presence == 32'h0000_0500,
+        "line of the marked update not recorded with its holders");
+  update_now(plain, SF_S, 3, 32'h0000_0008, result);
+  check(result.dropped, "update without the broadcast mark allocated");
+
+  // The clear leaves the recorded line as it is
+  @(posedge clk);
+  #2;
+  ctrl.poison_clear = 1'b1;
+  ctrl.poison_clear_index = 2'd0;
+  start = cycle;
+  while (stat.poison[0].valid) begin
+    @(negedge clk);
+    if (cycle - start > 100) fail("poison entry not cleared");
+  end
+  model.clear_way(set);
+  lookup_now(REQ_READ_NO_SNP, 0, read, result);
+  check(result.hit && result.presence == 32'h0000_0500, "recorded line lost by the clear");
+
+  // Full set and every slot busy: the marked update parks until a slot frees
+  fill_set(set, 100, SF_WAYS - 1);
+  auto_retire = 0;
+  fill_set(set + 2, 100, SF_WAYS);
+  for (int index = 0; index < NUM_BINV; index++) begin
+    lookup_now(REQ_READ_SHARED, 6, make_line(set + 2, 200 + index), result);
+  end
+  check(binv_free == '0, "slots not all busy");
+  retries = update_retries;
+  id = take_id();
+  line_busy[late] = 1;
+  send_update(id, late, SF_U, 7, 32'h0000_0080, 1);
+  wait_cycles(60);
+  check(!answer.exists(id) && update_retries == retries, "marked update in a full set did not park");
+  auto_retire = 1;
+  retire_all_slots();
+  wait_answer(id);
+  check(!answer[id].dropped && !answer[id].retry, "parked update did not record");
+  release_id(id, late);
+  lookup_now(REQ_READ_NO_SNP, 0, late, result);
+  check(result.hit && result.state == SF_U && result.owner == 7, "parked update's line not recorded");
+  wait_idle();
+
+  // Park table full as well: the marked update is retried until there is room
+  auto_retire = 0;
+  for (int index = 0; index < NUM_BINV; index++) begin
+    lookup_now(REQ_READ_SHARED, 6, make_line(set + 2, 300 + index), result);
+  end
+  check(binv_free == '0, "slots not all busy again");
+  for (int index = 0; index < ahn_sf_pkg::SF_PARK_DEPTH; index++) begin
+    ids.push_back(send_lookup(REQ_READ_SHARED, 8, make_line(set + 2, 400 + index)));
+  end
+  start = cycle;
+  while (u_dut.park_free_count != 0) begin
+    @(negedge clk);
+    if (cycle - start > 200) fail("park table did not fill");
+  end
+  retries = update_retries;
+  id = take_id();
+  line_busy[later] = 1;
+  send_update(id, later, SF_S, 9, 32'h0000_0200, 1);
+  wait_cycles(60);
+  check(!answer.exists(id) && update_retries > retries, "marked update with the park table full not retried");
+  auto_retire = 1;
+  retire_all_slots();
+  wait_answer(id);
+  check(!answer[id].dropped && !answer[id].retry, "retried update did not record");
+  release_id(id, later);
+  foreach (ids[index]) begin
+    wait_answer(ids[index]);
+    release_id(ids[index], make_line(set + 2, 400 + index));
+  end
+  lookup_now(REQ_READ_NO_SNP, 0, later, result);
+  check(result.hit && result.state == SF_S && result.presence == 32'h0000_0200, "retried update's line not recorded");
+  finish_case();
+endtask
+
 task automatic run_cases();
   case_init_random();
   case_latency();
@@ -877,4 +989,5 @@ task automatic run_cases();
   case_poison_bypass();
   case_error_address();
   case_broadcast_writes_nothing();
+  case_broadcast_update_records();
 endtask
