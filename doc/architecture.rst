@@ -282,7 +282,8 @@ Otherwise the victim is the valid way with the fewest presence bits, ties
 broken by a rotating pointer, and the victim goes to a free
 back-invalidation slot in the same pass. With no slot free, the lookup
 writes nothing and its request parks until a slot frees. Poisoned ways are
-never allocated.
+never allocated. The update of a broadcast request that misses allocates
+as a lookup does (see Errors and initialization below).
 
 Errors and initialization
 -------------------------
@@ -291,10 +292,29 @@ A single-bit error is corrected, counted and written back with the next
 write of the way, or with a scrub write if none comes. A double-bit error
 cannot be freed, because the way may have held another line whose holders
 are now unknown. Its set and way enter a four-entry poisoned-way table, and
-every miss in that set is handled as a broadcast. Software clears an entry
-after flushing every cache, and the clear writes an encoded Invalid entry.
-On overflow, every lookup broadcasts until software reinitializes the
-filter.
+every miss in that set is handled as a broadcast. On overflow, every lookup
+broadcasts until software reinitializes the filter.
+
+A broadcast lookup writes nothing, but we cannot leave the copies it hands
+out unrecorded, because software will clear the poisoned way one day and
+the set then stops broadcasting. A read that broadcast may still be waiting
+for memory at that point. So the tracker marks the update of a broadcast
+request (``upd_record``), and a marked update that misses allocates a way
+for its line like a lookup miss, with the holders that the snoop responses
+reported. It does so whether or not the set is still poisoned, and only an
+overflowed table drops it. A set never has more than four poisoned ways, so
+there is always a way to take. A marked update that needs a victim while
+every slot is busy parks with the lookups. If the park table is full as
+well, S3 answers it with ``retry`` and the tracker sends it again. We do not
+hold the update port for room in the park table, because the heads that
+back-invalidation slots wait on need that port to retire.
+
+Software clears an entry after flushing every cache, and the clear writes
+an encoded Invalid entry. The flush is there for the lines the poisoned way
+recorded, since every copy handed out after the error is recorded by its
+own request. The clear takes priority over lookups and updates at S1 and
+removes the table entry from S4, so a lookup two cycles behind it finds the
+way free.
 
 The macros power up with random contents, and about 85% of random
 codewords would decode as double errors. After reset the filter writes the

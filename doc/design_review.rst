@@ -18,7 +18,9 @@ against the maximum bucket. Rows C7 to C12 come from a review of the change
 that serves the requesters of a class least recently granted first and
 checks every retry's wait against 64 grants, by a reviewer who had not seen
 its RTL. Rows C13 to C19 are faults found earlier in the plan of the same
-change. The architecture and the Interface chapter carry every fix.
+change. Rows P1 and P2 come from a review of the poisoned-way clear, by a
+reviewer who had not seen its RTL. The architecture and the Interface
+chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -698,3 +700,32 @@ fails is marked "fails", and the README lists it as a known issue.
        the memory port unit test, and the memory rate checks of
        ``binv_throttle`` and ``partition_flood``, which share no line
        between partitions and so see no lent send
+   * - P1
+     - Software flushes every cache, then R4 reads line K in a set with a
+       poisoned way. The lookup broadcasts and the update is dropped
+       because K has no entry, so R4's SC copy is unrecorded. Software then
+       clears the way, the set stops broadcasting, and R7's ReadUnique of K
+       misses, gets UC and snoops nobody. A read still waiting for memory
+       at the clear loses its copy the same way.
+     - data corruption
+     - The tracker marks the update of a broadcast request, and a marked
+       update that misses allocates a way for its line with the holders
+       from the responses, whether or not the set is still poisoned. It is
+       dropped only while the table has overflowed. CleanUnique and
+       MakeUnique send that update too. This replaces the update rule of
+       row L4 for marked updates.
+     - ``poison_clear_read_copy`` in both builds, the case
+       ``sf_broadcast_update_records`` of the filter unit test
+   * - P2
+     - A marked update that needs a victim while all eight slots are busy
+       was to be answered retry and sent again. Parked lookups replay first
+       when a slot frees, so under a flood of misses in full sets the
+       update loses every slot, and its request never retires.
+     - starvation
+     - The update parks in the park table with the lookups and is served
+       oldest first. It is answered retry only when the park table is
+       full, because holding the update port for room could stall the
+       heads that back-invalidation slots wait on.
+     - the case ``sf_broadcast_update_records`` of the filter unit test,
+       which parks the update with every slot busy and retries it with the
+       park table full as well

@@ -1210,9 +1210,11 @@ that dropped a clean line silently, but never omits a holder.
 "Lookup write" is the entry the filter writes in the lookup pass. It is
 always safe whatever the snoop responses turn out to be. "Update" is a
 later operation from the tracker that replaces the entry if its tag still
-hits and is dropped otherwise. An update is sent only where a table gives
-one, and its done response is owed before the ID retires. An entry whose
-presence becomes empty becomes I.
+hits and is dropped otherwise. The update of a request whose lookup
+returned broadcast is the exception, because it also writes a line that
+has no entry (see Broadcast lookups). An update is sent only where a table
+gives one, and its done response is owed before the ID retires. An entry
+whose presence becomes empty becomes I.
 
 Common steps
 ------------
@@ -1717,18 +1719,34 @@ treats the line as possibly held dirty by every requester except R.
 * Other classes send their usual snoop to all 31 other requesters, and a
   class that sends no snoop still sends none.
 * The lookup writes nothing, whether it hits or misses and whatever its
-  class, so a requester that takes a copy is not recorded. The update
-  still carries the real holders from the responses. It writes them if the
-  line has an entry (a hit while the poisoned-way table has overflowed) and
-  is dropped otherwise.
+  class.
+* Every read, CleanUnique and MakeUnique sends an update with the real
+  holders from the responses. A ReadOnce records the responders that kept
+  a copy, in the state their responses leave (U for one holder, O with an
+  SD holder as owner, S otherwise). A ReadShared, ReadClean or
+  ReadNotSharedDirty records them together with R, as O with the SD holder
+  as owner, or S. A ReadUnique, CleanUnique or MakeUnique records U, owner
+  R, {R}. After a follow-up, the update of the follow-up table applies
+  instead. Other classes send no update after a broadcast and leave no
+  copy to record.
+* If the line has an entry (a hit while the poisoned-way table has
+  overflowed), the update writes it. If not, the update writes the line
+  into a way of its own as a lookup miss allocates, poisoned set or not,
+  taking a back-invalidation slot for a victim when the set has no free
+  way. An update of state I writes nothing. While the table has
+  overflowed an update of a line without an entry is dropped, because
+  every lookup broadcasts until the filter is reinitialized.
+* An update that needs a victim while every slot is busy waits in the
+  filter's park table with the parked lookups, oldest first, and its done
+  response comes when it has been written. If the park table is full, the
+  filter answers the update with retry and the tracker sends it again.
 
-This is safe because the line stays unrecorded only while its set holds a
-poisoned way or the table has overflowed, and every lookup of the line
-broadcasts again in that time. Software clears the way, or reinitializes
-the filter, only after flushing every cache (see Errors). For example, R0
-reads line L in a set with a poisoned way and keeps SC without being
-recorded. A later ReadUnique of L from R1 misses again, broadcasts, and
-snoops R0 with SnpUnique.
+A copy taken under a broadcast is therefore recorded before its request
+retires, and meanwhile requests of the same line wait in its chain. For
+example, R0 reads line L in a set with a poisoned way and the broadcast
+finds no other holder. R0's update writes S, {R0} into a free way. A later
+ReadUnique of L from R1 hits that entry and snoops R0 alone with
+SnpUnique, whether or not the poisoned way has been cleared in between.
 
 Data buffer merge rule
 ----------------------
@@ -2443,7 +2461,27 @@ Where requests meet
    * - A quota write and an admission in the same cycle
      - The admission uses the old value.
    * - A poisoned-way clear and a lookup of that set
-     - Order is free, because software has flushed the caches first.
+     - A lookup that enters the filter pipeline before the clear, or in the
+       cycle after it, sees the way poisoned and broadcasts on a miss. A
+       later one sees the way free and may allocate it. Both keep the
+       filter inclusive (see Errors for the cycles).
+   * - A poisoned-way clear and a request of that set in flight after a
+       broadcast lookup
+     - The request's update writes the holders it found whether it comes
+       before or after the clear, so a copy that arrives after the clear is
+       recorded. For example, a ReadShared waiting for memory across the
+       clear records R, and a later ReadShared of the line by another
+       requester hits and snoops R.
+   * - The update of a broadcast request in a full set with every
+       back-invalidation slot busy
+     - It waits in the park table with the parked lookups, oldest first,
+       and the request retires after it is written. With the park table
+       full it is answered retry and sent again.
+   * - A second uncorrectable error in a set whose poisoned way is being
+       cleared
+     - It takes another table entry. Misses in the set broadcast until that
+       entry is cleared too, and updates of broadcast requests still write
+       their holders.
    * - Two errors in one cycle
      - The one from the lower-numbered source (ingress, tracker, snoop,
        memory port, filter, data buffer) is logged and the other sets the
@@ -2648,11 +2686,28 @@ writes S, {R1}.
 
 Software clears a poisoned way in two steps. It first flushes every
 requester cache (every requester writes back and invalidates all its lines)
-while the way is still in the table, and then clears the table entry, which
-writes an encoded Invalid entry into the way. Clearing without the flush can
-lose a line that the way recorded, and leaving the bad codeword in place
-would poison the way again at the next lookup. After an overflow, software
-stops traffic, flushes, and reinitializes the filter.
+while the way is still in the table, and then writes the entry's index to
+SF_POISON_CLEAR. Clearing without the flush can lose a line that the way
+recorded, and leaving the bad codeword in place would poison the way again
+at the next lookup. Traffic may run during and after the flush, because a
+copy taken under a broadcast is recorded by its own request's update (see
+Broadcast lookups), so the flush only has to remove the copies that the
+poisoned way recorded.
+
+The clear is one filter operation. It enters the filter pipeline in the
+second cycle after the access phase of the write, ahead of any lookup,
+replay or update waiting in that cycle, or later while the write queue is
+full and waits for the same bank. Four cycles later the encoded Invalid
+entry has been written and the table entry is gone, and a read of
+SF_POISON(i) whose setup phase is in that cycle or later returns VALID 0. A
+lookup that enters the pipeline in the second cycle after the clear or
+later sees the way as a free way, and misses in the set no longer broadcast
+unless another poisoned way of the set is still in the table or the table
+has overflowed. A lookup that entered earlier still sees the way poisoned.
+Every request accepted on RXREQ after software has read VALID 0 therefore
+looks up after the clear. A write to SF_POISON_CLEAR for an entry that is
+not valid does nothing. After an overflow, software stops traffic, flushes,
+and reinitializes the filter.
 
 The error log keeps the first error's code, unit, source node, address and
 TxnID, and an overflow flag that is set by any later error while the log is
