@@ -816,8 +816,8 @@ task automatic case_error_address();
 endtask
 
 // A broadcast lookup in a poisoned set writes nothing, whatever its opcode, and
-// the update that follows it is dropped. The line stays unrecorded and every
-// later lookup of it broadcasts again.
+// an update of the line without the broadcast mark is dropped. The line stays
+// unrecorded and every later lookup of it broadcasts again.
 task automatic case_broadcast_writes_nothing();
   sf_rsp_t result;
   int set = 1830;
