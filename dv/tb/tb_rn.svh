@@ -165,6 +165,9 @@ class tb_rn;
   longint cu_from_i;
   longint copyback_crossed;
 
+  // Clean lines received with DERR and dropped
+  longint derr_dropped;
+
   // Stash target: pulls in flight by home ID, and the line each one fills
   typedef struct packed {
     line_t line;
@@ -1129,6 +1132,16 @@ class tb_rn;
     return pull;
   endfunction
 
+  // A clean line that arrives with DERR on either beat is dropped at once, because its data must
+  // not be used and the home may have let memory fall back to an older value. A dirty line is
+  // the only copy there is, so it is kept.
+  function bit drop_bad_line(int next, logic [1:0][1:0] beat_err);
+    if (!(next inside {ST_SC, ST_UC})) return 0;
+    if (beat_err[0] != RESPERR_DERR && beat_err[1] != RESPERR_DERR) return 0;
+    derr_dropped++;
+    return 1;
+  endfunction
+
   // CompData of a pulled stash; the target takes the line and acknowledges on the home ID
   function void stash_data(dat_flit_t f);
     int id = int'(f.txn_id);
@@ -1170,6 +1183,7 @@ class tb_rn;
       RESP_UD_PD: next = ST_UD;
       default: next = ST_I;
     endcase
+    if (drop_bad_line(next, p.beat_err)) next = ST_I;
     if (next != ST_I) set_state(p.line, next, p.data, '1);
     send_ack(p.qos, txn_t'(id));
     pulls.delete(id);
@@ -1240,6 +1254,7 @@ class tb_rn;
         RESP_SD_PD: next = ST_SD;
         default: next = ST_I;
       endcase
+      if (drop_bad_line(next, o.beat_err)) next = ST_I;
       if (next != ST_I) set_state(line, next, o.data, '1);
       if (o.req.excl) begin
         excl_line = line;

@@ -1049,7 +1049,8 @@ class tb_tests;
       end
     check_one_error();
 
-    // DMT read SC of a shared line, and the DMT fallback after a UCE owner's SnpResp
+    // DMT read SC of a shared line, and the DMT fallback after a UCE owner's SnpResp. The
+    // reader drops the line it was sent with DERR.
     foreach (beats[b]) begin
       int r = n % NUM_RN;
       env.rn[r].cmd_req(REQ_READ_SHARED, k);
@@ -1059,13 +1060,13 @@ class tb_tests;
       arm_read_error(k, beats[b]);
       env.rn[(r + 2) % NUM_RN].cmd_req(REQ_READ_CLEAN, k);
       wait_idle();
-      expect_state((r + 2) % NUM_RN, k, ST_SC);
+      expect_state((r + 2) % NUM_RN, k, ST_I);
       k++;
       make_holder(r, r, k, ST_UCE);
       arm_read_error(k, beats[b]);
       env.rn[(r + 3) % NUM_RN].cmd_req(REQ_READ_SHARED, k);
       wait_idle();
-      expect_state((r + 3) % NUM_RN, k, ST_SC);
+      expect_state((r + 3) % NUM_RN, k, ST_I);
       k++;
       n += 4;
     end

@@ -54,14 +54,16 @@
     endcase
   endfunction
 
-  // After a follow-up every copy but a read's own is gone. R keeps the SC line the home sent it
-  // with DERR, and a CleanUnique's R takes UCE.
+  // After a follow-up every copy but a read's own is gone. The home leaves R the SC line it sent
+  // with DERR, which R drops, and a CleanUnique's R takes UCE.
   function int broadcast_lost_after(req_op_e op);
-    case (op)
-      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_SHARED: return ST_SC;
-      REQ_CLEAN_UNIQUE: return ST_UCE;
-      default: return ST_I;
-    endcase
+    return op == REQ_CLEAN_UNIQUE ? ST_UCE : ST_I;
+  endfunction
+
+  // A read answered after a snoop error carries DERR, so R drops a clean line
+  function int broadcast_bad_read_after(req_op_e op, int st, logic [1:0] err);
+    if (err != 0 && req_kind(op) == KIND_READ && st inside {ST_SC, ST_UC}) return ST_I;
+    return st;
   endfunction
 
   task t_broadcast_read_dataless();
@@ -193,7 +195,7 @@
         expect_state(q, k, ST_I);
         if (helper != r) expect_state(helper, k, ST_I);
       end else begin
-        expect_state(r, k, broadcast_requester_after(c.op, r_before, dirty));
+        expect_state(r, k, broadcast_bad_read_after(c.op, broadcast_requester_after(c.op, r_before, dirty), c.err));
         expect_state(q, k, broadcast_holder_after(c.op, q_before));
         if (helper != r) expect_state(helper, k, broadcast_holder_after(c.op, helper_before));
       end
