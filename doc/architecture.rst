@@ -1410,6 +1410,34 @@ and withholds link credits. Checkers enforce the three invariants: a single
 writer, reads that return the last write serialized at the home, and a
 filter that includes every valid requester copy.
 
+The model learns which request a transaction serves from the first message
+that names the requester. A broadcast read can write the snooped dirty line
+to memory before its CompData, and that write then goes to the oldest
+request of the line from a requester that the read did not snoop. The
+oldest request of all is not always the one served, because an earlier
+request of another requester may have been retried while its RetryAck
+still waits for a TXRSP credit.
+
+Broadcast lookups are predicted for every request class, including lookups
+that hit the line's own entry (after the poisoned-way table has overflowed,
+or when the double error is in another way of the set). The chapter says
+that such a hit writes nothing at its lookup and that its update carries
+the holders the responses show, but not which classes send that update.
+The model takes it that a class that snoops sends an update that writes
+what its lookup would have written, combined with the update of its own
+row, with the holders from the responses in place of the entry's presence.
+A class that snoops nobody (ReadNoSnp, Evict, the copybacks) has no
+responses to carry and sends no update, and neither does a class whose row
+has neither a lookup write nor an update (ReadOnce with an owner that
+keeps its copy). Their entries stay as they were, and a copy taken or
+given up under them stays unrecorded, which is safe while every lookup
+broadcasts. For example, a ReadClean that hits S with two sharers sends SnpClean
+to all 31 others, both sharers keep SC, and the update writes S with the
+two sharers and R. The one exception is a CleanShared that hits an entry owned
+by another requester. R is not snooped, and the Interface chapter does not
+say whether that update keeps R's presence bit, so the model stops the run
+with an error there.
+
 The block's ports are checked by ``ahn_port_checks``, which ``ahn_top``
 instantiates at its end, so the checks run in every top-level test. The
 module sees only the ports, so a gate-level testbench can place it beside

@@ -182,6 +182,7 @@ typedef struct txn_rec {
   uint32_t pull_mask;     /* DataPull of each snoop response */
   int stash_err;          /* the target's answer carried an error */
   int bcast;              /* the lookup returned broadcast */
+  int bcast_hit;          /* ... and the line has an entry, which only the update can change */
   int followup;           /* lost dirty line: 1 while its SnpCleanInvalid round runs, 2 once done */
   int fu_err;             /* the follow-up round carried an error */
   int fu_keep;            /* a read's R keeps the copy the home sent it with DERR */
@@ -242,6 +243,9 @@ static long g_excl_count[2];
 
 /* Follow-up rounds after a lost dirty line */
 static long g_followups;
+
+/* Broadcast lookups that hit the line's entry */
+static long g_bcast_hits;
 
 /* Cover events, drained by the testbench's cover points every cycle. The kinds and meeting
    numbers match tb_cover. */
@@ -501,6 +505,7 @@ void cm_reset(void) {
   memset(g_errs, 0, sizeof(g_errs));
   memset(g_excl_count, 0, sizeof(g_excl_count));
   g_followups = 0;
+  g_bcast_hits = 0;
   g_seq = 0;
   cm_log_clear();
 }
@@ -779,7 +784,7 @@ static void serialize(txn_rec *t) {
   t->e_owner = L->sf_owner;
   t->e_pres = L->sf_pres;
   t->q = -1;
-  if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r) t->q = L->sf_owner;
+  if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r && !t->bcast) t->q = L->sf_owner;
   t->r_beat_err[0] = t->r_beat_err[1] = RESPERR_OK;
   if (is_stash(op)) {
     monitor_event(t);
@@ -928,6 +933,23 @@ static void final_update(txn_rec *t) {
   } else if (t->flow == FLOW_STASH_WRITE) {
     if (t->stash_pull) { L->sf_state = SF_U; L->sf_owner = t->stash_t; L->sf_pres = 1u << t->stash_t; }
     else L->sf_state = SF_I;
+  } else if (t->bcast && is_read(op)) {
+    /* A hit's update writes what the lookup would have written, and the update of the class's
+       row, with the holders the responses show. No holder keeps more than SC. ReadOnce has no
+       lookup write, so it updates only when the recorded owner is now I. */
+    int q = (t->e_state == SF_O || t->e_state == SF_U) && t->e_owner != r ? t->e_owner : -1;
+    uint32_t held = 0;
+    for (int i = 0; i < NUM_RN; i++)
+      if (((t->snp_targets >> i) & 1) && (t->resp_state[i] & 3) != RESP_I) held |= 1u << i;
+    if (op == REQ_READ_UNIQUE) {
+      L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+    } else if (op == REQ_READ_ONCE && q >= 0 && (t->resp_state[q] & 3) == RESP_I) {
+      L->sf_state = held ? SF_S : SF_I;
+      L->sf_pres = held;
+    } else if (is_shared_read(op)) {
+      L->sf_state = SF_S;
+      L->sf_pres = held | (t->r_resp != RESP_I ? 1u << r : 0);
+    }
   } else if (op == REQ_READ_UNIQUE && t->snp_targets) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
   } else if (is_shared_read(op) && t->q >= 0) {
@@ -1005,6 +1027,7 @@ static int try_complete(txn_rec *t) {
       read_followup(t))
     return 0;
   final_update(t);
+  if (t->bcast_hit && !g_sf_overflow) t->L->unrecorded = 0;
   cover_retire(t);
   t->L->active = -1;
   t->active = 0;
@@ -1111,9 +1134,13 @@ static int mem_write_done(txn_rec *t, int error) {
 /* The lookup returns broadcast when it finds a double error in its set, or misses in a set with
    a poisoned way. The model binds a read served by a home read only at its CompData, so a
    poisoned way cleared after the read's first snoop still counts, as the lookup came earlier.
-   A broadcast that misses leaves the line unrecorded, whoever takes a copy. The
-   model stops the run on a broadcast of the non-copyback writes, and on one that hits the
-   line's entry, where only the atomics and the classes without snoops are predicted. */
+   A broadcast that misses leaves the line unrecorded, whoever takes a copy. One that hits the
+   line's entry (while the table has overflowed, or when the error is in another way) folds
+   what its lookup would have written into its update, which writes the holders the responses
+   show. A class that snoops nobody sends no update, and one whose row has neither a lookup
+   write nor an update leaves the entry as it was. The model stops on a CleanShared that
+   hits an entry with an owner other than R, because R is not snooped and the Interface chapter
+   does not say whether that update keeps R's bit. */
 static int lookup_broadcast(txn_rec *t) {
   int set = line_set(t->line);
   int op = t->req.opcode;
@@ -1136,13 +1163,15 @@ static int lookup_broadcast(txn_rec *t) {
     t->bcast = g_sf_overflow || ((g_set_poisoned[set] || t->start_poisoned) && t->L->sf_state == SF_I);
   }
   if (!t->bcast) return 0;
-  if (t->L->sf_state == SF_I) t->L->unrecorded = 1;
-  int quiet = is_atomic(op) || is_stash(op) || is_copyback(op) || op == REQ_EVICT || op == REQ_READ_NO_SNP;
-  int writes = op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL || op == REQ_WRITE_UNIQUE_FULL ||
-               op == REQ_WRITE_UNIQUE_PTL;
-  if (writes || (!quiet && t->L->sf_state != SF_I))
-    return fail("%s from requester %d on line 0x%llx got a broadcast lookup%s, which the model does not predict",
-                op_name(op), t->req.rn, (unsigned long long)t->line, writes ? "" : " that hits the line's entry");
+  if (t->L->sf_state != SF_I) {
+    t->bcast_hit = 1;
+    g_bcast_hits++;
+  }
+  t->L->unrecorded = 1;
+  if (t->bcast_hit && op == REQ_CLEAN_SHARED && (t->L->sf_state == SF_O || t->L->sf_state == SF_U) &&
+      t->L->sf_owner != t->req.rn)
+    return fail("CleanShared from requester %d on line 0x%llx got a broadcast lookup that hits the line's entry, "
+                "whose update the model does not predict", t->req.rn, (unsigned long long)t->line);
   return 0;
 }
 
@@ -1930,12 +1959,24 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
 }
 
 /* A broadcast read writes the dirty data it snooped before R's CompData, which is the first
-   message that names R. The write goes to the oldest request waiting for the line. */
+   message that names R. Its snoops went to every requester but R, so the write goes to the oldest
+   request waiting for the line from a requester it did not snoop. The oldest request of all can
+   be an earlier one that was retried, whose RetryAck is still queued behind withheld TXRSP
+   credits. */
 static int bind_for_write(txn_rec *t) {
   if (t->bound || t->binv) return 0;
-  pend_req *p = oldest_pend(t->line);
-  if (!p) return fail("memory write on ID %d (line 0x%llx) with no request waiting for the line", t->id,
-                      (unsigned long long)t->line);
+  uint32_t snooped = 0;
+  for (int i = 0; i < t->nrec; i++)
+    if (t->rec[i].kind == EV_SNP) snooped |= 1u << t->rec[i].src;
+  pend_req *p = 0;
+  for (int i = 0; i < 4096; i++) {
+    pend_req *c = &g_pend[i];
+    if (c->used && !c->error && c->line == t->line && c->rn >= 0 && !((snooped >> c->rn) & 1) &&
+        (!p || c->seq < p->seq))
+      p = c;
+  }
+  if (!p) return fail("memory write on ID %d (line 0x%llx) with no request waiting for the line from a requester it did not snoop (snooped 0x%08x)",
+                      t->id, (unsigned long long)t->line, snooped);
   return bind_txn(t, p->src, p->txn);
 }
 
@@ -2483,6 +2524,8 @@ long long cm_error_count(int kind, int op) {
 long long cm_excl_count(int failed) { return g_excl_count[failed != 0]; }
 
 long long cm_followups(void) { return g_followups; }
+
+long long cm_bcast_hits(void) { return g_bcast_hits; }
 
 /* Data beats dropped as unexpected so far */
 long long cm_unexpected_dat(void) { return g_unexpected_dat; }

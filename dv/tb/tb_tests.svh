@@ -1380,6 +1380,7 @@ class tb_tests;
   `include "tb_tests_mem_beats.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_smoke.svh"
+  `include "tb_tests_model.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1470,6 +1471,9 @@ class tb_tests;
       "followup_later_request": t_followup_later_request();
       "poison_table_overflow": t_poison_table_overflow();
       "smoke": t_smoke();
+      "broadcast_overflow_hit": t_broadcast_overflow_hit();
+      "broadcast_write_unique": t_broadcast_write_unique();
+      "broadcast_write_behind_retry": t_broadcast_write_behind_retry();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
