@@ -1438,6 +1438,17 @@ by another requester. R is not snooped, and the Interface chapter does not
 say whether that update keeps R's presence bit, so the model stops the run
 with an error there.
 
+The Interface chapter says that the data of a DERR beat must not be used,
+but it gives no rule for what a requester does with such a line. Our
+requester models take the safe course. A clean line (SC or UC) received
+with DERR on either beat is dropped at once, as any clean line may be
+dropped silently. A UD line received with DERR, which is what a ReadUnique
+gets after a snoop error, is kept, because it is the only copy of the dirty
+data and the filter records R as its owner. For example, after a ReadShared
+loses an owner's dirty line, the home leaves R the SC copy it sent with
+DERR and memory falls back to its old value. R drops that copy, and a later
+read of the line by R returns the value in memory.
+
 The block's ports are checked by ``ahn_port_checks``, which ``ahn_top``
 instantiates at its end, so the checks run in every top-level test. The
 module sees only the ports, so a gate-level testbench can place it beside

@@ -74,6 +74,7 @@ typedef struct line_rec {
   int unrecorded;         /* its entry was in a poisoned way, so its holders may be unknown */
   int axi_arid;           /* AXI build: ARID of a read seen before its transaction, -1 if none */
   int axi_beats, axi_err;
+  int lost_keeper;        /* requester + 1 that the home left a copy with DERR after a lost dirty line */
   struct line_rec *next;
 } line_rec;
 
@@ -244,8 +245,10 @@ static long g_excl_count[2];
 /* Follow-up rounds after a lost dirty line */
 static long g_followups;
 
-/* Broadcast lookups that hit the line's entry */
+/* Broadcast lookups that hit the line's entry, and reads of a lost dirty line by the requester
+   that the home had left a copy with DERR */
 static long g_bcast_hits;
+static long g_lost_rereads;
 
 /* Cover events, drained by the testbench's cover points every cycle. The kinds and meeting
    numbers match tb_cover. */
@@ -506,6 +509,7 @@ void cm_reset(void) {
   memset(g_excl_count, 0, sizeof(g_excl_count));
   g_followups = 0;
   g_bcast_hits = 0;
+  g_lost_rereads = 0;
   g_seq = 0;
   cm_log_clear();
 }
@@ -786,6 +790,10 @@ static void serialize(txn_rec *t) {
   t->q = -1;
   if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r && !t->bcast) t->q = L->sf_owner;
   t->r_beat_err[0] = t->r_beat_err[1] = RESPERR_OK;
+  if (is_read(op) && L->lost_keeper == r + 1) {
+    g_lost_rereads++;
+    L->lost_keeper = 0;
+  }
   if (is_stash(op)) {
     monitor_event(t);
     stash_serialize(t);
@@ -2281,6 +2289,8 @@ static int sub_data(txn_rec *t, int data_id, int resp_err) {
     int err = (t->hread_err || t->snp_err) ? RESPERR_DERR : RESPERR_OK;
     t->owe_hread = 0;
     t->r_beat_err[0] = t->r_beat_err[1] = err;
+    if (t->snp_err && t->snp_dirty && t->req.opcode != REQ_READ_UNIQUE && t->r_resp != RESP_I)
+      t->L->lost_keeper = rr + 1;
     add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, err, 0, 0);
     add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, err, 1, 0);
     if (t->after_hread == 2) {
@@ -2526,6 +2536,8 @@ long long cm_excl_count(int failed) { return g_excl_count[failed != 0]; }
 long long cm_followups(void) { return g_followups; }
 
 long long cm_bcast_hits(void) { return g_bcast_hits; }
+
+long long cm_lost_rereads(void) { return g_lost_rereads; }
 
 /* Data beats dropped as unexpected so far */
 long long cm_unexpected_dat(void) { return g_unexpected_dat; }

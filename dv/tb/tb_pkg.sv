@@ -97,6 +97,7 @@ package tb_pkg;
   import "DPI-C" function longint cm_error_count(int kind, int op);
   import "DPI-C" function longint cm_followups();
   import "DPI-C" function longint cm_bcast_hits();
+  import "DPI-C" function longint cm_lost_rereads();
   import "DPI-C" function longint cm_excl_count(int failed);
   import "DPI-C" function int cm_sf_poison(int set, int way, longint line);
   import "DPI-C" function int cm_sf_poison_clear(int set);

@@ -920,9 +920,11 @@ class tb_tests;
     end
     wait_idle();
     env.traffic(0);
+    random_lost_reread_phase();
     print_mix();
     print_stash();
     print_random_errors();
+    print_lost_rereads();
   endtask
 
   // A read must not overtake a writeback's memory write held back by TXDAT credits

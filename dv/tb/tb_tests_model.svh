@@ -330,3 +330,36 @@
       check_line(k + i, 23 + i);
     end
   endtask
+
+  // ------------------------------------------------------------------
+  // Random traffic on a few lines that UDP owners keep, with more snoop errors, so that a
+  // reader loses the owner's dirty line, drops the line it was sent with DERR, and later reads
+  // the line again
+
+  task random_lost_reread_phase();
+    traffic_random(4, 100);
+    mix_all_classes();
+    for (int r = 0; r < NUM_RN; r++) begin
+      tb_traffic t = env.rn[r].tr;
+      t.pool_base = 5 << 16;
+      t.w_to_uce = 8;
+      t.w_store = 6;
+      t.w_read_unique = 4;
+      t.w_read_shared = 6;
+      t.w_read_clean = 3;
+      t.w_read_not_shared_dirty = 3;
+      t.atomic_percent = 0;
+      t.w_no_snp_pool = 0;
+      env.rn[r].snoop_err_percent = 20;
+    end
+    wait_idle();
+    env.traffic(0);
+    random_errors(1);
+  endtask
+
+  task print_lost_rereads();
+    longint dropped = 0;
+    for (int r = 0; r < NUM_RN; r++) dropped += env.rn[r].derr_dropped;
+    $display("%s: %0d clean lines received with DERR and dropped, %0d lost dirty lines read again by the requester that was sent them",
+             tb_ctx::test, dropped, cm_lost_rereads());
+  endtask
