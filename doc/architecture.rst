@@ -1418,25 +1418,25 @@ oldest request of all is not always the one served, because an earlier
 request of another requester may have been retried while its RetryAck
 still waits for a TXRSP credit.
 
-Broadcast lookups are predicted for every request class, including lookups
-that hit the line's own entry (after the poisoned-way table has overflowed,
-or when the double error is in another way of the set). The chapter says
-that such a hit writes nothing at its lookup and that its update carries
-the holders the responses show, but not which classes send that update.
-The model takes it that a class that snoops sends an update that writes
-what its lookup would have written, combined with the update of its own
-row, with the holders from the responses in place of the entry's presence.
-A class that snoops nobody (ReadNoSnp, Evict, the copybacks) has no
-responses to carry and sends no update, and neither does a class whose row
-has neither a lookup write nor an update (ReadOnce with an owner that
-keeps its copy). Their entries stay as they were, and a copy taken or
-given up under them stays unrecorded, which is safe while every lookup
-broadcasts. For example, a ReadClean that hits S with two sharers sends SnpClean
-to all 31 others, both sharers keep SC, and the update writes S with the
-two sharers and R. The one exception is a CleanShared that hits an entry owned
-by another requester. R is not snooped, and the Interface chapter does not
-say whether that update keeps R's presence bit, so the model stops the run
-with an error there.
+Broadcast lookups are predicted for every request class, including a
+lookup that hits the line's own entry (after the poisoned-way table has
+overflowed, or when the double error is in another way of the set). The
+Interface chapter says that such a lookup writes nothing and that the
+update carries the holders the responses show, but not which classes send
+that update. Until it does, the model takes this rule. A class that snoops
+sends one update, which writes what its lookup would have written combined
+with the update of its own row, with the holders from the responses in
+place of the entry's presence. ReadNoSnp, Evict and the copybacks snoop
+nobody and send no update, and ReadOnce sends one only when the recorded
+owner answers I, as in its own row. Their entries can keep stale or missing
+bits, which is safe while every lookup broadcasts. For example, a ReadClean
+that hits S with two sharers sends SnpClean to all 31 other requesters,
+both sharers keep SC, and the update writes S with the two sharers and R.
+
+A CleanShared that hits an entry owned by another requester is not
+predicted. R is not snooped, and the chapter does not say whether the
+update keeps R's presence bit, so the model stops the run with an error
+there.
 
 The Interface chapter says that the data of a DERR beat must not be used,
 but it gives no rule for what a requester does with such a line. Our

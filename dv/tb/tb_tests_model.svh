@@ -1,5 +1,5 @@
-// Broadcast lookups that the reference model learned late: hits on the line's own entry, the
-// non-copyback writes, and a broadcast read's memory write behind a retried request
+// Broadcast lookups: hits on the line's own entry, the non-copyback writes, and a broadcast
+// read's memory write behind a retried request
 
   // Memory writes of a line seen by whichever memory model runs
   function longint mem_writes_of(longint unsigned k);
@@ -30,8 +30,9 @@
 
   // ------------------------------------------------------------------
   // Requests after the overflow on lines whose entries were written before it. Each lookup
-  // hits its entry and broadcasts, writes nothing, and its update writes the holders that the
-  // responses show. The filter checkpoint of every wait_idle compares that entry with the model.
+  // hits its entry and broadcasts, writes nothing, and its update, where its class sends one,
+  // writes the holders that the responses show. The filter checkpoint of every wait_idle
+  // compares that entry with the model.
 
   typedef struct {
     req_op_e op;
