@@ -95,6 +95,10 @@ class tb_rn;
   // A full-line store right after the next snoop answer of a line that leaves a UC copy
   bit store_after_snoop[line_t];
 
+  // The same for a copy left UC, which first gives up its data (UCE) and then stores the given
+  // bytes, so that it holds UDP
+  logic [63:0] partial_store_after_snoop[line_t];
+
   // Cycles that write data and snoop answers are held back, so either can reach the home first
   int wr_data_delay = 0;
   int snp_resp_delay = 0;
@@ -218,6 +222,7 @@ class tb_rn;
     second_snoop_err_beats.delete();
     fwd_pass_dirty.delete();
     store_after_snoop.delete();
+    partial_store_after_snoop.delete();
     held.delete();
     issued.delete();
     pulls.delete();
@@ -1439,6 +1444,12 @@ class tb_rn;
     if (store_after_snoop.exists(line) && state(line) == ST_UC) begin
       store_after_snoop.delete(line);
       store(line, '1);
+    end
+    if (partial_store_after_snoop.exists(line) && state(line) == ST_UC) begin
+      logic [63:0] partial = partial_store_after_snoop[line];
+      partial_store_after_snoop.delete(line);
+      set_state(line, ST_UCE, '0, '0);
+      store(line, partial);
     end
   endfunction
 endclass

@@ -1476,6 +1476,7 @@ class tb_tests;
       "broadcast_overflow_hit": t_broadcast_overflow_hit();
       "broadcast_write_unique": t_broadcast_write_unique();
       "broadcast_write_behind_retry": t_broadcast_write_behind_retry();
+      "lost_dirty_partial_followup": t_lost_dirty_partial_followup();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

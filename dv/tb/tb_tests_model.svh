@@ -333,6 +333,40 @@
   endtask
 
   // ------------------------------------------------------------------
+  // CleanShared to a UD owner that passes its line with an error and keeps UC. The owner then
+  // gives up its data, takes UCE and stores part of the line before the follow-up reaches it,
+  // so the follow-up returns partial dirty data, and memory takes exactly those bytes.
+
+  task t_lost_dirty_partial_followup();
+    logic [1:0] beats[2] = '{2'b11, 2'b01};
+    logic [63:0] masks[2] = '{64'h0000_00ff_ff00_0f0f, 64'hf000_0000_0000_0001};
+    longint unsigned k = 99600;
+    int q = 6, r = 21;
+    foreach (beats[b]) begin
+      longint followups = cm_followups();
+      longint writes;
+      string what = $sformatf("CleanShared, UD owner stores part of its UCE line before the follow-up, bad beats %b",
+                              beats[b]);
+      make_holder(q, q, k, ST_UD);
+      env.rn[q].snoop_err_beats[k_line(k)] = beats[b];
+      env.rn[q].partial_store_after_snoop[k_line(k)] = masks[b];
+      writes = mem_writes_of(k);
+      env.rn[r].cmd_req(REQ_CLEAN_SHARED, k);
+      wait_idle();
+      `TB_CHECK({what, ": follow-up rounds"}, followups + 1, cm_followups())
+      `TB_CHECK({what, ": armed errors and store used"}, 0,
+                env.rn[q].snoop_err_beats.size() + env.rn[q].partial_store_after_snoop.size())
+      `TB_CHECK({what, ": memory writes"}, writes + 1, mem_writes_of(k))
+      expect_state(q, k, ST_I);
+      expect_state(r, k, ST_I);
+      `TB_CHECK({what, ": error status"}, 1 << ERR_SNOOP, cm_log_status())
+      check_one_error();
+      check_line(k, 9);
+      k++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // Random traffic on a few lines that UDP owners keep, with more snoop errors, so that a
   // reader loses the owner's dirty line, drops the line it was sent with DERR, and later reads
   // the line again
