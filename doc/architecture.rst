@@ -1430,6 +1430,45 @@ and withholds link credits. Checkers enforce the three invariants: a single
 writer, reads that return the last write serialized at the home, and a
 filter that includes every valid requester copy.
 
+The model learns which request a transaction serves from the first message
+that names the requester. A broadcast read can write the snooped dirty line
+to memory before its CompData, and that write then goes to the oldest
+request of the line from a requester that the read did not snoop. The
+oldest request of all is not always the one served, because an earlier
+request of another requester may have been retried while its RetryAck
+still waits for a TXRSP credit.
+
+Broadcast lookups are predicted for every request class, including a
+lookup that hits the line's own entry (after the poisoned-way table has
+overflowed, or when the double error is in another way of the set). The
+Interface chapter says that such a lookup writes nothing and that the
+update carries the holders the responses show, but not which classes send
+that update. Until it does, the model takes this rule. A class that snoops
+sends one update, which writes what its lookup would have written combined
+with the update of its own row, with the holders from the responses in
+place of the entry's presence. ReadNoSnp, Evict and the copybacks snoop
+nobody and send no update, and ReadOnce sends one only when the recorded
+owner answers I, as in its own row. Their entries can keep stale or missing
+bits, which is safe while every lookup broadcasts. For example, a ReadClean
+that hits S with two sharers sends SnpClean to all 31 other requesters,
+both sharers keep SC, and the update writes S with the two sharers and R.
+
+A CleanShared that hits an entry owned by another requester is not
+predicted. R is not snooped, and the chapter does not say whether the
+update keeps R's presence bit, so the model stops the run with an error
+there.
+
+The Interface chapter says that the data of a DERR beat must not be used,
+but it gives no rule for what a requester does with such a line. Our
+requester models take the safe course. A clean line (SC or UC) received
+with DERR on either beat is dropped at once, as any clean line may be
+dropped silently. A UD line received with DERR, which is what a ReadUnique
+gets after a snoop error, is kept, because it is the only copy of the dirty
+data and the filter records R as its owner. For example, after a ReadShared
+loses an owner's dirty line, the home leaves R the SC copy it sent with
+DERR and memory falls back to its old value. R drops that copy, and a later
+read of the line by R returns the value in memory.
+
 The block's ports are checked by ``ahn_port_checks``, which ``ahn_top``
 instantiates at its end, so the checks run in every top-level test. The
 module sees only the ports, so a gate-level testbench can place it beside

@@ -95,6 +95,10 @@ class tb_rn;
   // A full-line store right after the next snoop answer of a line that leaves a UC copy
   bit store_after_snoop[line_t];
 
+  // The same for a copy left UC, which first gives up its data (UCE) and then stores the given
+  // bytes, so that it holds UDP
+  logic [63:0] partial_store_after_snoop[line_t];
+
   // Cycles that write data and snoop answers are held back, so either can reach the home first
   int wr_data_delay = 0;
   int snp_resp_delay = 0;
@@ -165,6 +169,9 @@ class tb_rn;
   longint cu_from_i;
   longint copyback_crossed;
 
+  // Clean lines received with DERR and dropped
+  longint derr_dropped;
+
   // Stash target: pulls in flight by home ID, and the line each one fills
   typedef struct packed {
     line_t line;
@@ -215,6 +222,7 @@ class tb_rn;
     second_snoop_err_beats.delete();
     fwd_pass_dirty.delete();
     store_after_snoop.delete();
+    partial_store_after_snoop.delete();
     held.delete();
     issued.delete();
     pulls.delete();
@@ -1129,6 +1137,16 @@ class tb_rn;
     return pull;
   endfunction
 
+  // A clean line that arrives with DERR on either beat is dropped at once, because its data must
+  // not be used and the home may have let memory fall back to an older value. A dirty line is
+  // the only copy there is, so it is kept.
+  function bit drop_bad_line(int next, logic [1:0][1:0] beat_err);
+    if (!(next inside {ST_SC, ST_UC})) return 0;
+    if (beat_err[0] != RESPERR_DERR && beat_err[1] != RESPERR_DERR) return 0;
+    derr_dropped++;
+    return 1;
+  endfunction
+
   // CompData of a pulled stash; the target takes the line and acknowledges on the home ID
   function void stash_data(dat_flit_t f);
     int id = int'(f.txn_id);
@@ -1170,6 +1188,7 @@ class tb_rn;
       RESP_UD_PD: next = ST_UD;
       default: next = ST_I;
     endcase
+    if (drop_bad_line(next, p.beat_err)) next = ST_I;
     if (next != ST_I) set_state(p.line, next, p.data, '1);
     send_ack(p.qos, txn_t'(id));
     pulls.delete(id);
@@ -1240,6 +1259,7 @@ class tb_rn;
         RESP_SD_PD: next = ST_SD;
         default: next = ST_I;
       endcase
+      if (drop_bad_line(next, o.beat_err)) next = ST_I;
       if (next != ST_I) set_state(line, next, o.data, '1);
       if (o.req.excl) begin
         excl_line = line;
@@ -1424,6 +1444,12 @@ class tb_rn;
     if (store_after_snoop.exists(line) && state(line) == ST_UC) begin
       store_after_snoop.delete(line);
       store(line, '1);
+    end
+    if (partial_store_after_snoop.exists(line) && state(line) == ST_UC) begin
+      logic [63:0] partial = partial_store_after_snoop[line];
+      partial_store_after_snoop.delete(line);
+      set_state(line, ST_UCE, '0, '0);
+      store(line, partial);
     end
   endfunction
 endclass

@@ -920,9 +920,11 @@ class tb_tests;
     end
     wait_idle();
     env.traffic(0);
+    random_lost_reread_phase();
     print_mix();
     print_stash();
     print_random_errors();
+    print_lost_rereads();
   endtask
 
   // A read must not overtake a writeback's memory write held back by TXDAT credits
@@ -1049,7 +1051,8 @@ class tb_tests;
       end
     check_one_error();
 
-    // DMT read SC of a shared line, and the DMT fallback after a UCE owner's SnpResp
+    // DMT read SC of a shared line, and the DMT fallback after a UCE owner's SnpResp. The
+    // reader drops the line it was sent with DERR.
     foreach (beats[b]) begin
       int r = n % NUM_RN;
       env.rn[r].cmd_req(REQ_READ_SHARED, k);
@@ -1059,13 +1062,13 @@ class tb_tests;
       arm_read_error(k, beats[b]);
       env.rn[(r + 2) % NUM_RN].cmd_req(REQ_READ_CLEAN, k);
       wait_idle();
-      expect_state((r + 2) % NUM_RN, k, ST_SC);
+      expect_state((r + 2) % NUM_RN, k, ST_I);
       k++;
       make_holder(r, r, k, ST_UCE);
       arm_read_error(k, beats[b]);
       env.rn[(r + 3) % NUM_RN].cmd_req(REQ_READ_SHARED, k);
       wait_idle();
-      expect_state((r + 3) % NUM_RN, k, ST_SC);
+      expect_state((r + 3) % NUM_RN, k, ST_I);
       k++;
       n += 4;
     end
@@ -1379,6 +1382,7 @@ class tb_tests;
   `include "tb_tests_mem_beats.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_smoke.svh"
+  `include "tb_tests_model.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1469,6 +1473,10 @@ class tb_tests;
       "followup_later_request": t_followup_later_request();
       "poison_table_overflow": t_poison_table_overflow();
       "smoke": t_smoke();
+      "broadcast_overflow_hit": t_broadcast_overflow_hit();
+      "broadcast_write_unique": t_broadcast_write_unique();
+      "broadcast_write_behind_retry": t_broadcast_write_behind_retry();
+      "lost_dirty_partial_followup": t_lost_dirty_partial_followup();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
