@@ -459,9 +459,14 @@ Merging goes by source rank and never by arrival time. Requester write
 data usually arrives before the snoop data it must override, and in AXI
 memory data arrives long after snooped dirty bytes. Each line keeps a
 requester mask and a snoop mask, and a write that touches only part of a
-line already holding data goes through a read-modify-write merge. Atomic
-operands are kept in a separate operand store, one 32-byte entry per
-request ID, so they never mask the value they operate on.
+line already holding data goes through a read-modify-write merge. The
+snoop mask holds the bytes of the line's latest snoop round only, and it is
+emptied when the snoop engine starts to expect data for a new round on that
+ID. The one flow with a second round that returns data is the follow-up
+after a lost dirty line, and its memory write must carry only the bytes
+that the follow-up returned. Atomic operands are kept in a separate operand
+store, one 32-byte entry per request ID, so they never mask the value they
+operate on.
 
 Far atomic unit
 ===============

@@ -1,7 +1,8 @@
 // Line state of the data buffer write side. Every line keeps one byte mask
 // per source rank (requester, snoop, memory), the beats of write data and of
 // memory data already taken, and the node ID of its requester. An allocation
-// or a back-invalidation clear empties the line.
+// or a back-invalidation clear empties the line, and a new snoop round
+// empties its snoop mask.
 module ahn_databuf_masks
   import ahn_pkg::*;
 (
@@ -17,6 +18,7 @@ module ahn_databuf_masks
 
     // Sources still expected per line
     input id_mask_t i_expect_req_data,
+    input id_mask_t i_expect_snp_data,
     input id_mask_t i_expect_mem_data,
 
     // Bytes written, from write stage 1
@@ -48,6 +50,8 @@ module ahn_databuf_masks
   line_mask_t [NUM_ID-1:0]            snp_mask_nxt;
   line_mask_t [NUM_ID-1:0]            mem_mask_nxt;
   id_mask_t                           line_clear;
+  id_mask_t                           expect_snp_r;
+  id_mask_t                           snp_round_open;
   logic       [NUM_ID-1:0][BEATS-1:0] req_seen_r;
   logic       [NUM_ID-1:0][BEATS-1:0] mem_seen_r;
   node_t      [NUM_ID-1:0]            requester_r;
@@ -60,11 +64,24 @@ module ahn_databuf_masks
     end
   end
 
+  // The snoop mask keeps the bytes of the latest snoop round only. The
+  // follow-up after a lost dirty line writes just the bytes it returned, and
+  // the first round's bytes must not widen that write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_snp_r <= '0;
+    end else begin
+      expect_snp_r <= i_expect_snp_data;
+    end
+  end
+
+  assign snp_round_open = i_expect_snp_data & ~expect_snp_r;
+
   // Byte masks
   always_comb begin
     for (int line = 0; line < NUM_ID; line++) begin
       req_mask_nxt[line] = line_clear[line] ? '0 : req_mask_r[line];
-      snp_mask_nxt[line] = line_clear[line] ? '0 : snp_mask_r[line];
+      snp_mask_nxt[line] = (line_clear[line] || snp_round_open[line]) ? '0 : snp_mask_r[line];
       mem_mask_nxt[line] = line_clear[line] ? '0 : mem_mask_r[line];
       if (i_set_id == id_t'(line)) begin
         if (i_set_req) begin
@@ -140,7 +157,8 @@ module ahn_databuf_masks
     for (int line = 0; line < NUM_ID; line++) begin
       if (!line_clear[line]) begin
         masks_grow &= ((req_mask_nxt[line] & req_mask_r[line]) == req_mask_r[line]);
-        masks_grow &= ((snp_mask_nxt[line] & snp_mask_r[line]) == snp_mask_r[line]);
+        masks_grow &= snp_round_open[line] ||
+            ((snp_mask_nxt[line] & snp_mask_r[line]) == snp_mask_r[line]);
         masks_grow &= ((mem_mask_nxt[line] & mem_mask_r[line]) == mem_mask_r[line]);
       end
     end
@@ -152,6 +170,10 @@ module ahn_databuf_masks
   ));
   a_masks_grow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) masks_grow);
+
+  // No beat of the previous round is still being merged
+  a_snp_round_open_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_snp |-> !snp_round_open[i_set_id]);
 `endif
 
 endmodule

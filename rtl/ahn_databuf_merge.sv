@@ -333,6 +333,7 @@ module ahn_databuf_merge
       .i_binv_clear_valid(i_binv_clear_valid),
       .i_binv_clear_id   (i_binv_clear_id),
       .i_expect_req_data (i_expect_req_data),
+      .i_expect_snp_data (i_expect_snp_data),
       .i_expect_mem_data (i_expect_mem_data),
       .i_set_req         (set_req),
       .i_set_snp         (set_snp),
