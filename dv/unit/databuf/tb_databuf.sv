@@ -634,9 +634,25 @@ module tb_databuf;
           0, 2
       ))
         0: model_expect_req[line] = !model_expect_req[line];
-        1: model_expect_snp[line] = !model_expect_snp[line];
+        1: begin
+          if (model_expect_snp[line] || lock_count[line] == 0) begin
+            model_expect_snp[line] = !model_expect_snp[line];
+          end
+        end
         default: model_expect_mem[line] = !model_expect_mem[line];
       endcase
+    end
+
+    // A snoop round that opens empties the line's snoop mask. The buffer
+    // clears it in the cycle it sees the expect bit rise, before any send
+    // raised in that cycle can read it.
+    for (int line = 0; line < NUM_ID; line++) begin
+      if (model_expect_snp[line] && expect_snp[line] === 1'b0) begin
+        if (lock_count[line] != 0) begin
+          $fatal(1, "%s: testbench opened a snoop round on busy line %0d", phase, line);
+        end
+        for (int index = 0; index < LINE_BYTES; index++) model_snp[line][index] = 1'b0;
+      end
     end
     expect_req <= model_expect_req;
     expect_snp <= model_expect_snp;
@@ -1088,6 +1104,30 @@ module tb_databuf;
     wait_cycles(6);
     check_line_be(15, DAT_BE_NO_MEMORY, '0);
     client_queue[1].push_back(line_send(15, DAT_BE_NO_MEMORY));
+    drain();
+
+    // A full snoop line, then a second snoop round that returns part of the
+    // line, as the follow-up after a lost dirty line does. Only the second
+    // round's bytes count as written.
+    phase = "second_snoop_round";
+    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA, 0, '1, fill(8'hB1)));
+    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA, 1, '1, fill(8'hB1)));
+    wait_cycles(6);
+    model_expect_snp[16] = 1'b0;
+    wait_cycles(2);
+    model_expect_snp[16] = 1'b1;
+    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA_PTL, 0, 32'hff00_0f0f, fill(8'hC2)));
+    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_00ff, fill(8'hC2)));
+    wait_cycles(6);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = ((64'h0000_00ff_ff00_0f0f >> index) & 64'h1) != 0;
+      want[index] = 8'hC2;
+    end
+    check_line(16, want, want_valid);
+    check_line_be(16, DAT_BE_NO_MEMORY, 64'h0000_00ff_ff00_0f0f);
+    check_line_be(16, DAT_BE_WRITTEN, 64'h0000_00ff_ff00_0f0f);
+    client_queue[1].push_back(line_send(16, DAT_BE_NO_MEMORY));
+    client_queue[2].push_back(line_send(16, DAT_BE_ALL));
     drain();
   endtask
 
