@@ -74,7 +74,7 @@ coverage-report:
 # The proofs run side by side, each on one core.
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS := ahn_credit_arb ahn_admission ahn_hazard ahn_link ahn_sf ahn_snoop:count \
-                 ahn_snoop:any_data_id ahn_snoop:two_answers ahn_credit_arb_defined \
+                 ahn_snoop:count_8_ids ahn_snoop:any_data_id ahn_snoop:two_answers ahn_credit_arb_defined \
                  ahn_admission_defined
 
 formal:

@@ -350,7 +350,7 @@ module ahn_databuf_send
     ));
     a_send_id_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      client_valid[client] |-> (client_send[client].id < id_t'(NUM_ID)));
+      client_valid[client] |-> (32'(client_send[client].id) < NUM_ID));
     a_send_be_sel_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       client_valid[client] |-> (client_send[client].be_sel inside {DAT_BE_ALL, DAT_BE_WRITTEN,

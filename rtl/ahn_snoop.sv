@@ -417,7 +417,7 @@ module ahn_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_push && job_in.stash_valid |-> job_in.targets[job_in.stash_rn] && !job_in.fwd_valid);
   a_job_id_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> (job_in.id < id_t'(NUM_ID)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> (32'(job_in.id) < NUM_ID));
   a_owing_was_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & owing_r) == '0);
   a_done_complete :
@@ -516,7 +516,7 @@ module ahn_snoop
       (count_dat_offset < node_t'(NUM_RN)) && !i_rxdat.data_id[1];
 
   assign count_done_id = o_done.id;
-  assign count_done_ok = o_done.id < id_t'(NUM_ID);
+  assign count_done_ok = 32'(o_done.id) < NUM_ID;
 
   // First answers. A response and a data beat from one target in one cycle
   // make two answers, and the response is taken as the first.
@@ -570,7 +570,7 @@ module ahn_snoop
       if (o_done_valid && count_done_ok) begin
         count_open_r[count_done_id] <= 1'b0;
       end
-      if (count_push && (count_job.id < id_t'(NUM_ID))) begin
+      if (count_push && (32'(count_job.id) < NUM_ID)) begin
         count_open_r[count_job.id]     <= 1'b1;
         count_targets_r[count_job.id]  <= count_job_targets;
         count_snooped_r[count_job.id]  <= '0;

@@ -35,10 +35,10 @@ module ahn_snoop_formal
   // Jobs take a free ID, and a stash target is one of the targets of a job
   // without a forward
   function automatic logic job_ok(input snp_job_t job);
-    job_ok = (job.id < id_t'(NUM_ID)) &&
+    job_ok = (32'(job.id) < NUM_ID) &&
         (!u_snoop.count_open_r[job.id] || (done_valid && (done.id == job.id))) &&
-        (!job.fwd_valid || (job.fwd_rn < rn_t'(NUM_RN))) &&
-        (!job.stash_valid || ((job.stash_rn < rn_t'(NUM_RN)) && job.targets[job.stash_rn] &&
+        (!job.fwd_valid || (32'(job.fwd_rn) < NUM_RN)) &&
+        (!job.stash_valid || ((32'(job.stash_rn) < NUM_RN) && job.targets[job.stash_rn] &&
                               !job.fwd_valid));
   endfunction
 
@@ -152,12 +152,12 @@ module ahn_snoop_formal
               (u_snoop.u_issue.u_job_fifo.read_ptr_r ^ u_snoop.u_issue.u_job_fifo.count_r[0]));
       for (int i = 0; i < JOB_DEPTH; i++) begin
         if (queued_valid[i]) begin
-          assert (queued[i].id < id_t'(NUM_ID));
+          assert (32'(queued[i].id) < NUM_ID);
           assert (u_snoop.active_r[queued[i].id]);
           assert (u_snoop.count_targets_r[queued[i].id] == send_set(queued[i]));
           assert (u_snoop.count_snooped_r[queued[i].id] == '0);
-          assert (!queued[i].fwd_valid || (queued[i].fwd_rn < rn_t'(NUM_RN)));
-          assert (!queued[i].stash_valid || ((queued[i].stash_rn < rn_t'(NUM_RN)) &&
+          assert (!queued[i].fwd_valid || (32'(queued[i].fwd_rn) < NUM_RN));
+          assert (!queued[i].stash_valid || ((32'(queued[i].stash_rn) < NUM_RN) &&
                                              !queued[i].fwd_valid &&
                                              queued[i].targets[queued[i].stash_rn]));
           assert (!u_snoop.u_issue.issue_valid_r || (queued[i].id != u_snoop.u_issue.issue_job_r.id));
@@ -167,19 +167,19 @@ module ahn_snoop_formal
         assert (queued[0].id != queued[1].id);
       end
       if (u_snoop.u_issue.issue_valid_r) begin
-        assert (u_snoop.u_issue.issue_job_r.id < id_t'(NUM_ID));
+        assert (32'(u_snoop.u_issue.issue_job_r.id) < NUM_ID);
         assert (u_snoop.active_r[u_snoop.u_issue.issue_job_r.id]);
         assert (issue_left != '0);
         assert ((issue_left & ~u_snoop.count_targets_r[u_snoop.u_issue.issue_job_r.id]) == '0);
         assert (u_snoop.count_snooped_r[u_snoop.u_issue.issue_job_r.id] ==
                 (u_snoop.count_targets_r[u_snoop.u_issue.issue_job_r.id] & ~issue_left));
         if (u_snoop.u_issue.issue_fwd_r) begin
-          assert (u_snoop.u_issue.issue_job_r.fwd_rn < rn_t'(NUM_RN));
+          assert (32'(u_snoop.u_issue.issue_job_r.fwd_rn) < NUM_RN);
           assert (!u_snoop.u_issue.issue_left_r[u_snoop.u_issue.issue_job_r.fwd_rn]);
           assert (!u_snoop.u_issue.issue_stash_r);
         end
         if (u_snoop.u_issue.issue_stash_r) begin
-          assert (u_snoop.u_issue.issue_job_r.stash_rn < rn_t'(NUM_RN));
+          assert (32'(u_snoop.u_issue.issue_job_r.stash_rn) < NUM_RN);
           assert (!u_snoop.u_issue.issue_left_r[u_snoop.u_issue.issue_job_r.stash_rn]);
         end
       end
@@ -243,7 +243,7 @@ module ahn_snoop_formal
         end
       end
       if (done_valid) begin
-        assert (done.id < id_t'(NUM_ID));
+        assert (32'(done.id) < NUM_ID);
         assert (u_snoop.count_complete[done.id]);
         assert (u_snoop.count_snooped_r[done.id] == u_snoop.count_targets_r[done.id]);
         assert (done.holders == u_snoop.count_holders_r[done.id]);
