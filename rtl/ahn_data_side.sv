@@ -22,6 +22,7 @@ module ahn_data_side
     input id_mask_t     i_expect_req_data,
     input id_mask_t     i_expect_snp_data,
     input id_mask_t     i_expect_mem_data,
+    input logic         i_snp_beat_counted,
     input req_id_mask_t i_expect_operand,
 
     // Memory read data
@@ -94,6 +95,7 @@ module ahn_data_side
       .i_expect_req_data (i_expect_req_data),
       .i_expect_snp_data (i_expect_snp_data),
       .i_expect_mem_data (i_expect_mem_data),
+      .i_snp_beat_counted(i_snp_beat_counted),
       .i_mem_valid       (i_mem_valid),
       .i_mem_id          (i_mem_id),
       .i_mem_beat        (i_mem_beat),

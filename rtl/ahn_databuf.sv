@@ -27,6 +27,7 @@ module ahn_databuf
     input id_mask_t  i_expect_req_data,
     input id_mask_t  i_expect_snp_data,
     input id_mask_t  i_expect_mem_data,
+    input logic      i_snp_beat_counted,
 
     // Memory read beats, AXI build
     input  logic  i_mem_valid,
@@ -123,6 +124,7 @@ module ahn_databuf
       .i_expect_req_data (i_expect_req_data),
       .i_expect_snp_data (i_expect_snp_data),
       .i_expect_mem_data (i_expect_mem_data),
+      .i_snp_beat_counted(i_snp_beat_counted),
       .i_mem_valid       (i_mem_valid),
       .i_mem_id          (i_mem_id),
       .i_mem_beat        (i_mem_beat),

@@ -2,7 +2,8 @@
 //
 // Every RXDAT beat is checked against its line's expect bits, requester,
 // subordinate and beats already seen, and an accepted beat, or else an AXI
-// read beat, is merged into its line by source rank. A beat that does not
+// read beat, is merged into its line by source rank. A snoop beat is merged
+// only if the snoop engine counts it, which it tells us one cycle later. A beat that does not
 // rewrite its whole word reads the old word in the cycle after it arrives and
 // writes the merged word one cycle later. The line masks are kept in
 // ahn_databuf_masks, and beats that no other unit logs are logged here as
@@ -32,6 +33,7 @@ module ahn_databuf_merge
     input id_mask_t  i_expect_req_data,
     input id_mask_t  i_expect_snp_data,
     input id_mask_t  i_expect_mem_data,
+    input logic      i_snp_beat_counted,
 
     // Memory read beats, AXI build
     input  logic  i_mem_valid,
@@ -118,8 +120,9 @@ module ahn_databuf_merge
 
   // A beat is merged only if it is beat 0 or 1, write data comes from the
   // line's requester, memory data from the subordinate, and neither write data
-  // nor memory data repeats a beat.
-  // Snoop data may come from several holders, so it is not checked for repeats.
+  // nor memory data repeats a beat. Snoop data may come from several holders,
+  // so the snoop engine checks its source and repeats, and its verdict stops
+  // a stray in write stage 1.
   // A line allocated in this cycle counts as already clear.
   logic  head_fresh;
   logic  head_clear;
@@ -243,12 +246,16 @@ module ahn_databuf_merge
     end
   end
 
-  be_t w1_req_bytes;
-  be_t w1_snp_bytes;
-  be_t w1_write_bytes;
+  be_t  w1_req_bytes;
+  be_t  w1_snp_bytes;
+  be_t  w1_write_bytes;
+  logic w1_keep;
 
   assign w1_req_bytes = req_mask[w1_id_r][w1_beat_r*BE_W+:BE_W];
   assign w1_snp_bytes = snp_mask[w1_id_r][w1_beat_r*BE_W+:BE_W];
+
+  // A snoop beat that does not count writes no byte and sets no mask bit
+  assign w1_keep = w1_valid_r && ((w1_rank_r != RANK_SNP) || i_snp_beat_counted);
 
   // Merge rank
   always_comb begin
@@ -280,7 +287,7 @@ module ahn_databuf_merge
     if (!i_rst_n) begin
       w2_valid_r <= 1'b0;
     end else begin
-      w2_valid_r <= w1_valid_r && (w1_write_bytes != '0);
+      w2_valid_r <= w1_keep && (w1_write_bytes != '0);
     end
   end
 
@@ -319,7 +326,7 @@ module ahn_databuf_merge
   logic seen_mem;
 
   assign set_req  = w1_valid_r && (w1_rank_r == RANK_REQ);
-  assign set_snp  = w1_valid_r && (w1_rank_r == RANK_SNP);
+  assign set_snp  = w1_keep && (w1_rank_r == RANK_SNP);
   assign set_mem  = w1_valid_r && (w1_rank_r == RANK_MEM);
   assign seen_req = in_valid && (in_rank == RANK_REQ);
   assign seen_mem = in_valid && (in_rank == RANK_MEM);

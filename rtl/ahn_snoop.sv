@@ -2,7 +2,8 @@
 // module keeps, for every ID, the targets that still owe a response, the data
 // responses still owing their second beat and a running summary. A job whose
 // targets have all answered is reported on o_done, one per cycle, lowest ID
-// first.
+// first. The collector opens a job from a register one cycle after it is
+// taken, so nothing of the job port reaches the done pick.
 module ahn_snoop
   import ahn_pkg::*;
   import ahn_snoop_pkg::*;
@@ -40,6 +41,7 @@ module ahn_snoop
     /* verilator lint_on UNUSEDSIGNAL */
 
     output id_mask_t   o_expect_snp_data,
+    output logic       o_snp_beat_counted,
     output err_event_t o_err
 );
 
@@ -64,34 +66,40 @@ module ahn_snoop
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-ID collection state
-  id_mask_t                                         active_r;
-  id_mask_t                                         active_nxt;
-  rn_mask_t    [             NUM_ID-1:0]            pending_r;
-  rn_mask_t    [             NUM_ID-1:0]            pending_nxt;
-  rn_mask_t    [             NUM_ID-1:0]            owing_r;
-  rn_mask_t    [             NUM_ID-1:0]            owing_nxt;
-  snp_done_t   [             NUM_ID-1:0]            summary_r;
-  snp_done_t   [             NUM_ID-1:0]            summary_nxt;
-  logic        [             NUM_ID-1:0][BEATS-1:0] beat_full_r;
-  logic        [             NUM_ID-1:0][BEATS-1:0] beat_full_nxt;
-  line_t       [             NUM_ID-1:0]            line_r;
-  id_mask_t                                         has_data_r;
-  id_mask_t                                         has_data_nxt;
-  id_mask_t                                         stash_r;
-  rn_t         [             NUM_ID-1:0]            stash_rn_r;
-  id_mask_t                                         complete_r;
-  id_mask_t                                         complete_nxt;
-  id_mask_t                                         done_select_r;
-  id_mask_t                                         done_select_nxt;
-  logic                                             done_pick;
-  id_t                                              done_pick_id;
-  snp_done_t                                        done_summary;
-  logic                                             done_full;
+  id_mask_t                          active_r;
+  id_mask_t                          active_nxt;
+  rn_mask_t  [NUM_ID-1:0]            pending_r;
+  rn_mask_t  [NUM_ID-1:0]            pending_nxt;
+  rn_mask_t  [NUM_ID-1:0]            owing_r;
+  rn_mask_t  [NUM_ID-1:0]            owing_nxt;
+  rn_mask_t  [NUM_ID-1:0]            owed_beat_r;
+  rn_mask_t  [NUM_ID-1:0]            owed_beat_nxt;
+  snp_done_t [NUM_ID-1:0]            summary_r;
+  snp_done_t [NUM_ID-1:0]            summary_nxt;
+  logic      [NUM_ID-1:0][BEATS-1:0] beat_full_r;
+  logic      [NUM_ID-1:0][BEATS-1:0] beat_full_nxt;
+  line_t     [NUM_ID-1:0]            line_r;
+  id_mask_t                          has_data_r;
+  id_mask_t                          has_data_nxt;
+  id_mask_t                          stash_r;
+  rn_t       [NUM_ID-1:0]            stash_rn_r;
+  id_mask_t                          complete_r;
+  id_mask_t                          complete_nxt;
+  id_mask_t                          done_select_r;
+  id_mask_t                          done_select_nxt;
+  logic                              done_pick;
+  id_t                               done_pick_id;
+  snp_done_t                         done_summary;
+  logic                              done_full;
 
   // Job intake and snoop issue
 
-  logic     job_push;
-  snp_job_t job_in;
+  logic                              job_push;
+  snp_job_t                          job_in;
+  id_mask_t                          queued;
+  logic                              issue_valid;
+  id_t                               issue_id;
+  rn_mask_t                          issue_unsent;
 
   ahn_snoop_issue u_issue (
       .i_clk           (i_clk),
@@ -106,10 +114,38 @@ module ahn_snoop
       .o_binv_job_ready(o_binv_job_ready),
       .o_open_valid    (job_push),
       .o_open_job      (job_in),
+      .o_queued        (queued),
+      .o_issue_valid   (issue_valid),
+      .o_issue_id      (issue_id),
+      .o_issue_unsent  (issue_unsent),
       .o_snp_valid     (o_snp_valid),
       .o_snp           (o_snp),
       .i_snp_ready     (i_snp_ready)
   );
+
+  // The job opens in the next cycle from a register. Its first snoop
+  // leaves one cycle later still, so no answer can come before the open.
+  logic        open_valid_r;
+  snoop_open_t open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_valid_r <= 1'b0;
+    end else begin
+      open_valid_r <= job_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_push) begin
+      open_r.id <= job_in.id;
+      open_r.targets <= send_set(job_in);
+      open_r.has_data <= opcode_has_data(job_in.opcode) || job_in.fwd_valid;
+      open_r.stash_valid <= job_in.stash_valid;
+      open_r.stash_rn <= job_in.stash_rn;
+      open_r.line <= job_in.line;
+    end
+  end
 
   // ------------------------------------------------------------------
   // Response capture
@@ -121,6 +157,13 @@ module ahn_snoop
   node_t      dat_offset;
   logic       rsp_take;
   logic       dat_take;
+  logic       rsp_id_ok;
+  logic       rsp_rn_ok;
+  logic       dat_id_ok;
+  logic       dat_rn_ok;
+  logic       rsp_first;
+  logic       dat_first_in;
+  logic       dat_second_in;
 
   assign rsp_offset = i_rxrsp.src_id - i_rn_base;
   assign dat_offset = i_rxdat.src_id - i_rn_base;
@@ -130,6 +173,40 @@ module ahn_snoop
                     ((i_rxdat.opcode == DAT_SNP_RESP_DATA) ||
                      (i_rxdat.opcode == DAT_SNP_RESP_DATA_PTL) ||
                      (i_rxdat.opcode == DAT_SNP_RESP_DATA_FWDED));
+  assign rsp_id_ok = (i_rxrsp.txn_id < TXN_W'(NUM_ID));
+  assign rsp_rn_ok = (rsp_offset < node_t'(NUM_RN));
+  assign dat_id_ok = (i_rxdat.txn_id < TXN_W'(NUM_ID));
+  assign dat_rn_ok = (dat_offset < node_t'(NUM_RN));
+
+  // Match verdicts, taken with the flit. The reads of the flit's ID are a
+  // kept module, for the reason given at the fold.
+  ahn_snoop_match u_match (
+      .i_active      (active_r),
+      .i_pending     (pending_r),
+      .i_owing       (owing_r),
+      .i_owed_beat   (owed_beat_r),
+      .i_queued      (queued),
+      .i_issue_valid (issue_valid),
+      .i_issue_id    (issue_id),
+      .i_issue_unsent(issue_unsent),
+      .i_rsp_valid   (rsp_take),
+      .i_rsp_id_ok   (rsp_id_ok),
+      .i_rsp_id      (i_rxrsp.txn_id[ID_W-1:0]),
+      .i_rsp_rn_ok   (rsp_rn_ok),
+      .i_rsp_rn      (rsp_offset[RN_W-1:0]),
+      .i_dat_valid   (dat_take),
+      .i_dat_id_ok   (dat_id_ok),
+      .i_dat_id      (i_rxdat.txn_id[ID_W-1:0]),
+      .i_dat_rn_ok   (dat_rn_ok),
+      .i_dat_rn      (dat_offset[RN_W-1:0]),
+      .i_dat_beat    (i_rxdat.data_id[0]),
+      .i_dat_beat_ok (!i_rxdat.data_id[1]),
+      .i_last_rsp    (rsp_r),
+      .i_last_dat    (dat_r),
+      .o_rsp_first   (rsp_first),
+      .o_dat_first   (dat_first_in),
+      .o_dat_second  (dat_second_in)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,9 +220,9 @@ module ahn_snoop
 
   always_ff @(posedge i_clk) begin
     if (rsp_take) begin
-      rsp_r.id_ok <= (i_rxrsp.txn_id < TXN_W'(NUM_ID));
+      rsp_r.id_ok <= rsp_id_ok;
       rsp_r.id <= i_rxrsp.txn_id[ID_W-1:0];
-      rsp_r.rn_ok <= (rsp_offset < node_t'(NUM_RN));
+      rsp_r.rn_ok <= rsp_rn_ok;
       rsp_r.rn <= rsp_offset[RN_W-1:0];
       rsp_r.txn_id <= i_rxrsp.txn_id;
       rsp_r.src_id <= i_rxrsp.src_id;
@@ -158,11 +235,13 @@ module ahn_snoop
       rsp_r.beat_ok <= 1'b0;
       rsp_r.beat_full <= 1'b0;
       rsp_r.buffered <= 1'b0;
+      rsp_r.first <= rsp_first;
+      rsp_r.second <= 1'b0;
     end
     if (dat_take) begin
-      dat_r.id_ok <= (i_rxdat.txn_id < TXN_W'(NUM_ID));
+      dat_r.id_ok <= dat_id_ok;
       dat_r.id <= i_rxdat.txn_id[ID_W-1:0];
-      dat_r.rn_ok <= (dat_offset < node_t'(NUM_RN));
+      dat_r.rn_ok <= dat_rn_ok;
       dat_r.rn <= dat_offset[RN_W-1:0];
       dat_r.txn_id <= i_rxdat.txn_id;
       dat_r.src_id <= i_rxdat.src_id;
@@ -174,8 +253,9 @@ module ahn_snoop
       dat_r.beat <= i_rxdat.data_id[0];
       dat_r.beat_ok <= !i_rxdat.data_id[1];
       dat_r.beat_full <= (i_rxdat.be == '1);
-      dat_r.buffered <= (i_rxdat.txn_id < TXN_W'(NUM_ID)) &&
-          o_expect_snp_data[i_rxdat.txn_id[ID_W-1:0]];
+      dat_r.buffered <= dat_id_ok && o_expect_snp_data[i_rxdat.txn_id[ID_W-1:0]];
+      dat_r.first <= dat_first_in;
+      dat_r.second <= dat_second_in;
     end
   end
 
@@ -194,9 +274,6 @@ module ahn_snoop
   // Flattened, every per-ID write below sees the shared match select its own
   // bits under a rare ID decode, and ABC runs for hours proving it.
   ahn_snoop_fold u_fold (
-      .i_active     (active_r),
-      .i_pending    (pending_r),
-      .i_owing      (owing_r),
       .i_summary    (summary_r),
       .i_has_data   (has_data_r),
       .i_stash      (stash_r),
@@ -212,12 +289,16 @@ module ahn_snoop
 
   assign dat_match = dat_first || dat_second;
 
+  // The data buffer merges the beat it took last cycle only if it counts
+  assign o_snp_beat_counted = dat_match;
+
   // Job open, responses folded in, done closes
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
       active_nxt[id] = active_r[id];
       pending_nxt[id] = pending_r[id];
       owing_nxt[id] = owing_r[id];
+      owed_beat_nxt[id] = owed_beat_r[id];
       summary_nxt[id] = summary_r[id];
       beat_full_nxt[id] = beat_full_r[id];
       has_data_nxt[id] = has_data_r[id];
@@ -234,7 +315,8 @@ module ahn_snoop
       if (dat_match && (dat_r.id == id_t'(id))) begin
         if (dat_first) begin
           pending_nxt[id][dat_r.rn] = 1'b0;
-          owing_nxt[id][dat_r.rn]   = 1'b1;
+          owing_nxt[id][dat_r.rn] = 1'b1;
+          owed_beat_nxt[id][dat_r.rn] = !dat_r.beat;
         end else begin
           owing_nxt[id][dat_r.rn] = 1'b0;
         end
@@ -244,15 +326,15 @@ module ahn_snoop
         end
       end
 
-      if (job_push && (job_in.id == id_t'(id))) begin
+      if (open_valid_r && (open_r.id == id_t'(id))) begin
         active_nxt[id] = 1'b1;
-        pending_nxt[id] = send_set(job_in);
+        pending_nxt[id] = open_r.targets;
         owing_nxt[id] = '0;
         summary_nxt[id] = '0;
         summary_nxt[id].id = id_t'(id);
         summary_nxt[id].fwd_state = RESP_I;
         beat_full_nxt[id] = '0;
-        has_data_nxt[id] = opcode_has_data(job_in.opcode) || job_in.fwd_valid;
+        has_data_nxt[id] = open_r.has_data;
       end
     end
   end
@@ -269,25 +351,27 @@ module ahn_snoop
     end
   end
 
+  // The DataID still owed is read only while its owing bit is set
   always_ff @(posedge i_clk) begin
     summary_r   <= summary_nxt;
     beat_full_r <= beat_full_nxt;
     has_data_r  <= has_data_nxt;
+    owed_beat_r <= owed_beat_nxt;
   end
 
   // Line of each open job, for the error log, and its stash target
   always_ff @(posedge i_clk) begin
-    if (job_push) begin
-      line_r[job_in.id] <= job_in.line;
-      stash_rn_r[job_in.id] <= job_in.stash_rn;
+    if (open_valid_r) begin
+      line_r[open_r.id] <= open_r.line;
+      stash_rn_r[open_r.id] <= open_r.stash_rn;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stash_r <= '0;
-    end else if (job_push) begin
-      stash_r[job_in.id] <= job_in.stash_valid;
+    end else if (open_valid_r) begin
+      stash_r[open_r.id] <= open_r.stash_valid;
     end
   end
 
@@ -359,60 +443,91 @@ module ahn_snoop
   // Errors
   // ------------------------------------------------------------------
 
-  // One event per cycle. An unexpected response wins over an unexpected data
-  // beat, which wins over a response error, because the log keeps only the
-  // first error anyway.
+  // The response and the data beat of one cycle can each make an event. The
+  // log takes one per cycle, so the data beat's event waits a cycle when both
+  // come, the same way as in the tracker.
   //
   // The data buffer leaves snoop data to us, so a beat is logged here when it
-  // matches no target or when the buffer dropped it (data to a dataless snoop).
+  // does not count or when the buffer dropped it (data to a dataless snoop).
   // Anything on the sink DBID is dropped quietly.
-  logic rsp_stray;
-  logic dat_stray;
+  logic       rsp_stray;
+  logic       dat_stray;
+  err_event_t rsp_event;
+  err_event_t dat_event;
+  err_event_t held_event_r;
 
   assign rsp_stray = rsp_r.valid && !rsp_match && (rsp_r.txn_id != SINK_DBID);
   assign dat_stray = dat_r.valid && !(dat_match && dat_r.buffered) && (dat_r.txn_id != SINK_DBID);
 
+  always_comb begin
+    rsp_event = '0;
+    rsp_event.src_id = rsp_r.src_id;
+    rsp_event.txn_id = rsp_r.txn_id;
+    if (rsp_stray) begin
+      rsp_event.valid = 1'b1;
+      rsp_event.code  = ERR_UNEXPECTED_RSP;
+    end else if (rsp_match && rsp_r.resp_err[1]) begin
+      rsp_event.valid = 1'b1;
+      rsp_event.code  = ERR_SNOOP;
+      rsp_event.addr  = {line_r[rsp_r.id], LINE_OFFSET_W'(0)};
+    end
+  end
+
+  always_comb begin
+    dat_event = '0;
+    dat_event.src_id = dat_r.src_id;
+    dat_event.txn_id = dat_r.txn_id;
+    if (dat_stray) begin
+      dat_event.valid = 1'b1;
+      dat_event.code  = ERR_UNEXPECTED_DAT;
+    end else if (dat_match && dat_r.resp_err[1]) begin
+      dat_event.valid = 1'b1;
+      dat_event.code  = ERR_SNOOP;
+      dat_event.addr  = {line_r[dat_r.id], LINE_OFFSET_W'(0)};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err <= '0;
+      held_event_r <= '0;
+    end else if (held_event_r.valid) begin
+      o_err <= held_event_r;
+      held_event_r <= rsp_event.valid ? rsp_event : dat_event;
+    end else if (rsp_event.valid) begin
+      o_err <= rsp_event;
+      held_event_r <= dat_event;
     end else begin
-      o_err.valid <= 1'b1;
-      o_err.addr  <= '0;
-      if (rsp_stray) begin
-        o_err.code   <= ERR_UNEXPECTED_RSP;
-        o_err.src_id <= rsp_r.src_id;
-        o_err.txn_id <= rsp_r.txn_id;
-      end else if (dat_stray) begin
-        o_err.code   <= ERR_UNEXPECTED_DAT;
-        o_err.src_id <= dat_r.src_id;
-        o_err.txn_id <= dat_r.txn_id;
-      end else if (rsp_match && rsp_r.resp_err[1]) begin
-        o_err.code   <= ERR_SNOOP;
-        o_err.src_id <= rsp_r.src_id;
-        o_err.addr   <= {line_r[rsp_r.id], LINE_OFFSET_W'(0)};
-        o_err.txn_id <= rsp_r.txn_id;
-      end else if (dat_match && dat_r.resp_err[1]) begin
-        o_err.code   <= ERR_SNOOP;
-        o_err.src_id <= dat_r.src_id;
-        o_err.addr   <= {line_r[dat_r.id], LINE_OFFSET_W'(0)};
-        o_err.txn_id <= dat_r.txn_id;
-      end else begin
-        o_err.valid <= 1'b0;
-      end
+      o_err <= dat_event;
     end
   end
 
 `ifndef SYNTHESIS
   id_mask_t complete_check;
+  id_mask_t summary_moved;
 
+  // A summary changes only when its job opens or an answer counts
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
       complete_check[id] = active_r[id] && (pending_r[id] == '0) && (owing_r[id] == '0);
+      summary_moved[id] = (summary_nxt[id] != summary_r[id]) ||
+          (beat_full_nxt[id] != beat_full_r[id]) || (has_data_nxt[id] != has_data_r[id]);
+      if ((open_valid_r && (open_r.id == id_t'(id))) || (rsp_match && (rsp_r.id == id_t'(id))) ||
+          (dat_match && (dat_r.id == id_t'(id)))) begin
+        summary_moved[id] = 1'b0;
+      end
     end
   end
 
   a_job_id_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> !active_r[job_in.id]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_push |-> !active_r[job_in.id] && !(open_valid_r && (open_r.id == job_in.id)));
+  a_open_id_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_valid_r |-> !active_r[open_r.id]);
+  a_summary_by_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) summary_moved == '0);
+  a_match_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dat_first && dat_second));
   a_stash_target_in_targets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_push && job_in.stash_valid |-> job_in.targets[job_in.stash_rn] && !job_in.fwd_valid);
@@ -432,13 +547,14 @@ module ahn_snoop
 
   // Response count at the ports
   // These checks see the ports only. Simulation compiles them, and so does
-  // make formal, which proves them at three IDs and three requesters. A job
-  // is open from its handshake to its done report. Each target answers once,
-  // with a response or with two data beats of DataID 0 or 1, and we keep the
-  // holders that its answer reports. Anything else from a target is a stray
-  // that must not count. Once every target has answered, o_done may be idle
-  // for at most DONE_IDLE_MAX cycles, which covers the response register and
-  // the registered completion.
+  // make formal, which proves them at three IDs and three requesters and
+  // at eight IDs and two. A job is open from its handshake to its done
+  // report. Each target answers once, after its snoop has left, with a
+  // response or with two data beats, one of DataID 0 and one of DataID 1,
+  // and we keep the holders that its answer reports. Anything else from a
+  // target is a stray that must not count. Once every target has answered,
+  // o_done may be idle for at most DONE_IDLE_MAX cycles, which covers the
+  // response register and the registered completion.
 `ifndef SYNTHESIS
   `define AHN_SNOOP_COUNT_CHECK
 `endif
@@ -453,6 +569,7 @@ module ahn_snoop
   rn_mask_t [NUM_ID-1:0]      count_targets_r;
   rn_mask_t [NUM_ID-1:0]      count_snooped_r;
   rn_mask_t [NUM_ID-1:0]      count_half_r;
+  rn_mask_t [NUM_ID-1:0]      count_half_beat_r;
   rn_mask_t [NUM_ID-1:0]      count_answered_r;
   rn_mask_t [NUM_ID-1:0]      count_holders_r;
   logic     [NUM_ID-1:0][1:0] count_idle_r;
@@ -521,13 +638,15 @@ module ahn_snoop
   // First answers. A response and a data beat from one target in one cycle
   // make two answers, and the response is taken as the first.
   assign count_rsp_first = count_rsp_ok && count_open_r[count_rsp_id] &&
-      count_targets_r[count_rsp_id][count_rsp_rn] && !count_answered_r[count_rsp_id][count_rsp_rn] &&
-      !count_half_r[count_rsp_id][count_rsp_rn];
+      count_snooped_r[count_rsp_id][count_rsp_rn] &&
+      !count_answered_r[count_rsp_id][count_rsp_rn] && !count_half_r[count_rsp_id][count_rsp_rn];
   assign count_dat_fresh = count_dat_ok && count_open_r[count_dat_id] &&
-      count_targets_r[count_dat_id][count_dat_rn] && !count_answered_r[count_dat_id][count_dat_rn] &&
+      count_snooped_r[count_dat_id][count_dat_rn] &&
+      !count_answered_r[count_dat_id][count_dat_rn] &&
       !(count_rsp_first && (count_rsp_id == count_dat_id) && (count_rsp_rn == count_dat_rn));
   assign count_dat_first = count_dat_fresh && !count_half_r[count_dat_id][count_dat_rn];
-  assign count_dat_second = count_dat_fresh && count_half_r[count_dat_id][count_dat_rn];
+  assign count_dat_second = count_dat_fresh && count_half_r[count_dat_id][count_dat_rn] &&
+      (i_rxdat.data_id[0] != count_half_beat_r[count_dat_id][count_dat_rn]);
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
@@ -537,13 +656,14 @@ module ahn_snoop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_open_r     <= '0;
-      count_targets_r  <= '0;
-      count_snooped_r  <= '0;
-      count_half_r     <= '0;
-      count_answered_r <= '0;
-      count_holders_r  <= '0;
-      count_idle_r     <= '0;
+      count_open_r      <= '0;
+      count_targets_r   <= '0;
+      count_snooped_r   <= '0;
+      count_half_r      <= '0;
+      count_half_beat_r <= '0;
+      count_answered_r  <= '0;
+      count_holders_r   <= '0;
+      count_idle_r      <= '0;
     end else begin
       for (int id = 0; id < NUM_ID; id++) begin
         if (count_complete[id] && !o_done_valid) begin
@@ -559,8 +679,9 @@ module ahn_snoop
         count_holders_r[count_rsp_id][count_rsp_rn]  <= (i_rxrsp.resp[1:0] != STATE_I);
       end
       if (count_dat_first) begin
-        count_half_r[count_dat_id][count_dat_rn]    <= 1'b1;
-        count_holders_r[count_dat_id][count_dat_rn] <= (i_rxdat.resp[1:0] != STATE_I);
+        count_half_r[count_dat_id][count_dat_rn]      <= 1'b1;
+        count_half_beat_r[count_dat_id][count_dat_rn] <= i_rxdat.data_id[0];
+        count_holders_r[count_dat_id][count_dat_rn]   <= (i_rxdat.resp[1:0] != STATE_I);
       end
       if (count_dat_second) begin
         count_half_r[count_dat_id][count_dat_rn]     <= 1'b0;

@@ -1,13 +1,11 @@
-// Read side of the collector. We check whether the captured response and data
-// beat match a target that still owes them, and fold each into the summary of
-// its ID. The collector writes the results back to the one ID each names.
+// Read side of the collector. The response and the data beat in the capture
+// registers carry their match verdicts, and we fold each one that counts into
+// the summary of its ID. The collector writes the results back to the one ID
+// each names.
 module ahn_snoop_fold
   import ahn_pkg::*;
   import ahn_snoop_pkg::*;
 (
-    input  id_mask_t                i_active,
-    input  rn_mask_t   [NUM_ID-1:0] i_pending,
-    input  rn_mask_t   [NUM_ID-1:0] i_owing,
     input  snp_done_t  [NUM_ID-1:0] i_summary,
     input  id_mask_t                i_has_data,
     input  id_mask_t                i_stash,
@@ -27,13 +25,12 @@ module ahn_snoop_fold
   localparam logic [1:0] STATE_SD = 2'b11;
 
   logic rsp_pull;
-  logic dat_ok;
-  logic dat_after_rsp;
   snoop_rsp_t rsp_folded;
   snp_done_t dat_base;
 
-  assign o_rsp_match = i_rsp.valid && i_rsp.id_ok && i_rsp.rn_ok && i_active[i_rsp.id] &&
-                       i_pending[i_rsp.id][i_rsp.rn];
+  assign o_rsp_match = i_rsp.valid && i_rsp.first;
+  assign o_dat_first = i_dat.valid && i_dat.first;
+  assign o_dat_second = i_dat.valid && i_dat.second;
 
   // DataPull counts only in the stash target's answer to its stash snoop
   assign rsp_pull = i_rsp.data_pull && i_stash[i_rsp.id] && (i_stash_rn[i_rsp.id] == i_rsp.rn);
@@ -42,14 +39,6 @@ module ahn_snoop_fold
     rsp_folded = i_rsp;
     rsp_folded.data_pull = rsp_pull;
   end
-
-  // A beat with DataID 2 or 3 never counts, because the data buffer drops it.
-  // A beat from the target whose response matches in the same cycle is that
-  // target's second answer, so it is left unmatched and logged as a stray.
-  assign dat_ok = i_dat.valid && i_dat.id_ok && i_dat.rn_ok && i_dat.beat_ok && i_active[i_dat.id];
-  assign dat_after_rsp = o_rsp_match && (i_rsp.id == i_dat.id) && (i_rsp.rn == i_dat.rn);
-  assign o_dat_first = dat_ok && i_pending[i_dat.id][i_dat.rn] && !dat_after_rsp;
-  assign o_dat_second = dat_ok && i_owing[i_dat.id][i_dat.rn];
 
   // Fold one response into a summary. The state a target keeps is the low two
   // bits of Resp, and bit 2 says it passed dirty data.

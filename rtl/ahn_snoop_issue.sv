@@ -1,5 +1,5 @@
 // Snoop sender. Jobs from the tracker and from back-invalidation are taken
-// round robin into a short queue, and the head job sends one snoop flit per
+// round robin, and those with a target go into a short queue, and the head job sends one snoop flit per
 // cycle, the forwarding or stash snoop first and then the other targets from
 // the lowest requester up. Every accepted job is shown on o_open_valid in the
 // cycle it is taken, so the collector can open its ID.
@@ -22,6 +22,13 @@ module ahn_snoop_issue
     // Job taken this cycle
     output logic     o_open_valid,
     output snp_job_t o_open_job,
+
+    // Snoops not yet sent: every target of a queued job, and the targets
+    // left in the job being sent
+    output id_mask_t o_queued,
+    output logic     o_issue_valid,
+    output id_t      o_issue_id,
+    output rn_mask_t o_issue_unsent,
 
     // TXSNP
     output logic      o_snp_valid,
@@ -46,6 +53,7 @@ module ahn_snoop_issue
   job_source_e                           source_pointer_r;
   job_source_e                           source;
   logic                                  job_push;
+  logic                                  job_store;
   snp_job_t                              job_in;
   logic                                  job_pop;
   snp_job_t                              job_head;
@@ -68,6 +76,12 @@ module ahn_snoop_issue
   assign job_push = o_trk_job_ready || o_binv_job_ready;
   assign job_in = (source == SRC_BINV) ? i_binv_job : i_trk_job;
 
+  // A job with no target sends nothing, so it only opens its ID. Queued, it
+  // could be done and its ID reused before it leaves the queue.
+  assign job_store = job_push && ((job_in.targets |
+      (rn_mask_t'(job_in.fwd_valid) << job_in.fwd_rn) |
+      (rn_mask_t'(job_in.stash_valid) << job_in.stash_rn)) != '0);
+
   assign o_open_valid = job_push;
   assign o_open_job = job_in;
 
@@ -85,7 +99,7 @@ module ahn_snoop_issue
   ) u_job_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (job_push),
+      .i_push (job_store),
       .i_data (job_in),
       .i_pop  (job_pop),
       .o_data (job_head),
@@ -93,6 +107,25 @@ module ahn_snoop_issue
       .o_full (job_full),
       .o_count(job_count)
   );
+
+  // IDs in the queue
+  id_mask_t queued_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+    end else begin
+      for (int id = 0; id < NUM_ID; id++) begin
+        if (job_store && (job_in.id == id_t'(id))) begin
+          queued_r[id] <= 1'b1;
+        end else if (job_pop && (job_head.id == id_t'(id))) begin
+          queued_r[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_queued = queued_r;
 
   // Snoop issue
 
@@ -131,8 +164,7 @@ module ahn_snoop_issue
   assign issue_fire = issue_valid_r && i_snp_ready;
   assign issue_last = issue_first ? (issue_left_r == '0) : (issue_left_r == issue_lowest);
 
-  // The next job loads as the last snoop of the current one leaves. A job
-  // with no target sends nothing and passes straight through.
+  // The next job loads as the last snoop of the current one leaves
   assign job_pop = !job_empty && (!issue_valid_r || (issue_fire && issue_last));
   assign head_first = (job_head.fwd_valid ? rn_onehot(
       job_head.fwd_rn
@@ -145,7 +177,7 @@ module ahn_snoop_issue
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
     end else if (job_pop) begin
-      issue_valid_r <= ((job_head.targets | head_first) != '0);
+      issue_valid_r <= 1'b1;
     end else if (issue_fire && issue_last) begin
       issue_valid_r <= 1'b0;
     end
@@ -169,6 +201,10 @@ module ahn_snoop_issue
   end
 
   assign o_snp_valid = issue_valid_r;
+  assign o_issue_valid = issue_valid_r;
+  assign o_issue_id = issue_job_r.id;
+  assign o_issue_unsent = issue_left_r | (rn_mask_t'(issue_fwd_r) << issue_job_r.fwd_rn) |
+      (rn_mask_t'(issue_stash_r) << issue_job_r.stash_rn);
 
   always_comb begin
     o_snp.qos = issue_job_r.qos;
@@ -215,6 +251,15 @@ module ahn_snoop_issue
   ));
   a_lowest_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_lowest));
+  a_queued_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(queued_r) == 32'(job_count));
+  a_head_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !job_empty |-> queued_r[job_head.id]);
+  a_push_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_store |-> !queued_r[job_in.id]);
+  a_head_has_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !job_empty |-> ((job_head.targets | head_first) != '0));
 `endif
 
 endmodule

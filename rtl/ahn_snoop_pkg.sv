@@ -21,6 +21,18 @@ package ahn_snoop_pkg;
     logic     beat_ok;
     logic     beat_full;
     logic     buffered;
+    logic     first;
+    logic     second;
   } snoop_rsp_t;
+
+  // A job as the collector opens it, one cycle after it is taken
+  typedef struct packed {
+    id_t      id;
+    rn_mask_t targets;
+    logic     has_data;
+    logic     stash_valid;
+    rn_t      stash_rn;
+    line_t    line;
+  } snoop_open_t;
 
 endpackage

@@ -209,6 +209,7 @@ module ahn_top
   id_t                           db_clear_id;
   id_mask_t                      expect_req_data;
   id_mask_t                      expect_snp_data;
+  logic                          snp_beat_counted;
   id_mask_t                      expect_mem_data;
   logic                          db_mem_valid;
   id_t                           db_mem_id;
@@ -421,27 +422,28 @@ module ahn_top
 
   // Snoop engine
   ahn_snoop u_snoop (
-      .i_clk            (i_clk),
-      .i_rst_n          (unit_rst_n[RESET_SNOOP]),
-      .i_home_nid       (i_home_nid),
-      .i_rn_base        (i_rn_base),
-      .i_trk_job_valid  (trk_snp_job_valid),
-      .i_trk_job        (trk_snp_job),
-      .o_trk_job_ready  (trk_snp_job_ready),
-      .i_binv_job_valid (binv_snp_job_valid),
-      .i_binv_job       (binv_snp_job),
-      .o_binv_job_ready (binv_snp_job_ready),
-      .o_done_valid     (snp_done_valid),
-      .o_done           (snp_done),
-      .o_snp_valid      (txsnp_src_valid[0]),
-      .o_snp            (txsnp_src_flit[0]),
-      .i_snp_ready      (txsnp_src_ready[0]),
-      .i_rxrsp_valid    (rxrsp_valid),
-      .i_rxrsp          (rxrsp),
-      .i_rxdat_valid    (rxdat_valid),
-      .i_rxdat          (rxdat),
-      .o_expect_snp_data(expect_snp_data),
-      .o_err            (err[ERR_SRC_SNOOP])
+      .i_clk             (i_clk),
+      .i_rst_n           (unit_rst_n[RESET_SNOOP]),
+      .i_home_nid        (i_home_nid),
+      .i_rn_base         (i_rn_base),
+      .i_trk_job_valid   (trk_snp_job_valid),
+      .i_trk_job         (trk_snp_job),
+      .o_trk_job_ready   (trk_snp_job_ready),
+      .i_binv_job_valid  (binv_snp_job_valid),
+      .i_binv_job        (binv_snp_job),
+      .o_binv_job_ready  (binv_snp_job_ready),
+      .o_done_valid      (snp_done_valid),
+      .o_done            (snp_done),
+      .o_snp_valid       (txsnp_src_valid[0]),
+      .o_snp             (txsnp_src_flit[0]),
+      .i_snp_ready       (txsnp_src_ready[0]),
+      .i_rxrsp_valid     (rxrsp_valid),
+      .i_rxrsp           (rxrsp),
+      .i_rxdat_valid     (rxdat_valid),
+      .i_rxdat           (rxdat),
+      .o_expect_snp_data (expect_snp_data),
+      .o_snp_beat_counted(snp_beat_counted),
+      .o_err             (err[ERR_SRC_SNOOP])
   );
 
   // Data buffer and far atomics
@@ -461,6 +463,7 @@ module ahn_top
       .i_expect_req_data  (expect_req_data),
       .i_expect_snp_data  (expect_snp_data),
       .i_expect_mem_data  (expect_mem_data),
+      .i_snp_beat_counted (snp_beat_counted),
       .i_expect_operand   (expect_operand),
       .i_mem_valid        (db_mem_valid),
       .i_mem_id           (db_mem_id),

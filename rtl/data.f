@@ -1,4 +1,5 @@
 ahn_snoop_pkg.sv
+ahn_snoop_match.sv
 ahn_snoop_fold.sv
 ahn_snoop_done.sv
 ahn_snoop_issue.sv

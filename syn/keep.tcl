@@ -24,7 +24,7 @@ foreach pattern {
   ahn_bwreg$* ahn_bwreg_level$*
   ahn_sf_s3$* ahn_sf_s3_match$* ahn_sf_s3_compare$*
   ahn_sf_park$* ahn_sf_next$* ahn_sf_wq$*
-  ahn_snoop_fold$* ahn_snoop_done$*
+  ahn_snoop_match$* ahn_snoop_fold$* ahn_snoop_done$*
 } {
   setattr -mod -set keep_hierarchy 1 $pattern
 }

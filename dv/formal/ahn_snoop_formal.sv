@@ -42,28 +42,6 @@ module ahn_snoop_formal
                               !job.fwd_valid));
   endfunction
 
-  // A target in the send set of a job does not answer from the cycle the job
-  // is taken until its snoop has been sent. The engine cannot tell such an
-  // answer from a real one, because it does not record which snoops have left.
-  logic rsp_early;
-  logic dat_early;
-
-  always_comb begin
-    rsp_early = u_snoop.count_rsp_ok &&
-        ((u_snoop.count_open_r[u_snoop.count_rsp_id] &&
-          u_snoop.count_targets_r[u_snoop.count_rsp_id][u_snoop.count_rsp_rn] &&
-          !u_snoop.count_snooped_r[u_snoop.count_rsp_id][u_snoop.count_rsp_rn]) ||
-         (u_snoop.count_push && (u_snoop.count_job.id == u_snoop.count_rsp_id) &&
-          u_snoop.count_job_targets[u_snoop.count_rsp_rn]));
-    dat_early = u_snoop.count_dat && (i_rxdat.txn_id < TXN_W'(NUM_ID)) &&
-        (u_snoop.count_dat_offset < node_t'(NUM_RN)) &&
-        ((u_snoop.count_open_r[u_snoop.count_dat_id] &&
-          u_snoop.count_targets_r[u_snoop.count_dat_id][u_snoop.count_dat_rn] &&
-          !u_snoop.count_snooped_r[u_snoop.count_dat_id][u_snoop.count_dat_rn]) ||
-         (u_snoop.count_push && (u_snoop.count_job.id == u_snoop.count_dat_id) &&
-          u_snoop.count_job_targets[u_snoop.count_dat_rn]));
-  end
-
   always_comb begin
     if (!started) begin
       assume (!i_rst_n);
@@ -76,8 +54,6 @@ module ahn_snoop_formal
     if (binv_job_ready) begin
       assume (job_ok(i_binv_job));
     end
-    assume (!rsp_early);
-    assume (!dat_early);
 `ifndef AHN_FORMAL_ANY_DATA_ID
     assume (!(u_snoop.count_dat && i_rxdat.data_id[1]));
 `endif
@@ -89,9 +65,8 @@ module ahn_snoop_formal
 
   // Invariants for the induction step
   // The engine sees a response one cycle after the ports, so the answers
-  // still in its response registers are remembered here. The bounded
-  // searches for the known faults leave them out, because they do not hold
-  // once a stray is counted.
+  // still in its response registers are remembered here. The two bounded
+  // searches run without them.
 `ifndef AHN_FORMAL_SEARCH
   localparam int unsigned JOB_DEPTH = 2;
 
@@ -108,6 +83,10 @@ module ahn_snoop_formal
   rn_mask_t issue_left;
   snp_job_t queued[JOB_DEPTH];
   logic [JOB_DEPTH-1:0] queued_valid;
+  logic [JOB_DEPTH-1:0] stored_valid;
+  id_mask_t stored_ids;
+  id_mask_t opening;
+  snp_job_t last_pushed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,9 +117,19 @@ module ahn_snoop_formal
     issue_left = u_snoop.u_issue.issue_left_r |
         (u_snoop.u_issue.issue_fwd_r ? (rn_mask_t'(1) << u_snoop.u_issue.issue_job_r.fwd_rn) : '0) |
         (u_snoop.u_issue.issue_stash_r ? (rn_mask_t'(1) << u_snoop.u_issue.issue_job_r.stash_rn) : '0);
+    stored_ids = '0;
     for (int i = 0; i < JOB_DEPTH; i++) begin
       queued[i] = snp_job_t'(u_snoop.u_issue.u_job_fifo.storage_r[u_snoop.u_issue.u_job_fifo.read_ptr_r^1'(i)]);
-      queued_valid[i] = (32'(u_snoop.u_issue.u_job_fifo.count_r) > i) && (send_set(queued[i]) != '0);
+      stored_valid[i] = (32'(u_snoop.u_issue.u_job_fifo.count_r) > i);
+      queued_valid[i] = stored_valid[i];
+      if (stored_valid[i]) begin
+        stored_ids[queued[i].id] = 1'b1;
+      end
+    end
+    last_pushed = snp_job_t'(u_snoop.u_issue.u_job_fifo.storage_r[u_snoop.u_issue.u_job_fifo.write_ptr_r^1'b1]);
+    opening = '0;
+    if (u_snoop.open_valid_r) begin
+      opening[u_snoop.open_r.id] = 1'b1;
     end
   end
 
@@ -150,10 +139,37 @@ module ahn_snoop_formal
       assert (32'(u_snoop.u_issue.u_job_fifo.count_r) <= JOB_DEPTH);
       assert (u_snoop.u_issue.u_job_fifo.write_ptr_r ==
               (u_snoop.u_issue.u_job_fifo.read_ptr_r ^ u_snoop.u_issue.u_job_fifo.count_r[0]));
+      // The job being opened is the one taken last, and its ID is queued
+      assert (u_snoop.u_issue.queued_r == stored_ids);
+      for (int i = 0; i < JOB_DEPTH; i++) begin
+        if (stored_valid[i]) begin
+          assert (send_set(queued[i]) != '0);
+          assert (32'(queued[i].id) < NUM_ID);
+          assert (u_snoop.active_r[queued[i].id] || opening[queued[i].id]);
+        end
+      end
+      if (stored_valid[0] && stored_valid[1]) begin
+        assert (queued[0].id != queued[1].id);
+      end
+      if (u_snoop.open_valid_r && (u_snoop.open_r.targets != '0)) begin
+        assert (u_snoop.u_issue.u_job_fifo.count_r != '0);
+        assert (last_pushed.id == u_snoop.open_r.id);
+        assert (send_set(last_pushed) == u_snoop.open_r.targets);
+      end
+      if (u_snoop.open_valid_r) begin
+        assert (32'(u_snoop.open_r.id) < NUM_ID);
+        assert (!u_snoop.active_r[u_snoop.open_r.id]);
+        assert (u_snoop.count_open_r[u_snoop.open_r.id]);
+        assert (u_snoop.count_targets_r[u_snoop.open_r.id] == u_snoop.open_r.targets);
+        assert (u_snoop.count_snooped_r[u_snoop.open_r.id] == '0);
+        assert (u_snoop.count_answered_r[u_snoop.open_r.id] == '0);
+        assert (u_snoop.count_half_r[u_snoop.open_r.id] == '0);
+        assert (u_snoop.count_holders_r[u_snoop.open_r.id] == '0);
+        assert (u_snoop.count_idle_r[u_snoop.open_r.id] == '0);
+        assert (!(done_valid && (done.id == u_snoop.open_r.id)));
+      end
       for (int i = 0; i < JOB_DEPTH; i++) begin
         if (queued_valid[i]) begin
-          assert (32'(queued[i].id) < NUM_ID);
-          assert (u_snoop.active_r[queued[i].id]);
           assert (u_snoop.count_targets_r[queued[i].id] == send_set(queued[i]));
           assert (u_snoop.count_snooped_r[queued[i].id] == '0);
           assert (!queued[i].fwd_valid || (32'(queued[i].fwd_rn) < NUM_RN));
@@ -162,9 +178,6 @@ module ahn_snoop_formal
                                              queued[i].targets[queued[i].stash_rn]));
           assert (!u_snoop.u_issue.issue_valid_r || (queued[i].id != u_snoop.u_issue.issue_job_r.id));
         end
-      end
-      if (queued_valid[0] && queued_valid[1]) begin
-        assert (queued[0].id != queued[1].id);
       end
       if (u_snoop.u_issue.issue_valid_r) begin
         assert (32'(u_snoop.u_issue.issue_job_r.id) < NUM_ID);
@@ -201,11 +214,23 @@ module ahn_snoop_formal
         assert (!u_snoop.dat_second);
       end
       assert (!(dat_first_r && dat_second_r));
+      if (dat_first_r) begin
+        assert (u_snoop.dat_r.beat == u_snoop.count_half_beat_r[u_snoop.dat_r.id][u_snoop.dat_r.rn]);
+      end
 
       // Collection state of every ID
       for (int id = 0; id < NUM_ID; id++) begin
         assert (u_snoop.count_open_r[id] ==
-                (u_snoop.active_r[id] || (done_valid && (done.id == id_t'(id)))));
+                (u_snoop.active_r[id] || opening[id] || (done_valid && (done.id == id_t'(id)))));
+        if (u_snoop.active_r[id] && !u_snoop.u_issue.queued_r[id] &&
+            !(u_snoop.u_issue.issue_valid_r && (u_snoop.u_issue.issue_job_r.id == id_t'(id)))) begin
+          assert (u_snoop.count_snooped_r[id] == u_snoop.count_targets_r[id]);
+        end
+        for (int rn = 0; rn < NUM_RN; rn++) begin
+          if (u_snoop.owing_r[id][rn]) begin
+            assert (u_snoop.owed_beat_r[id][rn] != u_snoop.count_half_beat_r[id][rn]);
+          end
+        end
         assert (!(u_snoop.active_r[id] && done_valid && (done.id == id_t'(id))));
         assert ((u_snoop.count_answered_r[id] & ~u_snoop.count_targets_r[id]) == '0);
         assert ((u_snoop.count_half_r[id] & ~u_snoop.count_targets_r[id]) == '0);

@@ -70,6 +70,7 @@ module tb_databuf;
   id_mask_t   expect_req;
   id_mask_t   expect_snp;
   id_mask_t   expect_mem;
+  logic       snp_beat_counted;
   logic       send_valid       [DB_CLIENTS];
   dat_send_t  send             [DB_CLIENTS];
   logic       send_ready       [DB_CLIENTS];
@@ -121,6 +122,7 @@ module tb_databuf;
       .i_rxdat           (rxdat),
       .i_expect_req_data (expect_req),
       .i_expect_snp_data (expect_snp),
+      .i_snp_beat_counted(snp_beat_counted),
       .i_expect_mem_data (expect_mem),
       .i_mem_valid       (1'b0),
       .i_mem_id          ('0),
@@ -208,6 +210,7 @@ module tb_databuf;
 
   // Stimulus and expectations
   dat_flit_t    beat_queue       [         $];
+  bit           counted_queue    [         $];
   int           alloc_queue      [         $];
   dat_send_t    client_queue     [DB_CLIENTS] [         $];
   expect_beat_t expect_dat       [         $];
@@ -246,6 +249,8 @@ module tb_databuf;
   int unsigned  clear_percent;
   int unsigned  flip_percent;
   int unsigned  odd_percent;
+  int unsigned  stray_percent;
+  bit           counted_next;
 
   function automatic rank_e rank_of(input dat_op_e opcode);
     case (opcode)
@@ -602,7 +607,14 @@ module tb_databuf;
     return flit;
   endfunction
 
-  task automatic drive_beat(input dat_flit_t flit);
+  // A snoop beat that the snoop engine does not count toward its job is
+  // flagged in the cycle after it arrives and must not be merged
+  task automatic push_beat(input dat_flit_t flit, input bit counted = 1'b1);
+    beat_queue.push_back(flit);
+    counted_queue.push_back(counted);
+  endtask
+
+  task automatic drive_beat(input dat_flit_t flit, input bit counted);
     int line;
     rxdat_valid <= 1'b1;
     rxdat <= flit;
@@ -613,7 +625,8 @@ module tb_databuf;
       end
       last_write[line] = cycle;
     end
-    if (expected_now(flit)) begin
+    counted_next = counted && rank_of(flit.opcode) == RANK_SNP;
+    if (expected_now(flit) && (counted || rank_of(flit.opcode) != RANK_SNP)) begin
       model_write(flit);
       if (rank_of(flit.opcode) == RANK_REQ) model_req_seen[int'(flit.txn_id)][flit.data_id[0]] = 1'b1;
       if (rank_of(flit.opcode) == RANK_MEM) model_mem_seen[int'(flit.txn_id)][flit.data_id[0]] = 1'b1;
@@ -722,11 +735,13 @@ module tb_databuf;
       end
     end
 
-    // RXDAT
+    // RXDAT, and the snoop engine's count of the beat before
+    snp_beat_counted <= counted_next;
+    counted_next = 1'b0;
     rxdat_valid <= 1'b0;
     rxdat <= 'x;
     if (beat_queue.size() != 0) begin
-      drive_beat(beat_queue.pop_front());
+      drive_beat(beat_queue.pop_front(), counted_queue.pop_front());
     end else if (random_on && $urandom_range(0, 99) < rx_percent) begin
       dat_flit_t flit;
       int line;
@@ -743,7 +758,7 @@ module tb_databuf;
             default: flit.opcode = dat_op_e'(4'h8);
           endcase
         end
-        drive_beat(flit);
+        drive_beat(flit, $urandom_range(0, 99) >= stray_percent);
       end
     end
 
@@ -863,10 +878,10 @@ module tb_databuf;
 
     // Requester bytes 0-3 first, then a full snoop line
     phase = "requester_before_snoop";
-    beat_queue.push_back(make_beat(5, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'hA1)));
-    beat_queue.push_back(make_beat(5, DAT_NON_COPY_BACK_WR_DATA, 1, 32'h0000_0000, fill(8'hA1)));
-    beat_queue.push_back(make_beat(5, DAT_SNP_RESP_DATA, 0, '1, fill(8'hB2)));
-    beat_queue.push_back(make_beat(5, DAT_SNP_RESP_DATA, 1, '1, fill(8'hB2)));
+    push_beat(make_beat(5, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'hA1)));
+    push_beat(make_beat(5, DAT_NON_COPY_BACK_WR_DATA, 1, 32'h0000_0000, fill(8'hA1)));
+    push_beat(make_beat(5, DAT_SNP_RESP_DATA, 0, '1, fill(8'hB2)));
+    push_beat(make_beat(5, DAT_SNP_RESP_DATA, 1, '1, fill(8'hB2)));
     wait_cycles(6);
     for (int index = 0; index < LINE_BYTES; index++) begin
       want[index] = (index < 4) ? 8'hA1 : 8'hB2;
@@ -878,10 +893,10 @@ module tb_databuf;
 
     // A full snoop line, then requester bytes 8-11 in the very next cycles
     phase = "requester_after_snoop";
-    beat_queue.push_back(make_beat(6, DAT_SNP_RESP_DATA, 0, '1, fill(8'hC3)));
-    beat_queue.push_back(make_beat(6, DAT_COPY_BACK_WR_DATA, 0, 32'h0000_0f00, fill(8'hD4)));
-    beat_queue.push_back(make_beat(6, DAT_SNP_RESP_DATA, 1, '1, fill(8'hC3)));
-    beat_queue.push_back(make_beat(6, DAT_COPY_BACK_WR_DATA, 1, 32'h8000_0000, fill(8'hD4)));
+    push_beat(make_beat(6, DAT_SNP_RESP_DATA, 0, '1, fill(8'hC3)));
+    push_beat(make_beat(6, DAT_COPY_BACK_WR_DATA, 0, 32'h0000_0f00, fill(8'hD4)));
+    push_beat(make_beat(6, DAT_SNP_RESP_DATA, 1, '1, fill(8'hC3)));
+    push_beat(make_beat(6, DAT_COPY_BACK_WR_DATA, 1, 32'h8000_0000, fill(8'hD4)));
     wait_cycles(6);
     for (int index = 0; index < LINE_BYTES; index++) begin
       want[index] = ((index >= 8 && index < 12) || index == 63) ? 8'hD4 : 8'hC3;
@@ -892,11 +907,11 @@ module tb_databuf;
 
     // Partial requester and snoop data, then memory fills the holes
     phase = "memory_fills_holes";
-    beat_queue.push_back(make_beat(7, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00ff, fill(8'h11)));
-    beat_queue.push_back(make_beat(7, DAT_SNP_RESP_DATA_PTL, 0, 32'h00ff_0f00, fill(8'h22)));
-    beat_queue.push_back(make_beat(7, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_ff00, fill(8'h22)));
-    beat_queue.push_back(make_beat(7, DAT_COMP_DATA, 0, '1, fill(8'h33)));
-    beat_queue.push_back(make_beat(7, DAT_COMP_DATA, 1, '1, fill(8'h33)));
+    push_beat(make_beat(7, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00ff, fill(8'h11)));
+    push_beat(make_beat(7, DAT_SNP_RESP_DATA_PTL, 0, 32'h00ff_0f00, fill(8'h22)));
+    push_beat(make_beat(7, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_ff00, fill(8'h22)));
+    push_beat(make_beat(7, DAT_COMP_DATA, 0, '1, fill(8'h33)));
+    push_beat(make_beat(7, DAT_COMP_DATA, 1, '1, fill(8'h33)));
     wait_cycles(8);
     for (int index = 0; index < LINE_BYTES; index++) begin
       if (index < 8) want[index] = 8'h11;
@@ -911,11 +926,11 @@ module tb_databuf;
     // Memory first, snoop over it, requester over both. The second memory
     // beat 0 repeats a beat, so it is dropped and logged.
     phase = "memory_then_snoop_then_requester";
-    beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 1, '1, fill(8'h44)));
-    beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 0, '1, fill(8'h44)));
-    beat_queue.push_back(make_beat(8, DAT_SNP_RESP_DATA_PTL, 0, 32'hffff_0000, fill(8'h55)));
-    beat_queue.push_back(make_beat(8, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h00ff_00ff, fill(8'h66)));
-    beat_queue.push_back(make_beat(8, DAT_COMP_DATA, 0, '1, fill(8'h77)));
+    push_beat(make_beat(8, DAT_COMP_DATA, 1, '1, fill(8'h44)));
+    push_beat(make_beat(8, DAT_COMP_DATA, 0, '1, fill(8'h44)));
+    push_beat(make_beat(8, DAT_SNP_RESP_DATA_PTL, 0, 32'hffff_0000, fill(8'h55)));
+    push_beat(make_beat(8, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h00ff_00ff, fill(8'h66)));
+    push_beat(make_beat(8, DAT_COMP_DATA, 0, '1, fill(8'h77)));
     wait_cycles(8);
     for (int index = 0; index < LINE_BYTES; index++) begin
       if (index >= 32) want[index] = 8'h44;
@@ -931,7 +946,7 @@ module tb_databuf;
     // after. Snoop data from several holders may hit one word like this.
     phase = "back_to_back_same_word";
     for (int index = 0; index < 6; index++) begin
-      beat_queue.push_back(
+      push_beat(
           make_beat(9, DAT_SNP_RESP_DATA_PTL, 1, be_t'(1) << index, fill(byte'(32'h80 + index))
           ));
     end
@@ -946,9 +961,9 @@ module tb_databuf;
     // Beat 0 merged in the cycle before its send is taken, so the first read
     // of the send meets the write of that word
     phase = "send_meets_write";
-    beat_queue.push_back(make_beat(12, DAT_COMP_DATA, 1, '1, fill(8'h5A)));
-    beat_queue.push_back(make_beat(12, DAT_COMP_DATA, 0, '1, fill(8'h5A)));
-    beat_queue.push_back(make_beat(12, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_ff00, fill(8'hA5)));
+    push_beat(make_beat(12, DAT_COMP_DATA, 1, '1, fill(8'h5A)));
+    push_beat(make_beat(12, DAT_COMP_DATA, 0, '1, fill(8'h5A)));
+    push_beat(make_beat(12, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_ff00, fill(8'hA5)));
     client_queue[2].push_back(line_send(12, DAT_BE_WRITTEN));
     drain();
     for (int index = 0; index < LINE_BYTES; index++) begin
@@ -962,7 +977,7 @@ module tb_databuf;
     wait_cycles(2);
     alloc_queue.push_back(6);
     wait_cycles(2);
-    beat_queue.push_back(make_beat(6, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_0003, fill(8'h99)));
+    push_beat(make_beat(6, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_0003, fill(8'h99)));
     wait_cycles(4);
     for (int index = 0; index < LINE_BYTES; index++) begin
       want_valid[index] = (index < 2);
@@ -989,16 +1004,16 @@ module tb_databuf;
     wait_cycles(3);
     flit = make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'h31));
     flit.src_id = 8'h22;
-    beat_queue.push_back(flit);
-    beat_queue.push_back(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00f0, fill(8'h32)));
-    beat_queue.push_back(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_0f00, fill(8'h33)));
-    beat_queue.push_back(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 2, '1, fill(8'h34)));
-    beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 3, '1, fill(8'h35)));
-    beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 1, '1, fill(8'h36)));
+    push_beat(flit);
+    push_beat(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00f0, fill(8'h32)));
+    push_beat(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_0f00, fill(8'h33)));
+    push_beat(make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 2, '1, fill(8'h34)));
+    push_beat(make_beat(13, DAT_COMP_DATA, 3, '1, fill(8'h35)));
+    push_beat(make_beat(13, DAT_COMP_DATA, 1, '1, fill(8'h36)));
     flit = make_beat(13, DAT_COMP_DATA, 0, '1, fill(8'h37));
     flit.src_id = requester_of(13);
-    beat_queue.push_back(flit);
-    beat_queue.push_back(make_beat(13, DAT_COMP_DATA, 0, '1, fill(8'h38)));
+    push_beat(flit);
+    push_beat(make_beat(13, DAT_COMP_DATA, 0, '1, fill(8'h38)));
     wait_cycles(8);
     for (int index = 0; index < LINE_BYTES; index++) begin
       want_valid[index] = 1'b1;
@@ -1011,26 +1026,61 @@ module tb_databuf;
     drain();
   endtask
 
+  // Snoop beats that the snoop engine does not count are dropped before the
+  // merge: a repeated beat 0 right behind the counted one, and a partial beat
+  // 1 that memory data for the same word follows in the next cycle. Memory
+  // then fills the bytes the stray beat would have taken, and a counted snoop
+  // beat still lands over memory.
+  task automatic directed_snoop_strays();
+    byte unsigned want[LINE_BYTES];
+    bit want_valid[LINE_BYTES];
+    phase = "snoop_strays";
+    model_expect_req = '1;
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+    alloc_queue.push_back(16);
+    wait_cycles(3);
+    push_beat(make_beat(16, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'h61)));
+    push_beat(make_beat(16, DAT_SNP_RESP_DATA, 0, '1, fill(8'h62)));
+    push_beat(make_beat(16, DAT_SNP_RESP_DATA, 0, '1, fill(8'h63)), 1'b0);
+    push_beat(make_beat(16, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_ff00, fill(8'h64)), 1'b0);
+    push_beat(make_beat(16, DAT_COMP_DATA, 1, '1, fill(8'h65)));
+    push_beat(make_beat(16, DAT_COMP_DATA, 0, '1, fill(8'h67)));
+    push_beat(make_beat(16, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_00ff, fill(8'h66)));
+    wait_cycles(10);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = 1'b1;
+      if (index < 4) want[index] = 8'h61;
+      else if (index < 32) want[index] = 8'h62;
+      else if (index < 40) want[index] = 8'h66;
+      else want[index] = 8'h65;
+    end
+    check_line(16, want, want_valid);
+    client_queue[0].push_back(line_send(16, DAT_BE_WRITTEN));
+    client_queue[1].push_back(line_send(16, DAT_BE_NO_MEMORY));
+    drain();
+  endtask
+
   task automatic directed_drops();
     phase = "drops";
     model_expect_req = '1;
     model_expect_snp = '0;
     model_expect_mem = '1;
     model_expect_mem[10] = 1'b0;
-    beat_queue.push_back(make_beat(10, DAT_SNP_RESP_DATA, 0, '1, fill(8'hEE)));
-    beat_queue.push_back(make_beat(10, DAT_COMP_DATA, 1, '1, fill(8'hEE)));
+    push_beat(make_beat(10, DAT_SNP_RESP_DATA, 0, '1, fill(8'hEE)));
+    push_beat(make_beat(10, DAT_COMP_DATA, 1, '1, fill(8'hEE)));
     begin
       dat_flit_t flit;
       flit = make_beat(0, DAT_COPY_BACK_WR_DATA, 0, '1, fill(8'hEE));
       flit.txn_id = SINK_DBID;
-      beat_queue.push_back(flit);
+      push_beat(flit);
       flit.txn_id = 12'd100;
-      beat_queue.push_back(flit);
+      push_beat(flit);
       flit.txn_id = 12'd11;
       flit.opcode = dat_op_e'(4'h0);
-      beat_queue.push_back(flit);
+      push_beat(flit);
     end
-    beat_queue.push_back(make_beat(10, DAT_COPY_BACK_WR_DATA, 0, 32'h0000_00f0, fill(8'h12)));
+    push_beat(make_beat(10, DAT_COPY_BACK_WR_DATA, 0, 32'h0000_00f0, fill(8'h12)));
     wait_cycles(10);
     client_queue[2].push_back(line_send(10, DAT_BE_WRITTEN));
     drain();
@@ -1061,11 +1111,11 @@ module tb_databuf;
     model_expect_req = '1;
     model_expect_snp = '1;
     model_expect_mem = '1;
-    beat_queue.push_back(make_beat(14, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00ff, fill(8'h11)));
-    beat_queue.push_back(make_beat(14, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_fff0, fill(8'h22)));
-    beat_queue.push_back(make_beat(14, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_000f, fill(8'h22)));
-    beat_queue.push_back(make_beat(14, DAT_COMP_DATA, 0, '1, fill(8'h33)));
-    beat_queue.push_back(make_beat(14, DAT_COMP_DATA, 1, '1, fill(8'h33)));
+    push_beat(make_beat(14, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00ff, fill(8'h11)));
+    push_beat(make_beat(14, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_fff0, fill(8'h22)));
+    push_beat(make_beat(14, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_000f, fill(8'h22)));
+    push_beat(make_beat(14, DAT_COMP_DATA, 0, '1, fill(8'h33)));
+    push_beat(make_beat(14, DAT_COMP_DATA, 1, '1, fill(8'h33)));
     wait_cycles(8);
     for (int index = 0; index < LINE_BYTES; index++) begin
       want_valid[index] = 1'b1;
@@ -1083,8 +1133,8 @@ module tb_databuf;
 
     // Only memory data, so nothing may be written
     phase = "no_memory_bytes_memory_only";
-    beat_queue.push_back(make_beat(15, DAT_COMP_DATA, 1, '1, fill(8'h44)));
-    beat_queue.push_back(make_beat(15, DAT_COMP_DATA, 0, '1, fill(8'h44)));
+    push_beat(make_beat(15, DAT_COMP_DATA, 1, '1, fill(8'h44)));
+    push_beat(make_beat(15, DAT_COMP_DATA, 0, '1, fill(8'h44)));
     wait_cycles(6);
     check_line_be(15, DAT_BE_NO_MEMORY, '0);
     client_queue[1].push_back(line_send(15, DAT_BE_NO_MEMORY));
@@ -1166,7 +1216,9 @@ module tb_databuf;
     clear_percent = clear;
     flip_percent = 5;
     odd_percent = 3;
+    stray_percent = 10;
     wait_cycles(RANDOM_CYCLES);
+    stray_percent = 0;
     random_on = 1'b0;
     drain();
   endtask
@@ -1212,7 +1264,7 @@ module tb_databuf;
     snoop_be[1] = random32();
     for (int beat = 0; beat < BEATS; beat++) begin
       if (source != 0) begin
-        beat_queue.push_back(make_beat(line, (source == 1) ? DAT_SNP_RESP_DATA :
+        push_beat(make_beat(line, (source == 1) ? DAT_SNP_RESP_DATA :
                                        DAT_SNP_RESP_DATA_PTL, beat, (source == 1) ? '1 :
                                        snoop_be[beat], value[beat*DATA_W+:DATA_W]));
       end
@@ -1228,7 +1280,7 @@ module tb_databuf;
         end
       end
       for (int beat = 0; beat < BEATS; beat++) begin
-        beat_queue.push_back(make_beat(line, DAT_COMP_DATA, beat, '1, memory[beat*DATA_W+:DATA_W]));
+        push_beat(make_beat(line, DAT_COMP_DATA, beat, '1, memory[beat*DATA_W+:DATA_W]));
       end
     end
   endtask
@@ -1255,7 +1307,7 @@ module tb_databuf;
       flit = make_beat(line, DAT_NON_COPY_BACK_WR_DATA, beat, be[beat*BE_W+:BE_W],
                        raw[beat*DATA_W+:DATA_W]);
       flit.resp_err = (beat == offset / 32) ? beat_err : RESPERR_OK;
-      beat_queue.push_back(flit);
+      push_beat(flit);
     end
   endtask
 
@@ -1435,6 +1487,9 @@ module tb_databuf;
     random_on = 1'b0;
     paired_beats = 1'b0;
     next_beat = 1'b0;
+    stray_percent = 0;
+    counted_next = 1'b0;
+    snp_beat_counted = 1'b0;
     home_nid = 8'h3c;
     sn_nid = 8'h3d;
     rst_n = 1'b0;
@@ -1483,6 +1538,7 @@ module tb_databuf;
 
     directed_merge();
     directed_beat_checks();
+    directed_snoop_strays();
     directed_drops();
     directed_no_memory();
     directed_full_rate();

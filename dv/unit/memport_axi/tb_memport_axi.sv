@@ -162,6 +162,7 @@ module tb_memport_axi;
       .i_expect_req_data (expect_req),
       .i_expect_snp_data ('0),
       .i_expect_mem_data ('0),
+      .i_snp_beat_counted(1'b0),
       .i_mem_valid       (mem_valid),
       .i_mem_id          (mem_id),
       .i_mem_beat        (mem_beat),

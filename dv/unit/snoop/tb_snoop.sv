@@ -33,6 +33,7 @@ module tb_snoop;
   logic       rxdat_valid;
   dat_flit_t  rxdat;
   id_mask_t   expect_snp;
+  logic       beat_counted;
   err_event_t err;
 
   ahn_snoop dut (
@@ -56,6 +57,7 @@ module tb_snoop;
       .i_rxdat_valid    (rxdat_valid),
       .i_rxdat          (rxdat),
       .o_expect_snp_data(expect_snp),
+      .o_snp_beat_counted(beat_counted),
       .o_err            (err)
   );
 
@@ -72,6 +74,8 @@ module tb_snoop;
   err_event_t   err_log           [$];
   longint       trk_accept_cycle;
   longint       binv_accept_cycle;
+  longint       beat_cycles       [$];
+  longint       counted_cycles    [$];
 
   // Monitor
   always @(posedge clk) begin
@@ -82,6 +86,8 @@ module tb_snoop;
       if (binv_job_valid && binv_job_ready) binv_accept_cycle = cycle;
       if (snp_valid && snp_ready) snoop_log.push_back('{cycle: cycle, flit: snp});
       if (done_valid) done_log.push_back(done);
+      if (rxdat_valid) beat_cycles.push_back(cycle);
+      if (beat_counted) counted_cycles.push_back(cycle);
       if (err.valid) err_log.push_back(err);
     end
   end
@@ -238,11 +244,38 @@ module tb_snoop;
     passed++;
   endtask
 
+  // One snoop leaves at the next edge while TXSNP is otherwise held
+  task automatic release_snoop();
+    snp_ready <= 1'b1;
+    step();
+    snp_ready <= 1'b0;
+  endtask
+
   task automatic check_quiet();
     step(4);
     expect_true(done_log.size() == 0 && err_log.size() == 0 && snoop_log.size() == 0,
                 "no stray done, error or snoop");
     expect_true(expect_snp == '0, "no snoop data expected when idle");
+  endtask
+
+  // The beats of a phase that count, by their order in the phase. Each
+  // counted beat is flagged in the cycle after it arrives.
+  task automatic check_counted(input bit want[$]);
+    step(2);
+    expect_true(beat_cycles.size() == want.size(), $sformatf("%0d beats", want.size()));
+    foreach (want[index]) begin
+      bit seen;
+      seen = 1'b0;
+      foreach (counted_cycles[flag]) seen |= (counted_cycles[flag] == beat_cycles[index] + 1);
+      if (seen != want[index]) begin
+        $fatal(1, "%s: beat %0d of the phase counted %0b, expected %0b", phase, index, seen,
+               want[index]);
+      end
+    end
+    expect_true(counted_cycles.size() == want.sum() with (int'(item)),
+                "no other beat counted");
+    beat_cycles.delete();
+    counted_cycles.delete();
   endtask
 
   function automatic snp_done_t empty_done(input int id);
@@ -690,6 +723,199 @@ module tb_snoop;
       want.holders = 32'h0000_0020;
       check_done(want, 5);
     end
+    check_quiet();
+
+    // A target that repeats a DataID: the repeat is a stray, dropped and
+    // logged, whether it comes in the next cycle or later, and the job waits
+    // for the other DataID
+    phase = "repeated_data_id";
+    beat_cycles.delete();
+    counted_cycles.delete();
+    job = make_job(36, SNP_SHARED, 32'h0000_4200);
+    send_job(1'b0, job);
+    check_snoop(job, 9, 1'b0, first);
+    check_snoop(job, 14, 1'b0, first);
+    snoop_rsp(36, 14, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    snoop_beat(36, 9, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    snoop_beat(36, 9, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 36, RN_BASE + 8'd9, 4);
+    check_no_done(4);
+    expect_true(expect_snp[36], "snoop data still expected after a repeated beat 0");
+    snoop_beat(36, 9, DAT_SNP_RESP_DATA, RESP_SC, 0, 32'h0000_ffff, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 36, RN_BASE + 8'd9, 4);
+    check_no_done(4);
+    snoop_beat(36, 9, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    want = empty_done(36);
+    want.holders = 32'h0000_0200;
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    check_done(want, 5);
+    check_counted('{1'b1, 1'b0, 1'b0, 1'b1});
+    check_quiet();
+
+    // Beat 1 before beat 0 in consecutive cycles, and a third beat right
+    // behind them while the second is still being counted
+    phase = "beats_reversed_then_third";
+    beat_cycles.delete();
+    counted_cycles.delete();
+    job = make_job(37, SNP_UNIQUE, 32'h0000_0008);
+    send_job(1'b1, job);
+    check_snoop(job, 3, 1'b0, first);
+    snoop_beat(37, 3, DAT_SNP_RESP_DATA_PTL, RESP_I_PD, 1, 32'h0000_00ff, RESPERR_OK);
+    snoop_beat(37, 3, DAT_SNP_RESP_DATA_PTL, RESP_I_PD, 0, '1, RESPERR_OK);
+    snoop_beat(37, 3, DAT_SNP_RESP_DATA_PTL, RESP_I_PD, 0, '1, RESPERR_OK);
+    want = empty_done(37);
+    want.data_valid = 1'b1;
+    want.data_dirty = 1'b1;
+    check_done(want, 5);
+    check_err(ERR_UNEXPECTED_DAT, 37, RN_BASE + 8'd3, 4);
+    check_counted('{1'b1, 1'b1, 1'b0});
+    check_quiet();
+
+    // Beats from nodes that are not targets of a job that expects data
+    phase = "beat_from_other_node";
+    beat_cycles.delete();
+    counted_cycles.delete();
+    job = make_job(38, SNP_UNIQUE, 32'h0000_0004);
+    send_job(1'b0, job);
+    check_snoop(job, 2, 1'b0, first);
+    expect_true(expect_snp[38], "snoop data expected on ID 38");
+    snoop_beat(38, 6, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 38, RN_BASE + 8'd6, 4);
+    rxdat_valid <= 1'b1;
+    rxdat <= '0;
+    rxdat.opcode <= DAT_SNP_RESP_DATA;
+    rxdat.txn_id <= 12'd38;
+    rxdat.src_id <= 8'h10;
+    rxdat.be <= '1;
+    step();
+    rxdat_valid <= 1'b0;
+    check_err(ERR_UNEXPECTED_DAT, 38, 8'h10, 4);
+    check_no_done(3);
+    snoop_beat(38, 2, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+    snoop_beat(38, 2, DAT_SNP_RESP_DATA, RESP_I_PD, 1, '1, RESPERR_OK);
+    want = empty_done(38);
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    want.data_dirty = 1'b1;
+    check_done(want, 5);
+    check_counted('{1'b0, 1'b0, 1'b1, 1'b1});
+    check_quiet();
+
+    // A beat in the cycle after its target's SnpResp, and one much later
+    phase = "beat_after_response";
+    beat_cycles.delete();
+    counted_cycles.delete();
+    job = make_job(39, SNP_SHARED, 32'h0000_0030);
+    send_job(1'b0, job);
+    check_snoop(job, 4, 1'b0, first);
+    check_snoop(job, 5, 1'b0, first);
+    snoop_rsp(39, 4, RSP_SNP_RESP, RESP_SC, RESP_I, RESPERR_OK);
+    snoop_beat(39, 4, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 39, RN_BASE + 8'd4, 4);
+    step(3);
+    snoop_beat(39, 4, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    check_err(ERR_UNEXPECTED_DAT, 39, RN_BASE + 8'd4, 4);
+    check_no_done(3);
+    snoop_beat(39, 5, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    snoop_beat(39, 5, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    want = empty_done(39);
+    want.holders = 32'h0000_0030;
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    check_done(want, 5);
+    check_counted('{1'b0, 1'b0, 1'b1, 1'b1});
+    check_quiet();
+
+    // Answers before the snoop to their source has left are strays: the
+    // job is still queued behind a job held by TXSNP backpressure, and then
+    // its first snoop has left but not the one to the second target
+    phase = "answer_before_snoop";
+    beat_cycles.delete();
+    counted_cycles.delete();
+    begin
+      snp_job_t blocker;
+      blocker = make_job(40, SNP_CLEAN_INVALID, 32'h0000_0001);
+      job = make_job(41, SNP_UNIQUE, 32'h0000_0006);
+      snp_ready <= 1'b0;
+      send_job(1'b0, blocker);
+      send_job(1'b0, job);
+      step(3);
+      expect_true(expect_snp[41], "snoop data expected on ID 41 while queued");
+      snoop_beat(41, 1, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+      check_err(ERR_UNEXPECTED_DAT, 41, RN_BASE + 8'd1, 4);
+      snoop_rsp(41, 2, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+      check_err(ERR_UNEXPECTED_RSP, 41, RN_BASE + 8'd2, 4);
+      release_snoop();
+      step(3);
+      release_snoop();
+      step(2);
+      expect_true(snp_valid && snp.tgt_id == RN_BASE + 8'd2, "snoop to requester 2 held");
+      snoop_beat(41, 2, DAT_SNP_RESP_DATA, RESP_I_PD, 0, '1, RESPERR_OK);
+      check_err(ERR_UNEXPECTED_DAT, 41, RN_BASE + 8'd2, 4);
+      snoop_beat(41, 1, DAT_SNP_RESP_DATA, RESP_I_PD, 0, 32'h0000_00ff, RESPERR_OK);
+      snoop_beat(41, 1, DAT_SNP_RESP_DATA, RESP_I_PD, 1, 32'h0000_00ff, RESPERR_OK);
+      snp_ready <= 1'b1;
+      check_snoop(blocker, 0, 1'b0, first);
+      check_snoop(job, 1, 1'b0, seen_cycle);
+      check_snoop(job, 2, 1'b0, seen_cycle);
+      snoop_rsp(40, 0, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+      check_done(empty_done(40), 5);
+      check_no_done(3);
+      snoop_rsp(41, 2, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+      want = empty_done(41);
+      want.data_valid = 1'b1;
+      want.data_dirty = 1'b1;
+      check_done(want, 5);
+      check_counted('{1'b0, 1'b0, 1'b1, 1'b1});
+    end
+    check_quiet();
+
+    // A stray beat with DERR beside clean answers leaves the summary clean,
+    // and a response error and a stray beat in one cycle are both logged,
+    // the response's first
+    phase = "stray_error_and_two_events";
+    beat_cycles.delete();
+    counted_cycles.delete();
+    job = make_job(42, SNP_SHARED, 32'h0000_0300);
+    send_job(1'b0, job);
+    check_snoop(job, 8, 1'b0, first);
+    check_snoop(job, 9, 1'b0, first);
+    snoop_beat(42, 7, DAT_SNP_RESP_DATA, RESP_SC_PD, 0, 32'h0000_000f, RESPERR_DERR);
+    check_err(ERR_UNEXPECTED_DAT, 42, RN_BASE + 8'd7, 4);
+    rxrsp_valid <= 1'b1;
+    rxrsp <= '0;
+    rxrsp.opcode <= RSP_SNP_RESP;
+    rxrsp.txn_id <= 12'd42;
+    rxrsp.src_id <= RN_BASE + 8'd8;
+    rxrsp.resp <= RESP_SC;
+    rxrsp.resp_err <= RESPERR_NDERR;
+    snoop_beat(42, 6, DAT_SNP_RESP_DATA, RESP_I_PD, 1, '1, RESPERR_OK);
+    rxrsp_valid <= 1'b0;
+    check_err(ERR_SNOOP, 42, RN_BASE + 8'd8, 4, {job.line, 6'b0});
+    check_err(ERR_UNEXPECTED_DAT, 42, RN_BASE + 8'd6, 2);
+    snoop_rsp(42, 9, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+    want = empty_done(42);
+    want.holders = 32'h0000_0100;
+    want.err = 1'b1;
+    check_done(want, 5);
+    check_counted('{1'b0, 1'b0});
+    check_quiet();
+
+    // The same stray beat with DERR beside a clean job
+    phase = "stray_error_clean_job";
+    job = make_job(43, SNP_SHARED, 32'h0000_0400);
+    send_job(1'b0, job);
+    check_snoop(job, 10, 1'b0, first);
+    snoop_beat(43, 11, DAT_SNP_RESP_DATA, RESP_SD_PD, 0, '1, RESPERR_DERR);
+    check_err(ERR_UNEXPECTED_DAT, 43, RN_BASE + 8'd11, 4);
+    snoop_beat(43, 10, DAT_SNP_RESP_DATA, RESP_SC, 1, '1, RESPERR_OK);
+    snoop_beat(43, 10, DAT_SNP_RESP_DATA, RESP_SC, 0, '1, RESPERR_OK);
+    want = empty_done(43);
+    want.holders = 32'h0000_0400;
+    want.data_valid = 1'b1;
+    want.data_full = 1'b1;
+    check_done(want, 5);
     check_quiet();
 
     // Both job ports busy are taken one per cycle, in turn
