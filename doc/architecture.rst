@@ -396,6 +396,36 @@ sends one snoop flit per cycle, and collects the responses into one
 data came back and whether it was full and dirty, and the forward outcome.
 Jobs from the tracker and the back-invalidation unit share it.
 
+A job taken in cycle T goes into the sender's two-entry queue and into an
+open register, and the collector opens its ID from that register in T+1.
+The first snoop leaves in T+2, so no answer can be missed, and the done
+pick sees nothing of the job port in the cycle the tracker drives it. A job
+with no target only opens its ID and is reported in T+3. It never enters
+the queue, because it could be done and its ID reused while still queued.
+
+The collector decides whether a response or data beat is an answer in the
+cycle it reaches the RX head (``ahn_snoop_match``) and registers the verdict
+with the flit. It reads the ID's open flag, the targets still owing an
+answer, the targets owing a second beat and the DataID each of those still
+owes, and corrects them for the answers in the capture registers, which
+reach that state only at the end of the cycle. An answer counts only once
+the snoop to its source has left. Every target of a queued job is unsent,
+and so are the targets left in the job being sent, which the sender shows
+beside its queue. The fold, the completion tests and the done pick then run
+on the registered verdicts in the next cycle. A response that comes in
+cycle A completes its job in A+1, and the job is reported in A+3.
+
+For example, R3 answers a SnpUnique on ID 20 with beat 0 in cycle A and
+repeats beat 0 in A+1. In A+1 the first beat is still in the capture
+register, so the collector sees that R3 owes beat 1 only and drops the
+repeat, which is logged. R3's beat 1 in A+5 then ends the job. The registered
+verdict of every snoop data beat goes to the data buffer
+(``o_snp_beat_counted``), which merges the beat only if it counts.
+
+A response and a data beat can each raise an error in one cycle. The
+data beat's error then waits a cycle behind the response's, so both reach
+the log.
+
 A stash runs on the same entry. Its lookup is made as a read by the target
 would make it: the ingress checks the target once and passes it on as
 ``stash_valid`` and ``stash_rn``, the hazard CAM puts it in the lookup's
@@ -442,6 +472,14 @@ requester mask and a snoop mask, and a write that touches only part of a
 line already holding data goes through a read-modify-write merge. Atomic
 operands are kept in a separate operand store, one 32-byte entry per
 request ID, so they never mask the value they operate on.
+
+Snoop data may come from several holders of a line, so the buffer leaves
+the check of its source to the snoop engine. A snoop beat that passes the
+buffer's own head check enters write stage 1, and there the engine's
+verdict, registered in the cycle the beat arrived, decides whether it
+writes the bank in stage 2 and sets snoop mask bits. A stray thus touches
+neither the line nor its masks, and a memory beat for the same word that
+follows it in the next cycle fills the bytes the stray would have taken.
 
 Far atomic unit
 ===============
@@ -879,8 +917,8 @@ chain over them, and every per-ID write of the collector saw the shared match
 and fold select its own bits under a rare ID decode. The pick is now a
 one-hot register loaded with the lowest set bit of the next flags, so it
 equals the lowest set bit of the current flags, and the completion tests
-(``ahn_snoop_done``) and the reads of the response's ID (``ahn_snoop_fold``)
-are kept modules. The filter's S3 had the same pattern twice: the set match
+(``ahn_snoop_done``) and the reads by the response's ID (``ahn_snoop_match``
+for the answer check, ``ahn_snoop_fold`` for the summary) are kept modules. The filter's S3 had the same pattern twice: the set match
 of every write in flight chose whole entries, and the tag compares chose the
 hit entry and the outcome. The set matching and the tag and slot compares are
 now the kept modules ``ahn_sf_s3_match`` and ``ahn_sf_s3_compare``. The
@@ -1366,6 +1404,11 @@ every cycle it is valid.
      - data buffer
      - expect vectors (``id_mask_t``) for requester, snoop and memory data
      - levels
+   * - snoop
+     - data buffer
+     - snoop beat counted (``o_snp_beat_counted``), for the beat that
+       arrived in the previous cycle
+     - level, from a flop
    * - tracker
      - link_tx TXRSP
      - ``rsp_flit_t``
@@ -1393,9 +1436,11 @@ that rank and the beat passes its checks. Write data must come from the
 line's requester and memory CompData from the subordinate, and neither may
 repeat a beat. The memory port counts only the subordinate's beats toward a
 home read. A beat that fails, or data for an ID that expects nothing of
-that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. The tracker logs dropped requester data,
-the snoop engine logs dropped snoop data, and the data buffer logs the
-rest.
+that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. A snoop beat
+must also be counted by the snoop engine, which checks its source, its
+DataID and earlier answers (see Tracker and snoop engine). The tracker logs
+dropped requester data, the snoop engine logs dropped snoop data, and the
+data buffer logs the rest.
 
 Verification
 ============
@@ -1534,12 +1579,14 @@ parameter whose default is the product value.
      - bounded, 8 cycles
    * - Snoop engine
      - A snoop goes only to a target of an open job, and only once. A job
-       is reported done only when each target has answered once, with a
-       response or with two data beats, and the holders in the report are
-       those of the answers counted, so a stray never counts. Once every
-       target has answered, ``o_done`` is idle for at most two cycles
-       before the job is reported.
-     - 3 IDs, 3 requesters
+       is reported done only when each target has answered once, after its
+       snoop has left, with a response or with two data beats of DataID 0
+       and 1, and the holders in the report are those of the answers
+       counted, so a stray never counts. Once every target has answered,
+       ``o_done`` is idle for at most two cycles before the job is
+       reported.
+     - 3 IDs and 3 requesters, and again at 8 IDs and 2 requesters,
+       which fill their fields
      - k-induction, depth 2
    * - Credit arbiter, undefined values
      - The grant (valid, class, requester, index and partition) never
@@ -1604,21 +1651,20 @@ The wrappers assume the following of the traffic:
   out.
 - Snoop engine: jobs on free IDs, with targets in range and a stash target
   among the targets, as the engine's own assertions require. Responses and
-  data beats may come from any node with any TxnID, including second
-  answers and strays, with three exceptions. A target of a job does not answer from the
-  cycle the job is taken until its snoop has left, a data beat carries
-  DataID 0 or 1, and one target does not send a response and a data beat
-  for one job in the same cycle.
+  data beats may come from any node with any TxnID and any DataID, in any
+  cycle, including answers before the snoop has left, second answers,
+  repeated DataIDs and strays.
 
-The first exception is a limit of the design. The engine does not record
-which snoops have left, so it cannot tell an early answer from a real one.
-For example, a late response for the previous use of an ID counts for the
-new job if it arrives after that job is taken. The Interface chapter rules
-this out, because an ID is reused only when nothing is owed on it.
+The engine knows which snoops have left, because every target of a queued
+job is unsent and the sender shows the targets left in the job it is
+sending. An answer that comes before its snoop has left is therefore a
+stray. What the engine cannot tell apart is a stray of an earlier use of
+the ID that arrives after the new job's snoop to the same node has left,
+which the Snoop answers section of the Interface chapter states as a limit.
 
-The other two are rules the engine enforces. Two more tasks of the snoop
-proof each lift one of them and search ten cycles from reset. They are
-bounded searches, not proofs, and both pass:
+Two bounded tasks of the snoop proof search ten cycles from reset without
+the proof's invariants. They were written when the proof still assumed
+DataID 0 or 1 and one answer per target per cycle, and both pass:
 
 - ``any_data_id``: a snoop data beat with DataID 2 or 3 never counts
   toward its target's two beats. The data buffer drops such a beat, and the
@@ -1626,8 +1672,7 @@ bounded searches, not proofs, and both pass:
 - ``two_answers``: when a SnpResp and a data beat from one target for one
   job arrive in the same cycle, the response is the target's answer. The
   beat is a second answer, which is not counted and is logged as
-  ERR_UNEXPECTED_DAT. A second answer in any later cycle is handled the same
-  way (read from the RTL, not proved).
+  ERR_UNEXPECTED_DAT.
 
 The following times were measured by ``make formal`` on a shared 8-core
 machine at a load average of about 18.

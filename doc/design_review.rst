@@ -18,7 +18,9 @@ against the maximum bucket. Rows C7 to C12 come from a review of the change
 that serves the requesters of a class least recently granted first and
 checks every retry's wait against 64 grants, by a reviewer who had not seen
 its RTL. Rows C13 to C19 are faults found earlier in the plan of the same
-change. The architecture and the Interface chapter carry every fix.
+change. Rows TS1 to TS3 come from a review of the snoop engine's timing
+change and of the drop of stray snoop data, by a reviewer who had not seen
+their RTL. The architecture and the Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -698,3 +700,49 @@ fails is marked "fails", and the README lists it as a known issue.
        the memory port unit test, and the memory rate checks of
        ``binv_throttle`` and ``partition_flood``, which share no line
        between partitions and so see no lent send
+   * - TS1
+     - The collector set a target's pending bit for the whole send set when
+       its job opened, not when that target's snoop left. R9 answers a
+       ReadUnique's snoop on ID 20 with beats 0 and 1 and then repeats beat
+       0 late. ID 20 is reused by a broadcast ReadUnique of another line,
+       whose snoop to R9 leaves 18 cycles after the job, and the late beat
+       arrives in between. It is counted as R9's first beat and merged, R9's
+       real beat 0 is then dropped as a repeat, and R gets 32 bytes of the
+       other line. The same holds across the follow-up round after a lost
+       dirty line.
+     - data corruption
+     - An answer counts only once the snoop to its source has left. The
+       sender marks every ID in its queue and shows the targets left in the
+       job it is sending, and the collector's match treats those as unsent.
+       A job with no target no longer enters the queue. The Snoop answers
+       section of the Interface chapter states the limit that remains, a
+       stray of an earlier round that arrives after the new snoop to the
+       same node has left.
+     - the case ``answer_before_snoop`` of the snoop unit test (strays
+       while the job is queued and while its second snoop is held by
+       TXSNP), and the snoop proof, which no longer assumes that an answer
+       waits for its snoop
+   * - TS2
+     - The snoop engine put out one error event per cycle and dropped the
+       others. In one cycle a repeated beat of job 20 and a SnpResp with
+       NDERR of job 33 arrive. ERR_UNEXPECTED_DAT is logged, ERR_SNOOP is
+       lost, its status bit stays clear, and an interrupt enabled only for
+       it never rises.
+     - lost error report
+     - The data beat's event waits one cycle behind the response's, as in
+       the tracker, and the Where requests meet table of the Interface
+       chapter gives the order.
+     - the case ``stray_error_and_two_events`` of the snoop unit test
+   * - TS3
+     - The proposal did not say which fields of a dropped snoop beat are
+       ignored. If a stray beat with DERR from a node that was not snooped
+       set the summary's error bit, a clean ReadShared would be handled as
+       a snoop error, with R getting DERR and a needless follow-up round.
+     - missing specification
+     - The Errors table and the Snoop answers section state that a stray's
+       RespErr, Resp and BE are ignored, and an assertion in ``ahn_snoop``
+       checks that a summary changes only when its job opens or an answer
+       counts.
+     - the cases ``stray_error_and_two_events`` and
+       ``stray_error_clean_job`` of the snoop unit test, with the assertion
+       on in every simulation

@@ -1149,7 +1149,8 @@ The testbench models must behave as follows, and the home relies on it.
 
 * A requester reuses a TxnID only after its transaction has completed,
   including its CompAck. The home does not check this.
-* A requester answers every snoop, even while it has requests outstanding.
+* A requester answers every snoop exactly once, even while it has requests
+  outstanding.
 * A requester with a copyback outstanding keeps the line until its
   CompDBIDResp arrives and answers every snoop in that time from its current
   copy, as it would without the copyback. Its CopyBackWrData then carries
@@ -1729,6 +1730,50 @@ the filter, only after flushing every cache (see Errors). For example, R0
 reads line L in a set with a poisoned way and keeps SC without being
 recorded. A later ReadUnique of L from R1 misses again, broadcasts, and
 snoops R0 with SnpUnique.
+
+Snoop answers
+-------------
+
+Each snoop round of a home ID sends one snoop to each of its targets, and
+every target answers its snoop exactly once. The answer is either a
+SnpResp or SnpRespFwded, or two snoop data beats (SnpRespData,
+SnpRespDataPtl or SnpRespDataFwded), one with DataID 0 and one with
+DataID 1, in either order. The round ends when every target has answered.
+
+The home takes a message on a round's home ID as an answer only when its
+source is a target of the round whose snoop has been sent and that has
+not answered yet. A second data beat is taken only from a target that has
+sent exactly one beat of the round, and only with the other DataID. When a
+target's SnpResp and one of its data beats arrive in the same cycle, the
+SnpResp is the answer. Everything else on the round's home ID is a stray:
+
+* a response or data beat from a node that was not snooped in the round,
+* a response or data beat from a target before its snoop has been sent,
+* a second answer, for example a data beat after the target's SnpResp,
+* a data beat that repeats a DataID already taken from that target,
+* a data beat with DataID 2 or 3.
+
+A stray is dropped and does not count toward the round. A stray data beat
+is never merged into the buffer line, and its RespErr, Resp and BE are
+ignored, so the line's bytes and byte masks, and the outcome of the
+transaction, are what they would be without it. A stray is logged as
+ERR_UNEXPECTED_RSP (a response) or ERR_UNEXPECTED_DAT (a data beat), and
+the round keeps waiting for its real answers. For example, R3 answers
+SnpUnique with beat 0 carrying bytes A, then beat 0 again carrying bytes
+B, then beat 1. The second beat 0 makes one ERR_UNEXPECTED_DAT entry
+(SrcID R3, TxnID the home ID), the line holds A in beat 0 and R3's beat 1
+in beat 1, and the round ends with that beat 1.
+
+A round of SnpMakeInvalid, SnpMakeInvalidStash, SnpStashUnique or
+SnpStashShared without a forwarding snoop expects no data. A data beat
+that is otherwise an answer to such a round counts as the answer, but it
+is not merged and is logged as ERR_UNEXPECTED_DAT.
+
+The home tells an answer apart from a stray of an earlier round on the same
+home ID only until the new round's snoop to that source has been sent. A
+stray of the earlier round that arrives after that snoop appears on TXSNP
+is taken as the source's answer. Requesters never send one (see Requester
+and subordinate obligations).
 
 Data buffer merge rule
 ----------------------
@@ -2449,6 +2494,12 @@ Where requests meet
        memory port, filter, data buffer) is logged and the other sets the
        overflow flag. An error in the cycle software clears the log is
        logged.
+   * - Two errors of the snoop engine in one cycle (one from a snoop
+       response, one from a snoop data beat)
+     - They reach the log on successive cycles, the response's first, so
+       the second sets the overflow flag. While one waits, an error of the
+       next cycle waits in its place, the response's ahead of the data
+       beat's, and the other error of that cycle is not logged.
    * - Two errors of the memory port in one cycle
      - They reach the log on successive cycles, so the second sets the
        overflow flag. An error that meets a held error of the same kind
@@ -2525,12 +2576,13 @@ Errors
        (see AXI4 memory port)
      - ERR_UNEXPECTED_DAT once per burst, and ERR_MEM_READ for a burst cut
        short
-   * - A second answer from a snoop target to one snoop, for example a
-       snoop data beat from a target whose SnpResp arrives in the same
-       cycle or earlier (the SnpResp is then the answer)
-     - not counted toward the snoop. The data buffer takes snoop data by
-       TxnID and DataID only, so such a beat is still merged while the
-       job expects snoop data
+   * - A snoop response or snoop data beat that is a stray (see Snoop
+       answers): from a node that was not snooped, from a target before its
+       snoop was sent, a second answer from a target, a data beat that
+       repeats a DataID of its target, or a data beat with DataID 2 or 3
+     - dropped before the merge and not counted toward the snoop. Its
+       RespErr, Resp and BE are ignored, and the buffer line keeps its
+       bytes and byte masks
      - ERR_UNEXPECTED_RSP (a response) or ERR_UNEXPECTED_DAT (a data beat)
    * - Anything on TxnID 0xFFF
      - dropped
