@@ -3,11 +3,11 @@
 // Every RXDAT beat is checked against its line's expect bits, requester,
 // subordinate and beats already seen, and an accepted beat, or else an AXI
 // read beat, is merged into its line by source rank. A snoop beat is merged
-// only if the snoop engine counts it, which it tells us one cycle later. A beat that does not
-// rewrite its whole word reads the old word in the cycle after it arrives and
-// writes the merged word one cycle later. The line masks are kept in
-// ahn_databuf_masks, and beats that no other unit logs are logged here as
-// unexpected.
+// only if the snoop engine counts it, which it tells us one cycle later. A
+// beat that does not rewrite its whole word reads the old word in the cycle
+// after it arrives and writes the merged word one cycle later. The line masks
+// are kept in ahn_databuf_masks, and beats that no other unit logs are logged
+// here as unexpected.
 module ahn_databuf_merge
   import ahn_pkg::*;
 #(

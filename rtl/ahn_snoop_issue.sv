@@ -1,8 +1,9 @@
 // Snoop sender. Jobs from the tracker and from back-invalidation are taken
-// round robin, and those with a target go into a short queue, and the head job sends one snoop flit per
-// cycle, the forwarding or stash snoop first and then the other targets from
-// the lowest requester up. Every accepted job is shown on o_open_valid in the
-// cycle it is taken, so the collector can open its ID.
+// round robin, those with a target into a short queue, and the head job sends
+// one snoop flit per cycle, the forwarding or stash snoop first and then the
+// other targets from the lowest requester up. Every accepted job is shown on
+// o_open_valid in the cycle it is taken, so the collector can open its ID,
+// and the snoops not yet sent are shown so that it can refuse early answers.
 module ahn_snoop_issue
   import ahn_pkg::*;
 (
