@@ -72,8 +72,12 @@ module ahn_snoop_issue
     end
   end
 
-  assign o_trk_job_ready = i_trk_job_valid && (source == SRC_TRACKER) && !job_full;
-  assign o_binv_job_ready = i_binv_job_valid && (source == SRC_BINV) && !job_full;
+  // The readies repeat the source choice apart from the job mux, so that the
+  // tracker's ready does not wait for the buffer tree of the mux select.
+  assign o_trk_job_ready = i_trk_job_valid && !job_full &&
+      !(i_binv_job_valid && (source_pointer_r == SRC_BINV));
+  assign o_binv_job_ready = i_binv_job_valid && !job_full &&
+      ((source_pointer_r == SRC_BINV) || !i_trk_job_valid);
   assign job_push = o_trk_job_ready || o_binv_job_ready;
   assign job_in = (source == SRC_BINV) ? i_binv_job : i_trk_job;
 
@@ -241,6 +245,10 @@ module ahn_snoop_issue
     i_binv_job_valid && !o_binv_job_ready |=> i_binv_job_valid && $stable(
       i_binv_job
   ));
+  a_ready_matches_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_trk_job_ready == (i_trk_job_valid && (source == SRC_TRACKER) && !job_full)) &&
+    (o_binv_job_ready == (i_binv_job_valid && (source == SRC_BINV) && !job_full)));
   a_one_job_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_job_ready && o_binv_job_ready));
   a_job_count :
