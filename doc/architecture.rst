@@ -1293,6 +1293,59 @@ buffers' delay to some paths, so the figures differ from the ones above:
 
 Every other unit meets the period in both builds.
 
+The snoop engine's path was then taken apart inside the snoop engine (see
+Tracker and snoop engine). The tracker's job now ends at the send queue and
+the open register, and the answer check runs in the cycle a flit reaches
+the RX head, where it starts at the link's head register. A unit run
+(``make synth UNITS=ahn_snoop``) gives these figures after repair, against
+the run before the change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, flops
+     - 152,902, 17,520
+     - 174,355, 20,856
+   * - Worst slack of the unit
+     - +435 ps
+     - +484 ps (+490 ps raw)
+   * - Worst path of the unit
+     - data capture register through the fold and the completion tests
+       to the done pick, depth 40
+     - strap input ``i_rn_base`` to the snoop's target ID, depth 8, which
+       carries both port budgets
+   * - Worst path to the done pick
+     - the same path, +435 ps
+     - data capture register through the fold and the completion tests,
+       +866 ps. No path from the job ports reaches it
+   * - Tracker's job to a flop
+     - reaches the done pick
+     - +742 ps from the valid, +903 ps from the job, both to the send
+       queue
+   * - RX heads to a flop
+     - not timed
+     - +663 ps, through the answer check to the capture register
+   * - Tracker's valid to its ready
+     - not timed
+     - +712 ps, that is 177 ps inside the unit
+   * - Counted flag to the data buffer
+     - none
+     - leaves the unit 337 ps into the cycle, from a flop
+
+The extra flops are mostly the DataID still owed by each target of each ID
+(96 by 32). The port budgets are 30% of the period on each side, so a path
+from an input port into a flop shows about 667 ps less than it has in the
+linked design when its source is a flop. The first run of the change left the
+tracker's ready at the end of the buffer tree of the job mux select, 563 ps
+behind the valid and the worst path of the unit at +326 ps, and the readies
+are now formed apart from that select. The linked design has not been timed
+again, and the data buffer, whose write stage 1 now also takes the counted
+flag, has not been synthesized again.
+
 Unit interfaces
 ===============
 
@@ -1695,18 +1748,27 @@ machine at a load average of about 18.
      - 1 s (1 s)
    * - ``ahn_snoop_count``
      - PASS
-     - 7 s (7 s)
+     - 29 s (15 s)
+   * - ``ahn_snoop_count_8_ids``
+     - PASS
+     - 28 s (21 s)
    * - ``ahn_snoop_any_data_id``
      - PASS
-     - 108 s (108 s)
+     - 27 s (24 s)
    * - ``ahn_snoop_two_answers``
      - PASS
-     - 113 s (113 s)
+     - 39 s (26 s)
 
-The two snoop searches were timed in a later ``make formal`` run at a load
-average of about 9. A search that passes covers all ten cycles, so it takes
-longer than the failing search it replaced, which stopped in cycle 9. An
-earlier run at a load average of about 22 took up to five times as long as
-the run of the other figures. Each log is in
+The four snoop rows were timed after the change that opens jobs from a
+register, in a run of the snoop proofs alone (``make formal
+FORMAL_PROOFS="ahn_snoop:count ahn_snoop:count_8_ids ahn_snoop:any_data_id
+ahn_snoop:two_answers" FORMAL_JOBS=1``) at a load average of about 12. At 8
+IDs and 3 requesters the count proof did not finish within the 300 s limit
+at a similar load, which is why its 8-ID task has 2 requesters.
+
+A search that passes covers all ten cycles, so it takes longer than the
+failing search it replaced, which stopped in cycle 9. An earlier run at a
+load average of about 22 took up to five times as long as the run of the
+other figures. Each log is in
 ``build/formal/<proof>.log`` and each run folder beside it.
 
