@@ -1572,7 +1572,7 @@ make target that produced it.
 Formal proofs
 -------------
 
-``make formal`` runs ten SymbiYosys checks side by side, each at a size
+``make formal`` runs eleven SymbiYosys checks side by side, each at a size
 where it takes a few minutes or less. The properties of the hazard CAM, the
 link and the snoop engine are written as clocked assertions of one
 expression at the end of their modules, beside a few registers that follow
