@@ -1706,7 +1706,8 @@ The wrappers assume the following of the traffic:
   among the targets, as the engine's own assertions require. Responses and
   data beats may come from any node with any TxnID and any DataID, in any
   cycle, including answers before the snoop has left, second answers,
-  repeated DataIDs and strays.
+  repeated DataIDs and strays. The task at 8 IDs leaves out DataID 2 and 3
+  and a response and a data beat from one target in one cycle.
 
 The engine knows which snoops have left, because every target of a queued
 job is unsent and the sender shows the targets left in the job it is
