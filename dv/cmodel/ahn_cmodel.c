@@ -1848,9 +1848,10 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
     memcpy(e->data, data, 32);
     return 0;
   }
-  if (!(t->snp_sent & rb) || (t->resp_beats[r] & (1 << data_id)))
-    return fail("snoop data beat %d from requester %d on ID %d, which has no snoop data outstanding from it",
-                data_id, r, t->id);
+  /* A beat from a node that was not snooped, one after the node's answer, or a second beat of
+     one DataID is a stray: dropped before the merge, not counted, and logged */
+  if (!(t->snp_sent & rb) || (t->snp_resp & rb) || (t->resp_beats[r] & (1 << data_id)))
+    return unexpected_dat(g_base + r, t->id, opcode);
   if (check_snoop_data(t, r, be, data_id, data)) return 1;
   t->resp_beats[r] |= 1 << data_id;
   t->resp_state[r] = resp;
@@ -2749,6 +2750,11 @@ int cm_sf_line(int i, long long *line, int *holders, int *sf_state, int *sf_owne
   *sf_pres = (int)L->sf_pres;
   g_checks++;
   return 0;
+}
+
+/* A transaction of the line has sent its first message, so its lookup is done */
+int cm_line_active(long long line) {
+  return get_line((uint64_t)line)->active >= 0;
 }
 
 /* QoS and partition of the transaction on a home ID, -1 while unknown */

@@ -100,6 +100,7 @@ package tb_pkg;
   import "DPI-C" function int cm_sf_poison(int set, int way, longint line);
   import "DPI-C" function int cm_sf_poison_clear(int set);
   import "DPI-C" function int cm_sf_reinit();
+  import "DPI-C" function int cm_line_active(longint line);
   import "DPI-C" function int cm_rn_stash_read(int rn, int id, output int e_resp, output int e_err0,
                                               output int e_err1, output bit [255:0] e_d0,
                                               output bit [255:0] e_d1);

@@ -55,6 +55,7 @@ class tb_rn;
   localparam int CMD_RAW = 4;
   localparam int CMD_WAIT = 5;
   localparam int CMD_DELAY = 6;
+  localparam int CMD_FLUSH = 7;
 
   typedef struct packed {
     int kind;
@@ -119,6 +120,17 @@ class tb_rn;
   int operand_extra = EXTRA_NONE;
   node_t operand_extra_src;
   resperr_e operand_extra_err = RESPERR_OK;
+
+  // A stray beat in the next snoop answer with data for a line, sent ahead of the answer's
+  // beat given by the slot: DataID 0 again from this requester, or DataID 0 from another node.
+  // It carries the inverted line and the given RespErr.
+  localparam int STRAY_SNP_REPEAT = 1;
+  localparam int STRAY_SNP_OTHER_NODE = 2;
+  int snoop_stray[line_t];
+  int snoop_stray_slot = 1;
+  node_t snoop_stray_src;
+  resperr_e snoop_stray_err = RESPERR_OK;
+  longint snoop_strays;
 
   // Random errors in snoop answers and in write data, where the reference model predicts them
   int snoop_err_percent = 0;
@@ -229,6 +241,7 @@ class tb_rn;
     operand_err_beats = '0;
     snoop_me_next = 0;
     operand_extra = EXTRA_NONE;
+    snoop_stray.delete();
     snoop_errs = 0;
     wr_errs = 0;
     atomic_old.delete();
@@ -685,6 +698,7 @@ class tb_rn;
         issue_raw(c.raw);
       end
       CMD_WAIT: if (ot.size() != 0) return;
+      CMD_FLUSH: if (!flush_step(c.line)) return;
       CMD_DELAY: begin
         if (delay_until == 0) begin
           delay_until = tb_ctx::cycle + c.cycles;
@@ -749,6 +763,34 @@ class tb_rn;
     c.mask = mask;
     c.cycles = cycles;
     cmds.push_back(c);
+  endfunction
+
+  // Cache flush: every line held now is written back or dropped, and the flush ends when the
+  // requests it sent have completed. Random traffic waits behind it.
+  function void cmd_flush_all();
+    cmd_t c;
+    c = '0;
+    c.kind = CMD_FLUSH;
+    foreach (cache[line]) begin
+      c.line = line;
+      cmds.push_back(c);
+    end
+    c.kind = CMD_WAIT;
+    cmds.push_back(c);
+  endfunction
+
+  // The line's state is taken when its turn comes, since snoops may have changed it
+  function bit flush_step(line_t line);
+    int st;
+    if (busy.exists(line) || pull_line.exists(line)) return 0;
+    st = state(line);
+    if (st inside {ST_UD, ST_SD, ST_UDP}) begin
+      if (out_per_class[0] >= tr.max_per_class || !retry_room(0)) return 0;
+      issue(st == ST_UDP ? REQ_WRITE_BACK_PTL : REQ_WRITE_BACK_FULL, {line, 6'b0}, 6, 0, 0);
+    end else if (st != ST_I) begin
+      set_state(line, ST_I, '0, '0);
+    end
+    return 1;
   endfunction
 
   function void cmd_raw(req_flit_t f);
@@ -1259,6 +1301,20 @@ class tb_rn;
     finish(txn);
   endfunction
 
+  function void send_snoop_stray(dat_flit_t d, line_t line, logic [255:0] first_beat);
+    d.src_id = snoop_stray[line] == STRAY_SNP_OTHER_NODE ? snoop_stray_src : nid;
+    d.data_id = '0;
+    d.data = ~first_beat;
+    d.be = '1;
+    d.resp_err = snoop_stray_err;
+    if (tb_ctx::trace)
+      $display("%0d requester %0d stray snoop beat from node 0x%02h on ID 0x%03h", tb_ctx::cycle, idx, d.src_id,
+               d.txn_id);
+    snoop_stray.delete(line);
+    snoop_strays++;
+    send_later(1, d, '0, snp_resp_delay);
+  endfunction
+
   // Snoops are answered at once, even with our own request outstanding
   function void recv_snp(snp_flit_t f);
     line_t line = f.addr;
@@ -1416,6 +1472,7 @@ class tb_rn;
         d.be = (kind == 3) ? mask[b*32+:32] : '1;
         d.data = data[b*256+:256];
         d.resp_err = bad[b] ? RESPERR_DERR : RESPERR_OK;
+        if (snoop_stray.exists(line) && snoop_stray_slot == b) send_snoop_stray(d, line, data[255:0]);
         send_later(1, d, '0, snp_resp_delay);
       end
     end

@@ -1379,6 +1379,8 @@ class tb_tests;
   `include "tb_tests_mem_beats.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_smoke.svh"
+  `include "tb_tests_snoop_stray.svh"
+  `include "tb_tests_poison_random.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1469,6 +1471,8 @@ class tb_tests;
       "followup_later_request": t_followup_later_request();
       "poison_table_overflow": t_poison_table_overflow();
       "smoke": t_smoke();
+      "snoop_stray_beat": t_snoop_stray_beat();
+      "poison_clear_random": t_poison_clear_random();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

@@ -69,7 +69,13 @@ class tb_traffic;
     return tb_rng::range(part_lo, part_hi);
   endfunction
 
+  // Lines of this filter set are not picked, -1 for none
+  int skip_set = -1;
+
   function longint unsigned pick_k();
-    return pool_base + longint'(tb_rng::below(pool_size)) * pool_stride;
+    longint unsigned k;
+    do k = pool_base + longint'(tb_rng::below(pool_size)) * pool_stride;
+    while (skip_set >= 0 && int'(k % SF_SETS) == skip_set);
+    return k;
   endfunction
 endclass
