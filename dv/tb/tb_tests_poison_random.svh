@@ -161,10 +161,11 @@
   endfunction
 
   // Software's clear of set i, with traffic running: every cache is flushed while the way is
-  // still in the table, then the table entry is cleared. A lookup of the set that meets the
-  // clear may or may not broadcast, and the model takes the clear at one point, so new
-  // requests to the set are held from the end of the flush until the clear has taken effect.
-  // Reads of the set are sent in that gap on slow memory, and their copies arrive after the clear.
+  // still in the table, then the table entry is cleared. Whether a lookup near the clear
+  // broadcasts depends on the cycle it enters the filter pipeline, which the model cannot see,
+  // so new requests to the set are held from the end of the flush until SF_POISON reads VALID
+  // 0. Reads of the set are sent in that gap on slow memory, and their copies arrive after the
+  // clear.
   task clear_under_traffic(int i, int index);
     int set = poison_set(i);
     int states[line_t];
@@ -229,7 +230,7 @@
     do begin
       apb_read(REG_SF_POISON + 4 * index, entry);
       if (tb_ctx::cycle - start > 1000) tb_ctx::fail($sformatf("poisoned way of set %0d not cleared", set));
-    end while (entry[31:30] != 2'b00);
+    end while (entry[31]);
     tb_ctx::model(cm_sf_poison_clear(set));
     poison_clears++;
     if (in_flight != 0) poison_clears_in_flight++;
