@@ -2487,8 +2487,11 @@ int cm_sf_poison_clear(int set) {
   for (int h = 0; h < (1 << 16); h++)
     for (line_rec *L = g_hash[h]; L; L = L->next) {
       if (line_set(L->line) != set) continue;
+      /* A copy taken under a broadcast whose request is still in flight is recorded by that
+         request's update, which checks it */
+      int recording = L->active >= 0 && g_txn[L->active].bcast && !g_txn[L->active].binv;
       for (int r = 0; r < NUM_RN; r++)
-        if (L->unrecorded && L->rn_state[r] != ST_I)
+        if (L->unrecorded && !recording && L->rn_state[r] != ST_I)
           return fail("poison clear of set %d while requester %d still holds unrecorded line 0x%llx", set, r,
                       (unsigned long long)L->line);
       L->unrecorded = 0;
