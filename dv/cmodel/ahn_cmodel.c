@@ -1948,9 +1948,10 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
     memcpy(e->data, data, 32);
     return 0;
   }
-  if (!(t->snp_sent & rb) || (t->resp_beats[r] & (1 << data_id)))
-    return fail("snoop data beat %d from requester %d on ID %d, which has no snoop data outstanding from it",
-                data_id, r, t->id);
+  /* A beat from a node that was not snooped, one after the node's answer, or a second beat of
+     one DataID is a stray: dropped before the merge, not counted, and logged */
+  if (!(t->snp_sent & rb) || (t->snp_resp & rb) || (t->resp_beats[r] & (1 << data_id)))
+    return unexpected_dat(g_base + r, t->id, opcode);
   if (check_snoop_data(t, r, be, data_id, data)) return 1;
   t->resp_beats[r] |= 1 << data_id;
   t->resp_state[r] = resp;
@@ -2537,8 +2538,11 @@ int cm_sf_poison_clear(int set) {
   for (int h = 0; h < (1 << 16); h++)
     for (line_rec *L = g_hash[h]; L; L = L->next) {
       if (line_set(L->line) != set) continue;
+      /* A copy taken under a broadcast whose request is still in flight is recorded by that
+         request's update, which checks it */
+      int recording = L->active >= 0 && g_txn[L->active].bcast && !g_txn[L->active].binv;
       for (int r = 0; r < NUM_RN; r++)
-        if (L->unrecorded && L->rn_state[r] != ST_I)
+        if (L->unrecorded && !recording && L->rn_state[r] != ST_I)
           return fail("poison clear of set %d while requester %d still holds unrecorded line 0x%llx", set, r,
                       (unsigned long long)L->line);
       L->unrecorded = 0;
@@ -2871,6 +2875,11 @@ int cm_sf_line(int i, long long *line, int *holders, int *sf_state, int *sf_owne
   *sf_pres = (int)L->sf_pres;
   g_checks++;
   return 0;
+}
+
+/* A transaction of the line has sent its first message, so its lookup is done */
+int cm_line_active(long long line) {
+  return get_line((uint64_t)line)->active >= 0;
 }
 
 /* QoS and partition of the transaction on a home ID, -1 while unknown */

@@ -1383,6 +1383,8 @@ class tb_tests;
   `include "tb_tests_cover.svh"
   `include "tb_tests_smoke.svh"
   `include "tb_tests_model.svh"
+  `include "tb_tests_snoop_stray.svh"
+  `include "tb_tests_poison_random.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1477,6 +1479,8 @@ class tb_tests;
       "broadcast_write_unique": t_broadcast_write_unique();
       "broadcast_write_behind_retry": t_broadcast_write_behind_retry();
       "lost_dirty_partial_followup": t_lost_dirty_partial_followup();
+      "snoop_stray_beat": t_snoop_stray_beat();
+      "poison_clear_random": t_poison_clear_random();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
