@@ -220,6 +220,9 @@ module tb_ingress;
   int failed;
   bit enforce_wait_limit;
   bit order_check;
+  int accept_cycle[NUM_RN];
+  int same_key_spends;
+  bit same_key_watch;
 
   function automatic int urange(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -487,6 +490,8 @@ module tb_ingress;
     end
     e = model.head(r.flit);
     want_alloc = e.outcome == OUT_ACCEPT || e.outcome == OUT_CREDIT_ACCEPT;
+    if (want_alloc && int'(r.flit.src_id - RN_BASE) < NUM_RN)
+      accept_cycle[int'(r.flit.src_id-RN_BASE)] = r.cycle;
     if (r.alloc_valid != want_alloc)
       fail($sformatf(
            "txn %0d from node %0h: alloc %0d, expected %0d (outcome %s)",
@@ -646,6 +651,24 @@ module tb_ingress;
       end
     end
   endtask
+
+  // Credits spent in the cycle after a grant of the same requester, class and
+  // partition, read from the ingress as a measure of the case, not as a result
+  logic last_grant;
+  rn_t last_grant_rn;
+  class_t last_grant_class;
+  part_t last_grant_part;
+
+  always @(posedge clk) begin
+    if (same_key_watch && last_grant && u_dut.accept_credit && (u_dut.head_rn == last_grant_rn) &&
+        (u_dut.head_class == last_grant_class) && (u_dut.head_part == last_grant_part)) begin
+      same_key_spends++;
+    end
+    last_grant <= u_dut.grant;
+    last_grant_rn <= u_dut.grant_rn;
+    last_grant_class <= u_dut.grant_class;
+    last_grant_part <= u_dut.grant_part;
+  end
 
   // Inputs are driven at the falling edge and outputs sampled shortly after
   always @(negedge clk) begin : driver
@@ -943,6 +966,8 @@ module tb_ingress;
         "ingress_rare_partition_oldest",
         "ingress_debt_first_in_order",
         "ingress_new_request_after_retire",
+        "ingress_credit_same_key",
+        "ingress_pool_race",
         "ingress_pcrd_return",
         "ingress_malformed",
         "ingress_random"

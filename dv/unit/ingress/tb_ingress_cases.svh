@@ -1064,6 +1064,103 @@ task automatic test_new_request_after_retire();
   end_test($sformatf(", %0d grants of partition %0d to class 0", grants_to(WAITER, CAPPED, 0), CAPPED));
 endtask
 
+// A lone requester with many credits of one key, so that a credited request
+// often meets the grant of the cycle before on the same key, which took a
+// lower ID than its older credits
+task automatic test_credit_same_key();
+  localparam int RN = 5;
+  localparam int PART = 7;
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  start_test("ingress_credit_same_key");
+  quiet_requesters();
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[PART] = 4;
+  set_quotas(mins, maxes);
+  rn_active[RN] = 1;
+  rn_part[RN] = PART;
+  rn_class[RN] = 2;
+  rn_limit[RN] = 8;
+  latency_min = 4;
+  latency_max = 16;
+  issue_budget = 1500;
+  issue_percent = 100;
+  same_key_spends = 0;
+  same_key_watch = 1;
+  while (issued < issue_budget) @(negedge clk);
+  drain();
+  same_key_watch = 0;
+  require_hit("accept_credited", 500);
+  if (same_key_spends < 20)
+    fail($sformatf("only %0d credits spent in the cycle after a grant of the same key",
+                   same_key_spends));
+  end_test($sformatf(", %0d credits spent in the cycle after a grant of the same key",
+                     same_key_spends));
+endtask
+
+// The shared pool holds two entries, both in use. A retire frees one while
+// a retry waits for it, and a new request of another partition reaches the
+// head before, in or after the cycle of the grant. When both meet in one
+// cycle the arrival must take the entry.
+task automatic test_pool_race();
+  localparam int WAITER = 1;
+  localparam int ARRIVER = 2;
+  localparam int FILLER = 0;
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int arrival_won;
+  int grant_won;
+  int same_cycle;
+  start_test("ingress_pool_race");
+  quiet_requesters();
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  mins[0] = MIN_QUOTA_SUM_MAX - 2;
+  set_quotas(mins, maxes);
+  arrival_won = 0;
+  grant_won = 0;
+  same_cycle = 0;
+  for (int offset = 0; offset <= 3; offset++) begin
+    int first_grant;
+    retire_mode = RETIRE_GATED;
+    retire_gate = 0;
+    wait_cycles(10);
+    issue_new(FILLER, 1, 0);
+    issue_new(FILLER, 1, 0);
+    wait_answered();
+    issue_new(WAITER, 1, 0);
+    wait_answered();
+    if (retried[WAITER][0][1].size() != 1) fail("the waiting request was not retried");
+    first_grant = grant_log_rn.size();
+    accept_cycle[ARRIVER] = -1;
+    next_cycle();
+    retire_part_request = 1;
+    wait_cycles(offset);
+    issue_new(ARRIVER, 2, 0);
+    wait_answered();
+    wait_cycles(10);
+    if (grants_to(WAITER, 1, first_grant) != 0) begin
+      grant_won++;
+    end else begin
+      arrival_won++;
+      if (accept_cycle[ARRIVER] == retire_cycles[$] + 2) same_cycle++;
+    end
+    retire_gate = 1;
+    retire_gap  = 2;
+    drain();
+  end
+  if (arrival_won == 0 || grant_won == 0)
+    fail($sformatf("the arrival won %0d times and the grant %0d times", arrival_won, grant_won));
+  if (same_cycle == 0) fail("no arrival took the entry in the cycle of the grant");
+  end_test($sformatf(", arrival first %0d times (%0d in the grant's cycle), grant first %0d times",
+                     arrival_won, same_cycle, grant_won));
+endtask
+
 // Each case runs in a fork of its own so that Verilator makes it a coroutine of its
 // own. Inlined into one process, the cases became one C++ function that took gcc
 // minutes at -O1. The branch starts at once and its end resumes this task in the
@@ -1090,6 +1187,8 @@ task automatic run_case(string name);
     "ingress_rare_partition_oldest": fork test_rare_partition_oldest(); join
     "ingress_debt_first_in_order": fork test_debt_first_in_order(); join
     "ingress_new_request_after_retire": fork test_new_request_after_retire(); join
+    "ingress_credit_same_key": fork test_credit_same_key(); join
+    "ingress_pool_race": fork test_pool_race(); join
     "ingress_pcrd_return": fork test_pcrd_return(); join
     "ingress_malformed": fork test_malformed(); join
     "ingress_random": fork test_random(); join
