@@ -7,9 +7,9 @@
 // changes since, so a rewritten minimum pauses shared admission for two
 // cycles and nothing else. A partition that reached its maximum with retries
 // waiting is open to one class at a time, which moves on in turn among the
-// waiting classes each time it takes an ID there. Each held credit carries a
-// flag that marks the lowest ID of its node, class and partition, so the
-// credit lookup is a compare and a one-hot read.
+// waiting classes each time it takes an ID there. Every quota compare and the
+// credit lookup of the next head are formed a cycle ahead, so the answers of
+// a cycle start from registers.
 module ahn_admission
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -35,9 +35,10 @@ module ahn_admission
     input  class_t                              i_head_class,
     output logic                                o_head_below_min,
     output id_t                                 o_head_id,
-    input  node_t                               i_credit_node,
-    input  class_t                              i_credit_class,
-    input  part_t                               i_credit_part,
+    input  logic                                i_lookup_load,
+    input  node_t                               i_lookup_node,
+    input  class_t                              i_lookup_class,
+    input  part_t                               i_lookup_part,
     output logic                                o_credit_hit,
     output id_t                                 o_credit_id,
     output logic                                o_credit_below_min,
@@ -58,8 +59,6 @@ module ahn_admission
   localparam int unsigned SUM_W = ID_W + 4;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
-  localparam int unsigned KEY_GROUP = 8;
-  localparam int unsigned KEY_GROUPS = (NUM_REQ_ID + KEY_GROUP - 1) / KEY_GROUP;
   localparam int unsigned TURN_IDLE_CYCLES = 16;
   localparam int unsigned TURN_IDLE_W = $clog2(TURN_IDLE_CYCLES);
 
@@ -105,7 +104,18 @@ module ahn_admission
   part_t late_part_r;
   count_t free_count_r;
   count_t [NUM_PART-1:0] used_r;
-  count_t excess_r;
+
+  // Quota compares a cycle ahead: usage less minimum and less maximum, and
+  // the shared pool less the shared entries in use
+  sum_t [NUM_PART-1:0] min_gap_r;
+  sum_t [NUM_PART-1:0] max_gap_r;
+  sum_t pool_gap_r;
+
+  // Credit lookup a cycle ahead
+  node_t lookup_node_r;
+  class_t lookup_class_r;
+  part_t lookup_part_r;
+  logic [NUM_REQ_ID-1:0] match_r;
 
   // Turns of capped partitions
   logic [NUM_PART-1:0] capped_r;
@@ -141,9 +151,13 @@ module ahn_admission
   logic room_low_next;
   logic room_top_next;
   logic head_shared;
-  node_t [KEY_GROUPS-1:0] key_node;
-  class_t [KEY_GROUPS-1:0] key_class;
-  part_t [KEY_GROUPS-1:0] key_part;
+  node_t lookup_node;
+  class_t lookup_class;
+  part_t lookup_part;
+  logic [NUM_REQ_ID-1:0] match_nxt;
+  logic late_key_hit;
+  logic [NUM_REQ_ID-1:0] match_first;
+  logic late_below_first;
   logic [NUM_REQ_ID-1:0] credit_match;
   logic [NUM_REQ_ID-1:0] credit_first;
   logic [NUM_REQ_ID-1:0] credit_next;
@@ -173,38 +187,44 @@ module ahn_admission
   logic [NUM_REQ_ID-1:0] held_nxt;
   count_t [NUM_PART-1:0][STEPS-1:0] used_step;
   count_t [NUM_PART-1:0] used_nxt;
+  sum_t [NUM_PART-1:0] min_gap_base;
+  sum_t [NUM_PART-1:0] max_gap_base;
+  sum_t [NUM_PART-1:0][STEPS-1:0] min_gap_step;
+  sum_t [NUM_PART-1:0][STEPS-1:0] max_gap_step;
+  sum_t [NUM_PART-1:0] min_gap_nxt;
+  sum_t [NUM_PART-1:0] max_gap_nxt;
   count_t [STEPS-1:0] free_count_step;
   step_t free_count_settled;
   count_t free_count_nxt;
   sum_t excess_sum;
   sum_t excess_base;
-  count_t [STEPS-1:0] excess_step;
-  count_t excess_nxt;
+  sum_t [STEPS-1:0] pool_gap_step;
+  sum_t pool_gap_nxt;
   sum_t min_sum;
+  count_t pool_nxt;
 
   assign retire = i_retire_valid && (i_retire.id < id_t'(NUM_REQ_ID));
 
-  // Per-partition compares
+  // Per-partition tests of the gaps
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      below_min[p] = used_r[p] < min_r[p];
-      below_min_next[p] = (SUM_W'(used_r[p]) + 1) < SUM_W'(min_r[p]);
-      below_max[p] = used_r[p] < i_quota_max[p];
-      below_max_next[p] = (SUM_W'(used_r[p]) + 1) < SUM_W'(i_quota_max[p]);
-      reach_minus2[p] = SUM_W'(used_r[p]) >= (SUM_W'(min_r[p]) + 2);
-      reach_minus1[p] = used_r[p] > min_r[p];
-      reach_zero[p] = used_r[p] >= min_r[p];
-      reach_plus1[p] = (SUM_W'(used_r[p]) + 1) >= SUM_W'(min_r[p]);
+      below_min[p] = min_gap_r[p] < 0;
+      below_min_next[p] = min_gap_r[p] < -1;
+      below_max[p] = max_gap_r[p] < 0;
+      below_max_next[p] = max_gap_r[p] < -1;
+      reach_minus2[p] = min_gap_r[p] >= 2;
+      reach_minus1[p] = min_gap_r[p] >= 1;
+      reach_zero[p] = min_gap_r[p] >= 0;
+      reach_plus1[p] = min_gap_r[p] >= -1;
     end
   end
 
   assign any_free = free_count_r != '0;
   assign two_free = free_count_r > count_t'(1);
-  assign room_low = (freeze_r == '0) && (SUM_W'(excess_r) < SUM_W'(pool_r));
-  assign room_top = (freeze_r == '0) && (SUM_W'(excess_r) < SUM_W'(pool_r) + SUM_W'(TOP_CLASS_HELD));
-  assign room_low_next = (freeze_r == '0) && (SUM_W'(excess_r) + 1 < SUM_W'(pool_r));
-  assign room_top_next = (freeze_r == '0) &&
-                         (SUM_W'(excess_r) + 1 < SUM_W'(pool_r) + SUM_W'(TOP_CLASS_HELD));
+  assign room_low = (freeze_r == '0) && (pool_gap_r > 0);
+  assign room_top = (freeze_r == '0) && (pool_gap_r > -sum_t'(TOP_CLASS_HELD));
+  assign room_low_next = (freeze_r == '0) && (pool_gap_r > 1);
+  assign room_top_next = (freeze_r == '0) && (pool_gap_r > 1 - sum_t'(TOP_CLASS_HELD));
   assign head_shared = !below_min[i_head_part];
 
   // Capped partitions and the class each one is open to
@@ -308,7 +328,7 @@ module ahn_admission
   // A grant joins the flags one cycle late, because the grant is decided late
   // in the cycle and the flag update needs a compare against every credit.
   // Nothing can spend the new credit in that cycle, but a credit of the same
-  // key can, so first_now folds the late grant in before the lookup.
+  // key can, so first_now folds the late grant in before the flags move on.
   always_comb begin
     for (int i = 0; i < NUM_REQ_ID; i++) begin
       late_match[i] = held_r[i] && (held_node_r[i] == late_node_r) &&
@@ -319,35 +339,45 @@ module ahn_admission
     first_now  = late_first ? ((first_r & ~late_match) | late_grant_id_r) : first_r;
   end
 
-  // Lookup key per group of IDs
-  // The key is gated per group of eight IDs by whether the group holds a
-  // credit. A group without one cannot match anyway, and the gates split the
-  // key's fan-out to the 88 compares, which synthesis otherwise buffers as
-  // one long chain.
+  // Credit lookup of the next head
+  // The 88 compares end in match_r. In the next cycle the matches lack only
+  // the grant of this cycle, whose ID was free here, and credits spent here
+  // drop out with held_r.
   always_comb begin
-    for (int g = 0; g < KEY_GROUPS; g++) begin
-      logic occupied;
-      occupied = 1'b0;
-      for (int k = 0; k < KEY_GROUP; k++) begin
-        if (g * KEY_GROUP + k < NUM_REQ_ID) begin
-          occupied = occupied || held_r[g*KEY_GROUP+k];
-        end
-      end
-      key_node[g]  = occupied ? i_credit_node : '0;
-      key_class[g] = occupied ? i_credit_class : '0;
-      key_part[g]  = occupied ? i_credit_part : '0;
+    lookup_node  = i_lookup_load ? i_lookup_node : lookup_node_r;
+    lookup_class = i_lookup_load ? i_lookup_class : lookup_class_r;
+    lookup_part  = i_lookup_load ? i_lookup_part : lookup_part_r;
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      match_nxt[i] = held_r[i] && (held_node_r[i] == lookup_node) &&
+                     (held_class_r[i] == lookup_class) && (held_part_r[i] == lookup_part);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_node_r <= '0;
+      lookup_class_r <= '0;
+      lookup_part_r <= '0;
+      match_r <= '0;
+    end else begin
+      lookup_node_r <= lookup_node;
+      lookup_class_r <= lookup_class;
+      lookup_part_r <= lookup_part;
+      match_r <= match_nxt;
     end
   end
 
   // Credit lookup
+  // The lowest matching credit is the flagged one, unless the late grant has
+  // the key and no flagged credit of the key lies below it.
   always_comb begin
-    for (int i = 0; i < NUM_REQ_ID; i++) begin
-      credit_match[i] = held_r[i] && (held_node_r[i] == key_node[i/KEY_GROUP]) &&
-                        (held_class_r[i] == key_class[i/KEY_GROUP]) &&
-                        (held_part_r[i] == key_part[i/KEY_GROUP]);
-    end
-    credit_first = credit_match & first_now;
-    credit_next  = lowest(credit_match & ~first_now);
+    late_key_hit = late_grant_r && (late_node_r == lookup_node_r) &&
+                   (late_class_r == lookup_class_r) && (late_part_r == lookup_part_r);
+    credit_match = (match_r & held_r) | (late_key_hit ? late_grant_id_r : '0);
+    match_first = match_r & held_r & first_r;
+    late_below_first = (match_first & late_below) != '0;
+    credit_first = (late_key_hit && !late_below_first) ? late_grant_id_r : match_first;
+    credit_next = lowest(credit_match & ~first_now);
   end
 
   assign o_credit_hit = |credit_first;
@@ -377,22 +407,22 @@ module ahn_admission
       delta_settled = delta_settled - 1;
     end
 
-    offset = (retire && (i_retire.part_id == i_credit_part)) ? -1 : 0;
+    offset = (retire && (i_retire.part_id == lookup_part_r)) ? -1 : 0;
     if (i_credit_release) begin
-      if ((offset == 0) ? reach_minus1[i_credit_part] : reach_minus2[i_credit_part]) begin
+      if ((offset == 0) ? reach_minus1[lookup_part_r] : reach_minus2[lookup_part_r]) begin
         delta_settled = delta_settled - 1;
       end
     end
 
     offset = 0;
     if (retire && (i_retire.part_id == i_grant_part)) offset--;
-    if (i_credit_release && (i_credit_part == i_grant_part)) offset--;
+    if (i_credit_release && (lookup_part_r == i_grant_part)) offset--;
     grant_charge = (offset == 0) ? reach_zero[i_grant_part] :
                    (offset == -1) ? reach_minus1[i_grant_part] : reach_minus2[i_grant_part];
 
     offset = 0;
     if (retire && (i_retire.part_id == i_head_part)) offset--;
-    if (i_credit_release && (i_credit_part == i_head_part)) offset--;
+    if (i_credit_release && (lookup_part_r == i_head_part)) offset--;
     head_charge = i_head_alloc && ((offset == 0) ? reach_zero[i_head_part] :
                                    (offset == -1) ? reach_minus1[i_head_part] :
                                    reach_minus2[i_head_part]);
@@ -412,7 +442,7 @@ module ahn_admission
     for (int p = 0; p < NUM_PART; p++) begin
       head_hit[p] = i_head_alloc && (i_head_part == part_t'(p));
       grant_hit[p] = i_grant && (i_grant_part == part_t'(p));
-      release_hit[p] = i_credit_release && (i_credit_part == part_t'(p));
+      release_hit[p] = i_credit_release && (lookup_part_r == part_t'(p));
       retire_hit[p] = retire && (i_retire.part_id == part_t'(p));
     end
   end
@@ -438,14 +468,22 @@ module ahn_admission
       free_nxt[i_retire.id] = 1'b1;
     end
 
+    // The gaps take the quotas of this cycle, which min_r holds in the next
+    // one. The maximum is read one cycle late in the same way.
     for (int p = 0; p < NUM_PART; p++) begin
       step_t settled;
+      min_gap_base[p] = sum_t'(used_r[p]) - sum_t'(i_quota_min[p]);
+      max_gap_base[p] = sum_t'(used_r[p]) - sum_t'(i_quota_max[p]);
       for (int k = 0; k < STEPS; k++) begin
         used_step[p][k] = used_r[p] + count_t'(k) - count_t'(STEP_ZERO);
+        min_gap_step[p][k] = min_gap_base[p] + sum_t'(k) - sum_t'(STEP_ZERO);
+        max_gap_step[p][k] = max_gap_base[p] + sum_t'(k) - sum_t'(STEP_ZERO);
       end
       settled = step_t'(STEP_ZERO) + step_t'(head_hit[p]) - step_t'(release_hit[p]) -
                 step_t'(retire_hit[p]);
       used_nxt[p] = grant_hit[p] ? used_step[p][settled+1'b1] : used_step[p][settled];
+      min_gap_nxt[p] = grant_hit[p] ? min_gap_step[p][settled+1'b1] : min_gap_step[p][settled];
+      max_gap_nxt[p] = grant_hit[p] ? max_gap_step[p][settled+1'b1] : max_gap_step[p][settled];
     end
 
     for (int k = 0; k < STEPS; k++) begin
@@ -465,6 +503,7 @@ module ahn_admission
       late_grant_r <= 1'b0;
       free_count_r <= count_t'(NUM_REQ_ID);
       used_r <= '0;
+      min_gap_r <= '0;
     end else begin
       free_r <= free_nxt;
       held_r <= held_nxt;
@@ -472,6 +511,18 @@ module ahn_admission
       late_grant_r <= i_grant;
       free_count_r <= free_count_nxt;
       used_r <= used_nxt;
+      min_gap_r <= min_gap_nxt;
+    end
+  end
+
+  // Reset takes the gap to the maximum of the same cycle, as an idle cycle would
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (!i_rst_n) begin
+        max_gap_r[p] <= -sum_t'(i_quota_max[p]);
+      end else begin
+        max_gap_r[p] <= max_gap_nxt[p];
+      end
     end
   end
 
@@ -498,12 +549,14 @@ module ahn_admission
       excess_sum = excess_sum + excess_part_r[g];
     end
     excess_base = excess_sum + delta_r;
-    for (int k = 0; k < STEPS; k++) begin
-      excess_step[k] = count_t'(excess_base + SUM_W'(k) - SUM_W'(STEP_ZERO));
-    end
-    excess_nxt = i_grant ? excess_step[step_t'(delta_granted+SUM_W'(STEP_ZERO))] :
-                           excess_step[step_t'(delta_alone+SUM_W'(STEP_ZERO))];
     min_sum = min_sum_part_r[0] + min_sum_part_r[1];
+    pool_nxt = (min_sum >= SUM_W'(MIN_QUOTA_SUM_MAX)) ? '0 :
+               count_t'(SUM_W'(MIN_QUOTA_SUM_MAX) - min_sum);
+    for (int k = 0; k < STEPS; k++) begin
+      pool_gap_step[k] = sum_t'(pool_nxt) - excess_base - SUM_W'(k) + SUM_W'(STEP_ZERO);
+    end
+    pool_gap_nxt = i_grant ? pool_gap_step[step_t'(delta_granted+SUM_W'(STEP_ZERO))] :
+                             pool_gap_step[step_t'(delta_alone+SUM_W'(STEP_ZERO))];
   end
 
   always_ff @(posedge i_clk) begin
@@ -511,7 +564,7 @@ module ahn_admission
       min_r <= '0;
       excess_part_r <= '0;
       delta_r <= '0;
-      excess_r <= '0;
+      pool_gap_r <= '0;
       min_sum_part_r <= '0;
       pool_r <= '0;
       freeze_r <= 2'd2;
@@ -529,14 +582,14 @@ module ahn_admission
         for (int k = 0; k < GROUP_SIZE; k++) begin
           int p;
           p = g * GROUP_SIZE + k;
-          if (used_r[p] > min_r[p]) begin
-            part_sum = part_sum + SUM_W'(used_r[p] - min_r[p]);
+          if (min_gap_r[p] > 0) begin
+            part_sum = part_sum + min_gap_r[p];
           end
         end
         excess_part_r[g] <= part_sum;
       end
-      delta_r  <= delta;
-      excess_r <= excess_nxt;
+      delta_r <= delta;
+      pool_gap_r <= pool_gap_nxt;
 
       for (int h = 0; h < 2; h++) begin
         sum_t part_sum;
@@ -546,8 +599,7 @@ module ahn_admission
         end
         min_sum_part_r[h] <= part_sum;
       end
-      pool_r <= (min_sum >= SUM_W'(MIN_QUOTA_SUM_MAX)) ? '0 :
-                count_t'(SUM_W'(MIN_QUOTA_SUM_MAX) - min_sum);
+      pool_r <= pool_nxt;
     end
   end
 
@@ -607,7 +659,7 @@ module ahn_admission
 
   a_excess_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    freeze_r == '0 |-> excess_r == count_t'(excess_now()));
+    freeze_r == '0 |-> int'(pool_gap_r) == int'(pool_r) - excess_now());
 
   function automatic logic [NUM_REQ_ID-1:0] first_of_keys();
     first_of_keys = held_r;
@@ -649,6 +701,8 @@ module ahn_admission
   logic [NUM_REQ_ID-1:0] check_busy_r;
   part_t [NUM_REQ_ID-1:0] check_charge_r;
   count_t [NUM_PART-1:0] check_min_r;
+  count_t [NUM_PART-1:0] check_max_r;
+  logic [NUM_REQ_ID-1:0] check_match;
   check_sum_t [NUM_PART-1:0] check_usage;
   check_sum_t check_shared;
   check_sum_t check_pool;
@@ -689,6 +743,15 @@ module ahn_admission
       check_min_r <= '0;
     end else begin
       check_min_r <= i_quota_min;
+    end
+    check_max_r <= i_quota_max;
+  end
+
+  // Credits of the head's key, compared directly
+  always_comb begin
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      check_match[i] = held_r[i] && (held_node_r[i] == lookup_node_r) &&
+                       (held_class_r[i] == lookup_class_r) && (held_part_r[i] == lookup_part_r);
     end
   end
 
@@ -738,7 +801,17 @@ module ahn_admission
   for (genvar p = 0; p < NUM_PART; p++) begin : g_check_usage
     f_usage :
     assert property (@(posedge i_clk) !i_rst_n || (CHECK_SUM_W'(used_r[p]) == check_usage[p]));
+    f_min_gap :
+    assert property (@(posedge i_clk) !i_rst_n ||
+      (min_gap_r[p] == sum_t'(used_r[p]) - sum_t'(check_min_r[p])));
+    f_max_gap :
+    assert property (@(posedge i_clk) !i_rst_n ||
+      (max_gap_r[p] == sum_t'(used_r[p]) - sum_t'(check_max_r[p])));
   end
+
+  // The lookup made a cycle ahead finds exactly the credits of the key
+  f_credit_match :
+  assert property (@(posedge i_clk) !i_rst_n || (credit_match == check_match));
 
   // The four entries above the pool go to the top class alone
   f_top_entries_head :
@@ -750,17 +823,23 @@ module ahn_admission
 `ifdef FORMAL
   // Helper invariants for the induction
   logic [NUM_REQ_ID-1:0] check_first;
+  logic [NUM_REQ_ID-1:0] check_first_before;
+  logic [NUM_REQ_ID-1:0] check_old;
   count_t check_free_count;
 
+  // Flags over every held credit, and over those held before the late grant
   always_comb begin
     check_free_count = '0;
+    check_old = held_r & ~(late_grant_r ? late_grant_id_r : '0);
     for (int i = 0; i < NUM_REQ_ID; i++) begin
       check_free_count = check_free_count + count_t'(free_r[i]);
-      check_first[i]   = held_r[i];
+      check_first[i] = held_r[i];
+      check_first_before[i] = check_old[i];
       for (int j = 0; j < i; j++) begin
-        if (held_r[j] && (held_node_r[j] == held_node_r[i]) &&
-            (held_class_r[j] == held_class_r[i]) && (held_part_r[j] == held_part_r[i])) begin
-          check_first[i] = 1'b0;
+        if ((held_node_r[j] == held_node_r[i]) && (held_class_r[j] == held_class_r[i]) &&
+            (held_part_r[j] == held_part_r[i])) begin
+          if (held_r[j]) check_first[i] = 1'b0;
+          if (check_old[j]) check_first_before[i] = 1'b0;
         end
       end
     end
@@ -788,7 +867,7 @@ module ahn_admission
     ((CHECK_SUM_W'(check_part_sum) + CHECK_SUM_W'(delta_r)) == check_shared));
   f_excess :
   assert property (@(posedge i_clk) !i_rst_n || (freeze_r != '0) ||
-    (CHECK_SUM_W'(excess_r) == check_shared));
+    ((CHECK_SUM_W'(pool_r) - CHECK_SUM_W'(pool_gap_r)) == check_shared));
   f_min_partial :
   assert property (@(posedge i_clk) !i_rst_n || (freeze_r > 2'd1) || (CHECK_SUM_W'($unsigned(
       check_min_part_sum
@@ -798,6 +877,17 @@ module ahn_admission
     (CHECK_SUM_W'(pool_r) == check_pool));
   f_first_flags :
   assert property (@(posedge i_clk) !i_rst_n || (first_now == check_first));
+  f_first_before_grant :
+  assert property (@(posedge i_clk) !i_rst_n || (first_r == check_first_before));
+  f_late_grant :
+  assert property (@(posedge i_clk) !i_rst_n || !late_grant_r || (((late_grant_id_r & (late_grant_id_r - 1'b1)) == '0) &&
+    ((late_grant_id_r & held_r) != '0) && (held_node_r[id_of(
+      late_grant_id_r
+  )] == late_node_r) && (held_class_r[id_of(
+      late_grant_id_r
+  )] == late_class_r) && (held_part_r[id_of(
+      late_grant_id_r
+  )] == late_part_r)));
   for (genvar i = 0; i < NUM_REQ_ID; i++) begin : g_check_credit
     f_credit_part :
     assert property (@(posedge i_clk) !i_rst_n || !held_r[i] || (held_part_r[i] == check_charge_r[i]));

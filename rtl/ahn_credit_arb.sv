@@ -1,8 +1,10 @@
 // Credit arbiter. The retry queues offer, per requester and class, the retry
-// to grant next and the one to grant after it, and we register both. Each
-// class serves its requesters least recently granted first, by a precedence
-// matrix that a grant rewrites so that the winner goes behind every other
-// requester, and a class is picked by weighted round robin with aging.
+// to grant next and the one to grant after it. Each class serves its
+// requesters least recently granted first, by a precedence matrix that a
+// grant rewrites so that the winner goes behind every other requester. We
+// search every class in the cycle the offers are made and register its
+// winner, and the next cycle picks a class by weighted round robin with aging
+// and checks that winner's partition.
 module ahn_credit_arb
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -125,11 +127,11 @@ module ahn_credit_arb
   class_t pick;
   logic pick_valid;
 
-  // Winners
-  queue_mask_t [CLASSES-1:0] class_winner;
-  rn_t [CLASSES-1:0] class_winner_rn;
-  retry_idx_t [CLASSES-1:0] class_winner_idx;
-  part_t [CLASSES-1:0] class_winner_part_id;
+  // Winners of this cycle
+  queue_mask_t [CLASSES-1:0] class_winner_r;
+  rn_t [CLASSES-1:0] class_winner_rn_r;
+  retry_idx_t [CLASSES-1:0] class_winner_idx_r;
+  part_t [CLASSES-1:0] class_winner_part_r;
   class_mask_t class_offers;
   class_mask_t class_admissible;
   class_mask_t class_admissible_after;
@@ -191,7 +193,7 @@ module ahn_credit_arb
       for (int r = 0; r < REQUESTERS; r++) begin
         offered_kept[c] = offered_kept[c] || kept_in[c][r].valid;
         offered_granted[c] = offered_granted[c] ||
-                             (class_winner[c][r] ? patched_in[c][r].valid : kept_in[c][r].valid);
+                             (class_winner_r[c][r] ? patched_in[c][r].valid : kept_in[c][r].valid);
       end
     end
   end
@@ -202,6 +204,98 @@ module ahn_credit_arb
         offered_r[c] <= 1'b0;
       end else begin
         offered_r[c] <= (grant && (pick == class_t'(c))) ? offered_granted[c] : offered_kept[c];
+      end
+    end
+  end
+
+  // First offering requester in a class order
+  function automatic queue_mask_t first_offer(input queue_mask_t offers,
+                                              input logic [PAIRS-1:0] matrix);
+    for (int r = 0; r < REQUESTERS; r++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < REQUESTERS; j++) begin
+        if (j < r) begin
+          beaten = beaten | (offers[j] && matrix[pair(j, r)]);
+        end else if (j > r) begin
+          beaten = beaten | (offers[j] && !matrix[pair(r, j)]);
+        end
+      end
+      first_offer[r] = offers[r] && !beaten;
+    end
+  endfunction
+
+  // Winners of the next cycle, without and with a grant of their class now
+  queue_mask_t [CLASSES-1:0] kept_offers;
+  queue_mask_t [CLASSES-1:0] other_offers;
+  queue_mask_t [CLASSES-1:0] kept_first;
+  queue_mask_t [CLASSES-1:0] other_first;
+  queue_mask_t [CLASSES-1:0] granted_first;
+  rn_t [CLASSES-1:0] kept_rn;
+  rn_t [CLASSES-1:0] granted_rn;
+  retry_idx_t [CLASSES-1:0] kept_idx;
+  retry_idx_t [CLASSES-1:0] granted_idx;
+  part_t [CLASSES-1:0] kept_part;
+  part_t [CLASSES-1:0] granted_part;
+
+  // Least recently granted requester of every class, a cycle ahead
+  // A class granted in this cycle offers the patched candidate of its
+  // winner next, and the winner goes behind every other requester, so it
+  // wins only when no other requester offers. The others keep their order.
+  // Both winners are searched beside each other and the late grant picks one.
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        kept_offers[c][r] = kept_in[c][r].valid;
+      end
+      other_offers[c] = kept_offers[c] & ~class_winner_r[c];
+      kept_first[c] = first_offer(kept_offers[c], precede_r[c]);
+      other_first[c] = first_offer(other_offers[c], precede_r[c]);
+      granted_first[c] = other_first[c];
+      if (other_offers[c] == '0) begin
+        for (int r = 0; r < REQUESTERS; r++) begin
+          granted_first[c][r] = class_winner_r[c][r] && patched_in[c][r].valid;
+        end
+      end
+
+      kept_rn[c] = '0;
+      kept_idx[c] = '0;
+      kept_part[c] = '0;
+      granted_rn[c] = '0;
+      granted_idx[c] = '0;
+      granted_part[c] = '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        retry_idx_t granted_offer_idx;
+        part_t granted_offer_part;
+        granted_offer_idx = class_winner_r[c][r] ? patched_in[c][r].idx : kept_in[c][r].idx;
+        granted_offer_part = class_winner_r[c][r] ? patched_in[c][r].part_id : kept_in[c][r].part_id;
+        kept_rn[c] = kept_rn[c] | (kept_first[c][r] ? rn_t'(r) : '0);
+        kept_idx[c] = kept_idx[c] | (kept_first[c][r] ? kept_in[c][r].idx : '0);
+        kept_part[c] = kept_part[c] | (kept_first[c][r] ? kept_in[c][r].part_id : '0);
+        granted_rn[c] = granted_rn[c] | (granted_first[c][r] ? rn_t'(r) : '0);
+        granted_idx[c] = granted_idx[c] | (granted_first[c][r] ? granted_offer_idx : '0);
+        granted_part[c] = granted_part[c] | (granted_first[c][r] ? granted_offer_part : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (!i_rst_n) begin
+        class_winner_r[c] <= '0;
+        class_winner_rn_r[c] <= '0;
+        class_winner_idx_r[c] <= '0;
+        class_winner_part_r[c] <= '0;
+      end else if (grant && (pick == class_t'(c))) begin
+        class_winner_r[c] <= granted_first[c];
+        class_winner_rn_r[c] <= granted_rn[c];
+        class_winner_idx_r[c] <= granted_idx[c];
+        class_winner_part_r[c] <= granted_part[c];
+      end else begin
+        class_winner_r[c] <= kept_first[c];
+        class_winner_rn_r[c] <= kept_rn[c];
+        class_winner_idx_r[c] <= kept_idx[c];
+        class_winner_part_r[c] <= kept_part[c];
       end
     end
   end
@@ -232,53 +326,22 @@ module ahn_credit_arb
   assign pick_valid = has != '0;
   assign pick = pick_class(class_state_r, has, weight_r, age_limit_r);
 
-  // Least recently granted requester of every class
-  // The search runs for all classes beside the class pick, so that the pick
-  // only selects a finished winner. Fields are read from the one-hot winner
-  // by OR.
-  for (genvar c = 0; c < CLASSES; c++) begin : g_search
-    always_comb begin
-      for (int r = 0; r < REQUESTERS; r++) begin
-        logic beaten;
-        beaten = 1'b0;
-        for (int j = 0; j < REQUESTERS; j++) begin
-          if (j < r) begin
-            beaten = beaten | (present[c][j] && precede_r[c][pair(j, r)]);
-          end else if (j > r) begin
-            beaten = beaten | (present[c][j] && !precede_r[c][pair(r, j)]);
-          end
-        end
-        class_winner[c][r] = present[c][r] && !beaten;
-      end
-      class_winner_rn[c] = '0;
-      class_winner_idx[c] = '0;
-      class_winner_part_id[c] = '0;
-      for (int r = 0; r < REQUESTERS; r++) begin
-        class_winner_rn[c] = class_winner_rn[c] | (class_winner[c][r] ? rn_t'(r) : '0);
-        class_winner_idx[c] = class_winner_idx[c] | (class_winner[c][r] ? cand[c][r].idx : '0);
-        class_winner_part_id[c] = class_winner_part_id[c] |
-                                  (class_winner[c][r] ? cand[c][r].part_id : '0);
-      end
-      class_offers[c] = class_winner[c] != '0;
-    end
-  end
-
-  // Admission is checked on the winner only, so that the late admission masks
-  // stay off the search. A winner whose partition stopped being admissible
-  // this cycle costs one cycle, after which its queue offers by the new masks.
-  // The head decision of the ingress comes last of all, so both masks are
-  // checked and the head allocation only selects the result.
+  // Admission is checked on the winner only. A winner whose partition stopped
+  // being admissible this cycle costs one cycle, after which its queue offers
+  // by the new masks. The head decision of the ingress comes last of all, so
+  // both masks are checked and the head allocation only selects the result.
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      class_admissible[c] = class_offers[c] && i_admissible[c][class_winner_part_id[c]];
-      class_admissible_after[c] = class_offers[c] && i_admissible_after[c][class_winner_part_id[c]];
+      class_offers[c] = class_winner_r[c] != '0;
+      class_admissible[c] = class_offers[c] && i_admissible[c][class_winner_part_r[c]];
+      class_admissible_after[c] = class_offers[c] && i_admissible_after[c][class_winner_part_r[c]];
     end
   end
 
-  assign winner = class_winner[pick];
-  assign winner_rn = class_winner_rn[pick];
-  assign winner_idx = class_winner_idx[pick];
-  assign winner_part = class_winner_part_id[pick];
+  assign winner = class_winner_r[pick];
+  assign winner_rn = class_winner_rn_r[pick];
+  assign winner_idx = class_winner_idx_r[pick];
+  assign winner_part = class_winner_part_r[pick];
   assign grant = i_enable && pick_valid &&
                  (i_head_alloc ? class_admissible_after[pick] : class_admissible[pick]);
 
@@ -368,10 +431,19 @@ module ahn_credit_arb
       end
     end
     a_one_winner :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(class_winner[c]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(class_winner_r[c]));
     a_winner_when_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (class_winner[c] != '0) == (present[c] != '0));
+      (class_winner_r[c] != '0) == (present[c] != '0));
+    a_winner_of_offers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) class_winner_r[c] == first_offer(
+        present[c], precede_r[c]
+    ));
+    a_winner_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      class_winner_r[c] == '0 || (class_winner_r[c][class_winner_rn_r[c]] &&
+        cand[c][class_winner_rn_r[c]].idx == class_winner_idx_r[c] &&
+        cand[c][class_winner_rn_r[c]].part_id == class_winner_part_r[c]));
     a_has_matches_offers :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) has[c] == (present[c] != '0));
     a_one_first :
@@ -415,6 +487,15 @@ module ahn_credit_arb
   f_class_state :
   assert property (@(posedge i_clk) !i_rst_n || (32'(class_state_r.current) < CLASSES));
   for (genvar c = 0; c < CLASSES; c++) begin : g_formal_class
+    f_winner_of_offers :
+    assert property (@(posedge i_clk) !i_rst_n || (class_winner_r[c] == first_offer(
+        present[c], precede_r[c]
+    )));
+    f_winner_fields :
+    assert property (@(posedge i_clk) !i_rst_n || (class_winner_r[c] == '0) ||
+      (class_winner_r[c][class_winner_rn_r[c]] &&
+       (cand[c][class_winner_rn_r[c]].idx == class_winner_idx_r[c]) &&
+       (cand[c][class_winner_rn_r[c]].part_id == class_winner_part_r[c])));
     for (genvar r = 0; r < REQUESTERS; r++) begin : g_formal_requester
       f_granted_once_while_offered :
       assert property (@(posedge i_clk) !i_rst_n ||

@@ -1,8 +1,10 @@
-// Request ingress. Each cycle the head of the request queue is checked and
-// accepted, retried or answered with an error, and one request leaves either
-// way. Retries wait per requester and class for a credit, which the credit
-// arbiter grants with an actual ID once admission allows. Within a cycle the
-// head is decided first and the grant sees its effect.
+// Request ingress. Each cycle the head of the request queue is accepted,
+// retried or answered with an error, and one request leaves either way. We
+// check and decode a request in the cycle it enters the link's head register,
+// so the decision starts from our own registers. Retries wait per requester
+// and class for a credit, which the credit arbiter grants with an actual ID
+// once admission allows. Within a cycle the head is decided first and the
+// grant sees its effect.
 module ahn_ingress
   import ahn_pkg::*;
   import ahn_ingress_pkg::*;
@@ -15,6 +17,8 @@ module ahn_ingress
     input  logic                         i_req_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // target and return fields are not needed at ingress
     input  req_flit_t                    i_req,
+    input  logic                         i_req_next_load,
+    input  req_flit_t                    i_req_next,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                         o_req_pop,
     output logic                         o_alloc_valid,
@@ -47,8 +51,8 @@ module ahn_ingress
     SHAPE_DBID_DATA
   } shape_e;
 
-  // Head decode
-  req_kind_e head_kind;
+  // Decode of the flit entering the head register
+  req_kind_e next_kind;
   logic credit_return;
   node_t rn_offset;
   logic source_ok;
@@ -57,12 +61,25 @@ module ahn_ingress
   logic slice_ok;
   logic malformed;
   logic credited;
-  rn_t head_rn;
+  rn_t next_rn;
   node_t stash_offset;
   logic stash_valid;
-  class_t head_class;
-  part_t head_part;
-  shape_e head_shape;
+  class_t next_class;
+  shape_e next_shape;
+  err_code_e error_code;
+
+  // Head as decoded
+  logic source_ok_r;
+  logic credit_return_r;
+  logic malformed_r;
+  logic credited_r;
+  rn_t head_rn_r;
+  class_t head_class_r;
+  part_t head_part_r;
+  shape_e head_shape_r;
+  logic stash_valid_r;
+  rn_t stash_rn_r;
+  err_code_e error_code_r;
 
   // Head decision
   logic take;
@@ -70,7 +87,6 @@ module ahn_ingress
   logic head_admit;
   logic accept_new;
   logic accept_credit;
-  logic no_credit;
   logic retry;
   logic retry_push;
   logic overflow;
@@ -78,7 +94,6 @@ module ahn_ingress
   logic drop_return;
   logic error_reply;
   logic error_event;
-  err_code_e error_code;
   logic rsp_push_head;
   logic dat_push;
   rsp_flit_t head_rsp;
@@ -155,72 +170,40 @@ module ahn_ingress
 
   // Decode and check
   always_comb begin
-    head_kind = req_kind(i_req.opcode);
-    credit_return = i_req.opcode == REQ_PCRD_RETURN;
-    rn_offset = i_req.src_id - i_rn_base;
+    next_kind = req_kind(i_req_next.opcode);
+    credit_return = i_req_next.opcode == REQ_PCRD_RETURN;
+    rn_offset = i_req_next.src_id - i_rn_base;
     source_ok = rn_offset < node_t'(NUM_RN);
-    head_rn = rn_offset[RN_W-1:0];
-    stash_offset = i_req.stash_nid - i_rn_base;
-    stash_valid = (head_kind == KIND_STASH) && i_req.stash_nid_valid &&
-        (stash_offset < node_t'(NUM_RN)) && (stash_offset[RN_W-1:0] != head_rn);
-    head_class = qos_class(i_req.qos);
-    head_part = i_req.part_id;
-    opcode_ok = req_supported(i_req.opcode);
-    size_ok = size_legal(i_req.opcode, i_req.size, i_req.addr[LINE_OFFSET_W-1:0]);
-    slice_ok = line_slice(pa_line(i_req.addr)) == i_slice_id;
+    next_rn = rn_offset[RN_W-1:0];
+    stash_offset = i_req_next.stash_nid - i_rn_base;
+    stash_valid = (next_kind == KIND_STASH) && i_req_next.stash_nid_valid &&
+        (stash_offset < node_t'(NUM_RN)) && (stash_offset[RN_W-1:0] != next_rn);
+    next_class = qos_class(i_req_next.qos);
+    opcode_ok = req_supported(i_req_next.opcode);
+    size_ok = size_legal(i_req_next.opcode, i_req_next.size, i_req_next.addr[LINE_OFFSET_W-1:0]);
+    slice_ok = line_slice(pa_line(i_req_next.addr)) == i_slice_id;
     malformed = !source_ok || !opcode_ok || !size_ok || !slice_ok;
-    credited = !i_req.allow_retry;
+    credited = !i_req_next.allow_retry;
 
-    if (head_kind == KIND_READ) begin
-      head_shape = SHAPE_COMP_DATA;
-    end else if ((head_kind == KIND_WRITE) || (head_kind == KIND_COPYBACK) ||
-                 (i_req.opcode == REQ_WRITE_UNIQUE_FULL_STASH) || atomic_store(
-            i_req.opcode
+    if (next_kind == KIND_READ) begin
+      next_shape = SHAPE_COMP_DATA;
+    end else if ((next_kind == KIND_WRITE) || (next_kind == KIND_COPYBACK) ||
+                 (i_req_next.opcode == REQ_WRITE_UNIQUE_FULL_STASH) || atomic_store(
+            i_req_next.opcode
         )) begin
-      head_shape = SHAPE_COMP_DBID;
-    end else if (head_kind == KIND_ATOMIC) begin
-      head_shape = SHAPE_DBID_DATA;
+      next_shape = SHAPE_COMP_DBID;
+    end else if (next_kind == KIND_ATOMIC) begin
+      next_shape = SHAPE_DBID_DATA;
     end else begin
-      head_shape = SHAPE_COMP;
+      next_shape = SHAPE_COMP;
     end
-  end
 
-  // Accept, retry or answer
-  always_comb begin
-    take = i_req_valid && (rsp_count_r != RSP_COUNT_W'(RSP_DEPTH)) && !dat_full;
-    waiting = waiting_r[head_class][head_part] != '0;
-    head_admit = admissible[head_class][head_part];
-
-    accept_new = 1'b0;
-    accept_credit = 1'b0;
-    no_credit = 1'b0;
-    retry = 1'b0;
-    release_credit = 1'b0;
-    drop_return = 1'b0;
-    error_reply = 1'b0;
-    if (take) begin
-      if (credit_return) begin
-        release_credit = source_ok && credit_hit;
-        drop_return = !release_credit;
-      end else if (malformed) begin
-        error_reply = 1'b1;
-        release_credit = credited && credit_hit;
-      end else if (credited) begin
-        accept_credit = credit_hit;
-        no_credit = !credit_hit;
-        error_reply = !credit_hit;
-      end else if (!waiting && head_admit) begin
-        accept_new = 1'b1;
-      end else begin
-        retry = 1'b1;
-      end
-    end
-    retry_push = retry && (queue_count[head_class][head_rn] != retry_count_t'(RETRY_DEPTH));
-    overflow   = retry && !retry_push;
-
+    // The code of any error the request can meet. A well-formed request can
+    // only lack its credit or overflow its retry queue, and which one follows
+    // from AllowRetry.
     if (!source_ok) begin
       error_code = ERR_BAD_SOURCE;
-    end else if (credit_return || no_credit) begin
+    end else if (credit_return) begin
       error_code = ERR_NO_CREDIT;
     end else if (!opcode_ok) begin
       error_code = ERR_BAD_OPCODE;
@@ -228,13 +211,77 @@ module ahn_ingress
       error_code = ERR_BAD_SIZE;
     end else if (!slice_ok) begin
       error_code = ERR_BAD_SLICE;
+    end else if (credited) begin
+      error_code = ERR_NO_CREDIT;
     end else begin
       error_code = ERR_RETRY_OVERFLOW;
     end
+  end
+
+  // The head register of the link loads with the same enable, so these
+  // always describe the flit at the head.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      source_ok_r <= 1'b0;
+      credit_return_r <= 1'b0;
+      malformed_r <= 1'b0;
+      credited_r <= 1'b0;
+      head_rn_r <= '0;
+      head_class_r <= '0;
+      head_part_r <= '0;
+      head_shape_r <= SHAPE_COMP;
+      stash_valid_r <= 1'b0;
+      stash_rn_r <= '0;
+      error_code_r <= ERR_NONE;
+    end else if (i_req_next_load) begin
+      source_ok_r <= source_ok;
+      credit_return_r <= credit_return;
+      malformed_r <= malformed;
+      credited_r <= credited;
+      head_rn_r <= next_rn;
+      head_class_r <= next_class;
+      head_part_r <= i_req_next.part_id;
+      head_shape_r <= next_shape;
+      stash_valid_r <= stash_valid;
+      stash_rn_r <= stash_offset[RN_W-1:0];
+      error_code_r <= error_code;
+    end
+  end
+
+  // Accept, retry or answer
+  always_comb begin
+    take = i_req_valid && (rsp_count_r != RSP_COUNT_W'(RSP_DEPTH)) && !dat_full;
+    waiting = waiting_r[head_class_r][head_part_r] != '0;
+    head_admit = admissible[head_class_r][head_part_r];
+
+    accept_new = 1'b0;
+    accept_credit = 1'b0;
+    retry = 1'b0;
+    release_credit = 1'b0;
+    drop_return = 1'b0;
+    error_reply = 1'b0;
+    if (take) begin
+      if (credit_return_r) begin
+        release_credit = source_ok_r && credit_hit;
+        drop_return = !release_credit;
+      end else if (malformed_r) begin
+        error_reply = 1'b1;
+        release_credit = credited_r && credit_hit;
+      end else if (credited_r) begin
+        accept_credit = credit_hit;
+        error_reply   = !credit_hit;
+      end else if (!waiting && head_admit) begin
+        accept_new = 1'b1;
+      end else begin
+        retry = 1'b1;
+      end
+    end
+    retry_push = retry && (queue_count[head_class_r][head_rn_r] != retry_count_t'(RETRY_DEPTH));
+    overflow = retry && !retry_push;
     error_event = drop_return || error_reply || overflow;
 
-    rsp_push_head = retry || (error_reply && (head_shape != SHAPE_COMP_DATA));
-    dat_push = error_reply && ((head_shape == SHAPE_COMP_DATA) || (head_shape == SHAPE_DBID_DATA));
+    rsp_push_head = retry || (error_reply && (head_shape_r != SHAPE_COMP_DATA));
+    dat_push = error_reply && ((head_shape_r == SHAPE_COMP_DATA) || (head_shape_r == SHAPE_DBID_DATA));
   end
 
   assign o_req_pop = take;
@@ -251,10 +298,10 @@ module ahn_ingress
     if (retry) begin
       head_rsp.opcode = RSP_RETRY_ACK;
       head_rsp.resp_err = RESPERR_OK;
-      head_rsp.pcrd_type = head_class;
-      head_rsp.part_id = head_part;
+      head_rsp.pcrd_type = head_class_r;
+      head_rsp.part_id = head_part_r;
     end else begin
-      unique case (head_shape)
+      unique case (head_shape_r)
         SHAPE_COMP_DBID: head_rsp.opcode = RSP_COMP_DBID_RESP;
         SHAPE_DBID_DATA: head_rsp.opcode = RSP_DBID_RESP;
         default: head_rsp.opcode = RSP_COMP;
@@ -286,13 +333,14 @@ module ahn_ingress
       .o_admissible      (admissible),
       .o_quota_ok        (quota_ok),
       .o_admissible_after(admissible_after),
-      .i_head_part       (head_part),
-      .i_head_class      (head_class),
+      .i_head_part       (head_part_r),
+      .i_head_class      (head_class_r),
       .o_head_below_min  (head_below_min),
       .o_head_id         (head_id),
-      .i_credit_node     (i_req.src_id),
-      .i_credit_class    (credit_return ? i_req.pcrd_type : head_class),
-      .i_credit_part     (head_part),
+      .i_lookup_load     (i_req_next_load),
+      .i_lookup_node     (i_req_next.src_id),
+      .i_lookup_class    (credit_return ? i_req_next.pcrd_type : next_class),
+      .i_lookup_part     (i_req_next.part_id),
       .o_credit_hit      (credit_hit),
       .o_credit_id       (credit_id),
       .o_credit_below_min(credit_below_min),
@@ -313,8 +361,8 @@ module ahn_ingress
       ahn_retry_queue u_queue (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
-          .i_push      (retry_push && (head_class == class_t'(c)) && (head_rn == rn_t'(r))),
-          .i_push_part (head_part),
+          .i_push      (retry_push && (head_class_r == class_t'(c)) && (head_rn_r == rn_t'(r))),
+          .i_push_part (head_part_r),
           .i_remove    (grant && (grant_class == class_t'(c)) && (grant_rn == rn_t'(r))),
           .i_remove_idx(cand_idx[c][r]),
           .i_admissible(quota_ok[c]),
@@ -368,7 +416,7 @@ module ahn_ingress
       for (int p = 0; p < NUM_PART; p++) begin
         logic push_hit;
         logic grant_hit;
-        push_hit = retry_push && (head_class == class_t'(c)) && (head_part == part_t'(p));
+        push_hit = retry_push && (head_class_r == class_t'(c)) && (head_part_r == part_t'(p));
         grant_hit = grant && (grant_class == class_t'(c)) && (grant_part == part_t'(p));
         waiting_nxt[c][p] = waiting_r[c][p];
         if (push_hit && !grant_hit) begin
@@ -460,11 +508,11 @@ module ahn_ingress
     end else begin
       alloc_valid_r <= accept_new || accept_credit;
       stat_r.retry <= retry;
-      stat_r.retry_class <= head_class;
+      stat_r.retry_class <= head_class_r;
       stat_r.grant <= grant;
       stat_r.grant_class <= grant_class;
       err_r.valid <= error_event;
-      err_r.code <= error_code;
+      err_r.code <= error_code_r;
       err_r.src_id <= i_req.src_id;
       err_r.addr <= i_req.addr;
       err_r.txn_id <= i_req.txn_id;
@@ -474,22 +522,22 @@ module ahn_ingress
   always_ff @(posedge i_clk) begin
     if (accept_new || accept_credit) begin
       alloc_r.id <= accept_credit ? credit_id : head_id;
-      alloc_r.rn <= head_rn;
+      alloc_r.rn <= head_rn_r;
       alloc_r.src_id <= i_req.src_id;
       alloc_r.txn_id <= i_req.txn_id;
       alloc_r.opcode <= i_req.opcode;
       alloc_r.size <= i_req.size;
       alloc_r.addr <= i_req.addr;
       alloc_r.qos <= i_req.qos;
-      alloc_r.part_id <= head_part;
+      alloc_r.part_id <= head_part_r;
       alloc_r.below_min <= accept_credit ? credit_below_min : head_below_min;
       alloc_r.exp_comp_ack <= i_req.exp_comp_ack;
       alloc_r.excl <= i_req.excl;
       alloc_r.snoop_me <= i_req.snoop_me;
       alloc_r.stash_nid_valid <= i_req.stash_nid_valid;
       alloc_r.stash_nid <= i_req.stash_nid;
-      alloc_r.stash_valid <= stash_valid;
-      alloc_r.stash_rn <= stash_offset[RN_W-1:0];
+      alloc_r.stash_valid <= stash_valid_r;
+      alloc_r.stash_rn <= stash_rn_r;
     end
   end
 
@@ -503,8 +551,21 @@ module ahn_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_pop |-> i_req_valid);
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {accept_new, accept_credit, retry, error_reply, drop_return, release_credit && credit_return}
+      {
+        accept_new,
+        accept_credit,
+        retry,
+        error_reply,
+        drop_return,
+        release_credit && credit_return_r
+      }
   ));
+  a_decoded_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid |-> (head_class_r == qos_class(
+      i_req.qos
+  )) && (head_part_r == i_req.part_id) && (head_rn_r == rn_t'(i_req.src_id - i_rn_base)) &&
+      (credit_return_r == (i_req.opcode == REQ_PCRD_RETURN)) && (credited_r == !i_req.allow_retry));
   a_rsp_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_count_r <= RSP_COUNT_W'(RSP_DEPTH));
   a_rsp_room :

@@ -12,6 +12,8 @@ module ahn_link
     output logic      o_rxreq_lcrdv,
     output logic      o_rxreq_head_valid,
     output req_flit_t o_rxreq_head,
+    output logic      o_rxreq_next_load,
+    output req_flit_t o_rxreq_next,
     input  logic      i_rxreq_pop,
 
     // RXRSP and RXDAT heads, popped every cycle
@@ -60,6 +62,13 @@ module ahn_link
 );
 
   // Receive buffers
+  /* verilator lint_off UNUSEDSIGNAL */  // only the ingress decodes its head a cycle ahead
+  logic rxrsp_next_load;
+  rsp_flit_t rxrsp_next;
+  logic rxdat_next_load;
+  dat_flit_t rxdat_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ahn_link_rx #(
       .FLIT_T (req_flit_t),
       .DEPTH  (REQ_QUEUE_DEPTH),
@@ -73,6 +82,8 @@ module ahn_link
       .o_lcrdv        (o_rxreq_lcrdv),
       .o_head_valid   (o_rxreq_head_valid),
       .o_head         (o_rxreq_head),
+      .o_next_load    (o_rxreq_next_load),
+      .o_next         (o_rxreq_next),
       .i_pop          (i_rxreq_pop)
   );
 
@@ -89,6 +100,8 @@ module ahn_link
       .o_lcrdv        (o_rxrsp_lcrdv),
       .o_head_valid   (o_rxrsp_valid),
       .o_head         (o_rxrsp),
+      .o_next_load    (rxrsp_next_load),
+      .o_next         (rxrsp_next),
       .i_pop          (o_rxrsp_valid)
   );
 
@@ -105,6 +118,8 @@ module ahn_link
       .o_lcrdv        (o_rxdat_lcrdv),
       .o_head_valid   (o_rxdat_valid),
       .o_head         (o_rxdat),
+      .o_next_load    (rxdat_next_load),
+      .o_next         (rxdat_next),
       .i_pop          (o_rxdat_valid)
   );
 

@@ -15,6 +15,8 @@ module ahn_link_rx #(
     output logic  o_lcrdv,
     output logic  o_head_valid,
     output FLIT_T o_head,
+    output logic  o_next_load,
+    output FLIT_T o_next,
     input  logic  i_pop
 );
 
@@ -69,9 +71,14 @@ module ahn_link_rx #(
     end
   end
 
+  // The flit the head takes at the end of the cycle is also put out, so that
+  // the reader can decode it a cycle ahead.
+  assign o_next_load = head_load && (!stored_empty || i_valid);
+  assign o_next = stored_empty ? i_flit : FLIT_T'(stored_bits);
+
   always_ff @(posedge i_clk) begin
-    if (head_load && (!stored_empty || i_valid)) begin
-      head_r <= stored_empty ? i_flit : FLIT_T'(stored_bits);
+    if (o_next_load) begin
+      head_r <= o_next;
     end
   end
 
@@ -113,6 +120,10 @@ module ahn_link_rx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r <= OWED_W'(CREDITS));
   a_head_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stored_empty |-> head_valid_r);
+  a_next_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_next_load |=> o_head_valid && (o_head == $past(
+      o_next
+  )));
   a_credit_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(owed_r) + 32'(count) <= CREDITS);
 `endif

@@ -127,6 +127,8 @@ module ahn_top
   // Link channels
   logic                          rxreq_head_valid;
   req_flit_t                     rxreq_head;
+  logic                          rxreq_next_load;
+  req_flit_t                     rxreq_next;
   logic                          rxreq_pop;
   logic                          rxrsp_valid;
   rsp_flit_t                     rxrsp;
@@ -271,6 +273,8 @@ module ahn_top
       .o_rxreq_lcrdv        (o_rxreq_lcrdv),
       .o_rxreq_head_valid   (rxreq_head_valid),
       .o_rxreq_head         (rxreq_head),
+      .o_rxreq_next_load    (rxreq_next_load),
+      .o_rxreq_next         (rxreq_next),
       .i_rxreq_pop          (rxreq_pop),
       .i_rxrsp_valid        (i_rxrsp_valid),
       .i_rxrsp_flit         (i_rxrsp_flit),
@@ -317,6 +321,8 @@ module ahn_top
       .i_rn_base       (i_rn_base),
       .i_req_valid     (rxreq_head_valid),
       .i_req           (rxreq_head),
+      .i_req_next_load (rxreq_next_load),
+      .i_req_next      (rxreq_next),
       .o_req_pop       (rxreq_pop),
       .o_alloc_valid   (alloc_valid),
       .o_alloc         (alloc),

@@ -10,10 +10,12 @@ module ahn_admission_defined_formal
     input logic       [NUM_PART-1:0]           i_debt,
     input part_mask_t                          i_waiting       [NUM_CLASS],
     input part_mask_t                          i_offered       [NUM_CLASS],
-    input part_t                               i_head_part,
+
     input class_t                              i_head_class,
-    input node_t                               i_credit_node,
-    input class_t                              i_credit_class,
+    input  logic                                i_lookup_load,
+    input  node_t                               i_lookup_node,
+    input  class_t                              i_lookup_class,
+    input  part_t                               i_lookup_part,
     input logic                                i_head_alloc,
     input logic                                i_credit_use,
     input logic                                i_credit_release,
@@ -40,8 +42,23 @@ module ahn_admission_defined_formal
   id_t                  credit_id       [2];
   logic                 credit_below_min[2];
 
+  // The head's partition and lookup class follow the key that admission
+  // registers, as in the ingress, where both come from the same flit
+  part_t head_part_q;
+  class_t lookup_class_q;
+
   always_ff @(posedge i_clk) begin
     started <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_part_q <= '0;
+      lookup_class_q <= '0;
+    end else if (i_lookup_load) begin
+      head_part_q <= i_lookup_part;
+      lookup_class_q <= i_lookup_class;
+    end
   end
 
   // Transactions the tracker holds, as the first copy hands them out
@@ -51,11 +68,11 @@ module ahn_admission_defined_formal
     end else begin
       if (i_head_alloc) begin
         busy_r[head_id[0]] <= 1'b1;
-        part_r[head_id[0]] <= i_head_part;
+        part_r[head_id[0]] <= head_part_q;
       end
       if (i_credit_use) begin
         busy_r[credit_id[0]] <= 1'b1;
-        part_r[credit_id[0]] <= i_head_part;
+        part_r[credit_id[0]] <= head_part_q;
       end
       if (i_retire_valid) begin
         busy_r[i_retire.id] <= 1'b0;
@@ -70,9 +87,9 @@ module ahn_admission_defined_formal
       assume (!i_rst_n);
     end
     assume ((32'(i_head_alloc) + 32'(i_credit_use) + 32'(i_credit_release)) <= 1);
-    assume (!i_head_alloc || admissible[0][i_head_class][i_head_part]);
+    assume (!i_head_alloc || admissible[0][i_head_class][head_part_q]);
     assume (!(i_credit_use || i_credit_release) || credit_hit[0]);
-    assume (!i_credit_use || (i_credit_class == i_head_class));
+    assume (!i_credit_use || (lookup_class_q == i_head_class));
     assume (!i_grant || (i_head_alloc ? admissible_after[0][i_grant_class][i_grant_part] :
                                         admissible[0][i_grant_class][i_grant_part]));
     assume (!i_retire_valid || ((i_retire.id < id_t'(IDS)) && busy_r[i_retire.id[2:0]] &&
@@ -110,13 +127,14 @@ module ahn_admission_defined_formal
         .o_admissible      (admissible[copy]),
         .o_quota_ok        (quota_ok[copy]),
         .o_admissible_after(admissible_after[copy]),
-        .i_head_part       (i_head_part),
+        .i_head_part       (head_part_q),
         .i_head_class      (i_head_class),
         .o_head_below_min  (head_below_min[copy]),
         .o_head_id         (head_id[copy]),
-        .i_credit_node     (i_credit_node),
-        .i_credit_class    (i_credit_class),
-        .i_credit_part     (i_head_part),
+        .i_lookup_load     (i_lookup_load),
+        .i_lookup_node     (i_lookup_node),
+        .i_lookup_class    (i_lookup_class),
+        .i_lookup_part     (i_lookup_part),
         .o_credit_hit      (credit_hit[copy]),
         .o_credit_id       (credit_id[copy]),
         .o_credit_below_min(credit_below_min[copy]),

@@ -13,12 +13,14 @@ module ahn_admission_formal
     output part_mask_t                          o_admissible      [NUM_CLASS],
     output part_mask_t                          o_quota_ok        [NUM_CLASS],
     output part_mask_t                          o_admissible_after[NUM_CLASS],
-    input  part_t                               i_head_part,
+
     input  class_t                              i_head_class,
     output logic                                o_head_below_min,
     output id_t                                 o_head_id,
-    input  node_t                               i_credit_node,
-    input  class_t                              i_credit_class,
+    input  logic                                i_lookup_load,
+    input  node_t                               i_lookup_node,
+    input  class_t                              i_lookup_class,
+    input  part_t                               i_lookup_part,
     output logic                                o_credit_hit,
     output id_t                                 o_credit_id,
     output logic                                o_credit_below_min,
@@ -39,8 +41,23 @@ module ahn_admission_formal
   logic [IDS-1:0] busy_r;
   part_t [IDS-1:0] part_r;
 
+  // The head's partition and lookup class follow the key that admission
+  // registers, as in the ingress, where both come from the same flit
+  part_t head_part_q;
+  class_t lookup_class_q;
+
   always_ff @(posedge i_clk) begin
     started <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_part_q <= '0;
+      lookup_class_q <= '0;
+    end else if (i_lookup_load) begin
+      head_part_q <= i_lookup_part;
+      lookup_class_q <= i_lookup_class;
+    end
   end
 
   // Transactions the tracker holds, so that it retires only those
@@ -50,11 +67,11 @@ module ahn_admission_formal
     end else begin
       if (i_head_alloc) begin
         busy_r[o_head_id] <= 1'b1;
-        part_r[o_head_id] <= i_head_part;
+        part_r[o_head_id] <= head_part_q;
       end
       if (i_credit_use) begin
         busy_r[o_credit_id] <= 1'b1;
-        part_r[o_credit_id] <= i_head_part;
+        part_r[o_credit_id] <= head_part_q;
       end
       if (i_retire_valid) begin
         busy_r[i_retire.id] <= 1'b0;
@@ -70,9 +87,9 @@ module ahn_admission_formal
       assume (!i_rst_n);
     end
     assume ((32'(i_head_alloc) + 32'(i_credit_use) + 32'(i_credit_release)) <= 1);
-    assume (!i_head_alloc || o_admissible[i_head_class][i_head_part]);
+    assume (!i_head_alloc || o_admissible[i_head_class][head_part_q]);
     assume (!(i_credit_use || i_credit_release) || o_credit_hit);
-    assume (!i_credit_use || (i_credit_class == i_head_class));
+    assume (!i_credit_use || (lookup_class_q == i_head_class));
     assume (!i_grant || (i_head_alloc ? o_admissible_after[i_grant_class][i_grant_part] :
                                         o_admissible[i_grant_class][i_grant_part]));
     assume (!i_retire_valid || ((i_retire.id < id_t'(IDS)) && busy_r[i_retire.id[2:0]] &&
@@ -86,7 +103,7 @@ module ahn_admission_formal
   endfunction
 
   always_comb begin
-    assume (used_part(i_head_part) && used_part(i_grant_part));
+    assume (used_part(i_lookup_part) && used_part(i_grant_part));
     for (int p = 0; p < NUM_PART; p++) begin
       if (used_part(part_t'(p))) begin
         assume ((i_quota_min[p] <= ID_W'(IDS)) && (i_quota_max[p] <= ID_W'(IDS)));
@@ -100,6 +117,8 @@ module ahn_admission_formal
   always_comb begin
     if (i_rst_n && started) begin
       assert (busy_r == u_admission.check_busy_r);
+      assert (head_part_q == u_admission.lookup_part_r);
+      assert (lookup_class_q == u_admission.lookup_class_r);
       for (int i = 0; i < IDS; i++) begin
         assert (!busy_r[i] || (part_r[i] == u_admission.check_charge_r[i]));
         assert (!(busy_r[i] || u_admission.check_credit_r[i]) || used_part(
@@ -125,13 +144,14 @@ module ahn_admission_formal
       .o_admissible      (o_admissible),
       .o_quota_ok        (o_quota_ok),
       .o_admissible_after(o_admissible_after),
-      .i_head_part       (i_head_part),
+      .i_head_part       (head_part_q),
       .i_head_class      (i_head_class),
       .o_head_below_min  (o_head_below_min),
       .o_head_id         (o_head_id),
-      .i_credit_node     (i_credit_node),
-      .i_credit_class    (i_credit_class),
-      .i_credit_part     (i_head_part),
+      .i_lookup_load     (i_lookup_load),
+      .i_lookup_node     (i_lookup_node),
+      .i_lookup_class    (i_lookup_class),
+      .i_lookup_part     (i_lookup_part),
       .o_credit_hit      (o_credit_hit),
       .o_credit_id       (o_credit_id),
       .o_credit_below_min(o_credit_below_min),

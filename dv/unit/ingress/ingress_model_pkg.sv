@@ -53,6 +53,8 @@ package ingress_model_pkg;
     int max_quota[NUM_PART];
     int next_min[NUM_PART];
     int min_due;
+    int next_max[NUM_PART];
+    int max_due;
     int pause_from;
     int pause_until;
     int weight[NUM_CLASS];
@@ -132,9 +134,11 @@ package ingress_model_pkg;
         min_quota[p] = 0;
         max_quota[p] = NUM_REQ_ID;
         next_min[p] = 0;
+        next_max[p] = NUM_REQ_ID;
         used[p] = 0;
       end
       min_due = -1;
+      max_due = -1;
       pause_from = -1;
       pause_until = -1;
       for (int i = 0; i < NUM_REQ_ID; i++) begin
@@ -204,16 +208,17 @@ package ingress_model_pkg;
       return hits.exists(what) ? hits[what] : 0;
     endfunction
 
-    // A new configuration reaches the ingress in cycle `cycle`. A new maximum
-    // counts from that cycle, a new minimum from the next one, and shared
-    // entries are not handed out for two cycles after a minimum changes.
+    // A new configuration reaches the ingress in cycle `cycle`. New quotas
+    // count from the next cycle, and shared entries are not handed out for
+    // two cycles after a minimum changes.
     function void set_quotas(int cycle, int mins[NUM_PART], int maxes[NUM_PART]);
       bit changed = 0;
       for (int p = 0; p < NUM_PART; p++) begin
-        max_quota[p] = maxes[p];
+        next_max[p] = maxes[p];
         if (mins[p] != next_min[p]) changed = 1;
         next_min[p] = mins[p];
       end
+      max_due = cycle + 1;
       if (changed) begin
         min_due = cycle + 1;
         pause_from = cycle + 1;
@@ -230,6 +235,10 @@ package ingress_model_pkg;
       if (min_due >= 0 && cycle >= min_due) begin
         for (int p = 0; p < NUM_PART; p++) min_quota[p] = next_min[p];
         min_due = -1;
+      end
+      if (max_due >= 0 && cycle >= max_due) begin
+        for (int p = 0; p < NUM_PART; p++) max_quota[p] = next_max[p];
+        max_due = -1;
       end
       for (int p = 0; p < NUM_PART; p++) begin
         bit any = 0;

@@ -61,6 +61,8 @@ module tb_ingress;
   logic rxreq_lcrdv;
   logic head_valid;
   req_flit_t head;
+  logic next_load;
+  req_flit_t next_head;
   logic head_pop;
   logic alloc_valid;
   alloc_t alloc;
@@ -90,6 +92,8 @@ module tb_ingress;
       .o_lcrdv        (rxreq_lcrdv),
       .o_head_valid   (head_valid),
       .o_head         (head),
+      .o_next_load    (next_load),
+      .o_next         (next_head),
       .i_pop          (head_pop)
   );
 
@@ -101,6 +105,8 @@ module tb_ingress;
       .i_rn_base       (RN_BASE),
       .i_req_valid     (head_valid),
       .i_req           (head),
+      .i_req_next_load (next_load),
+      .i_req_next      (next_head),
       .o_req_pop       (head_pop),
       .o_alloc_valid   (alloc_valid),
       .o_alloc         (alloc),
@@ -660,8 +666,8 @@ module tb_ingress;
   part_t last_grant_part;
 
   always @(posedge clk) begin
-    if (same_key_watch && last_grant && u_dut.accept_credit && (u_dut.head_rn == last_grant_rn) &&
-        (u_dut.head_class == last_grant_class) && (u_dut.head_part == last_grant_part)) begin
+    if (same_key_watch && last_grant && u_dut.accept_credit && (u_dut.head_rn_r == last_grant_rn) &&
+        (u_dut.head_class_r == last_grant_class) && (u_dut.head_part_r == last_grant_part)) begin
       same_key_spends++;
     end
     last_grant <= u_dut.grant;
@@ -968,6 +974,7 @@ module tb_ingress;
         "ingress_new_request_after_retire",
         "ingress_credit_same_key",
         "ingress_pool_race",
+        "ingress_max_lowered",
         "ingress_pcrd_return",
         "ingress_malformed",
         "ingress_random"

@@ -1161,6 +1161,48 @@ task automatic test_pool_race();
                      arrival_won, same_cycle, grant_won));
 endtask
 
+// A maximum lowered while requests of its partition arrive back to back,
+// so that arrivals meet the write's cycle and the one after it, then raised
+// again with retries waiting
+task automatic test_max_lowered();
+  localparam int PART = 3;
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int accepted;
+  start_test("ingress_max_lowered");
+  quiet_requesters();
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  maxes[PART] = 10;
+  set_quotas(mins, maxes);
+  retire_mode = RETIRE_GATED;
+  retire_gate = 0;
+  wait_cycles(20);
+  for (int k = 0; k < 7; k++) issue_new(0, PART, 0);
+  wait_answered();
+  for (int k = 1; k <= 6; k++) issue_new(k, PART, 1);
+  wait_cycles(3);
+  next_cycle();
+  maxes[PART] = 7;
+  set_quotas(mins, maxes);
+  wait_answered();
+  accepted = model.used[PART] - 7;
+  if (accepted == 0 || accepted == 6)
+    fail($sformatf("%0d of 6 requests accepted across the quota write", accepted));
+  wait_cycles(10);
+  next_cycle();
+  maxes[PART] = 12;
+  set_quotas(mins, maxes);
+  wait_cycles(20);
+  retire_gate = 1;
+  retire_gap  = 3;
+  drain();
+  require_hit("retry_at_max", 1);
+  end_test($sformatf(", %0d of 6 accepted across the quota write", accepted));
+endtask
+
 // Each case runs in a fork of its own so that Verilator makes it a coroutine of its
 // own. Inlined into one process, the cases became one C++ function that took gcc
 // minutes at -O1. The branch starts at once and its end resumes this task in the
@@ -1189,6 +1231,7 @@ task automatic run_case(string name);
     "ingress_new_request_after_retire": fork test_new_request_after_retire(); join
     "ingress_credit_same_key": fork test_credit_same_key(); join
     "ingress_pool_race": fork test_pool_race(); join
+    "ingress_max_lowered": fork test_max_lowered(); join
     "ingress_pcrd_return": fork test_pcrd_return(); join
     "ingress_malformed": fork test_malformed(); join
     "ingress_random": fork test_random(); join
