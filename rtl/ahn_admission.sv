@@ -99,6 +99,8 @@ module ahn_admission
   logic [NUM_REQ_ID-1:0] first_r;
   logic late_grant_r;
   logic [NUM_REQ_ID-1:0] late_grant_id_r;
+  logic [NUM_REQ_ID-1:0] late_below_r;
+  logic late_key_match_r;
   node_t late_node_r;
   class_t late_class_r;
   part_t late_part_r;
@@ -162,7 +164,6 @@ module ahn_admission
   logic [NUM_REQ_ID-1:0] credit_first;
   logic [NUM_REQ_ID-1:0] credit_next;
   logic [NUM_REQ_ID-1:0] late_match;
-  logic [NUM_REQ_ID-1:0] late_below;
   logic late_first;
   logic [NUM_REQ_ID-1:0] first_now;
   logic [NUM_REQ_ID-1:0] first_nxt;
@@ -333,9 +334,8 @@ module ahn_admission
     for (int i = 0; i < NUM_REQ_ID; i++) begin
       late_match[i] = held_r[i] && (held_node_r[i] == late_node_r) &&
                       (held_class_r[i] == late_class_r) && (held_part_r[i] == late_part_r);
-      late_below[i] = |(late_grant_id_r >> (i + 1));
     end
-    late_first = late_grant_r && ((late_match & late_below) == '0);
+    late_first = late_grant_r && ((late_match & late_below_r) == '0);
     first_now  = late_first ? ((first_r & ~late_match) | late_grant_id_r) : first_r;
   end
 
@@ -369,18 +369,18 @@ module ahn_admission
 
   // Credit lookup
   // The lowest matching credit is the flagged one, unless the late grant has
-  // the key and no flagged credit of the key lies below it.
+  // the key and no flagged credit of the key lies below it. Whether the late
+  // grant has the key, and which IDs lie below it, are registered with it.
   always_comb begin
-    late_key_hit = late_grant_r && (late_node_r == lookup_node_r) &&
-                   (late_class_r == lookup_class_r) && (late_part_r == lookup_part_r);
+    late_key_hit = late_grant_r && late_key_match_r;
     credit_match = (match_r & held_r) | (late_key_hit ? late_grant_id_r : '0);
     match_first = match_r & held_r & first_r;
-    late_below_first = (match_first & late_below) != '0;
+    late_below_first = (match_first & late_below_r) != '0;
     credit_first = (late_key_hit && !late_below_first) ? late_grant_id_r : match_first;
     credit_next = lowest(credit_match & ~first_now);
   end
 
-  assign o_credit_hit = |credit_first;
+  assign o_credit_hit = late_key_hit || (match_first != '0);
   assign o_credit_id = id_of(credit_first);
   assign o_credit_below_min = |(credit_first & held_below_min_r);
 
@@ -529,6 +529,11 @@ module ahn_admission
   // Credit records
   always_ff @(posedge i_clk) begin
     late_grant_id_r <= grant_last;
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      late_below_r[i] <= |(grant_last >> (i + 1));
+    end
+    late_key_match_r <= (i_grant_node == lookup_node) && (i_grant_class == lookup_class) &&
+                        (i_grant_part == lookup_part);
     late_node_r <= i_grant_node;
     late_class_r <= i_grant_class;
     late_part_r <= i_grant_part;
@@ -825,12 +830,16 @@ module ahn_admission
   logic [NUM_REQ_ID-1:0] check_first;
   logic [NUM_REQ_ID-1:0] check_first_before;
   logic [NUM_REQ_ID-1:0] check_old;
+  logic [NUM_REQ_ID-1:0] check_late_below;
   count_t check_free_count;
 
   // Flags over every held credit, and over those held before the late grant
   always_comb begin
     check_free_count = '0;
     check_old = held_r & ~(late_grant_r ? late_grant_id_r : '0);
+    for (int i = 0; i < NUM_REQ_ID; i++) begin
+      check_late_below[i] = |(late_grant_id_r >> (i + 1));
+    end
     for (int i = 0; i < NUM_REQ_ID; i++) begin
       check_free_count = check_free_count + count_t'(free_r[i]);
       check_first[i] = held_r[i];
@@ -879,6 +888,12 @@ module ahn_admission
   assert property (@(posedge i_clk) !i_rst_n || (first_now == check_first));
   f_first_before_grant :
   assert property (@(posedge i_clk) !i_rst_n || (first_r == check_first_before));
+  f_late_key :
+  assert property (@(posedge i_clk) !i_rst_n || !late_grant_r ||
+    (late_key_match_r == ((late_node_r == lookup_node_r) && (late_class_r == lookup_class_r) &&
+                          (late_part_r == lookup_part_r))));
+  f_late_below :
+  assert property (@(posedge i_clk) !i_rst_n || (late_below_r == check_late_below));
   f_late_grant :
   assert property (@(posedge i_clk) !i_rst_n || !late_grant_r || (((late_grant_id_r & (late_grant_id_r - 1'b1)) == '0) &&
     ((late_grant_id_r & held_r) != '0) && (held_node_r[id_of(
