@@ -73,18 +73,20 @@ Units
    * - Link layer
      - ``ahn_link`` with ``ahn_link_rx``, ``ahn_link_tx``
      - Credited flit channels. An RX buffer returns link credits as it
-       drains and holds its head flit in a register. A TX port holds a credit counter and arbitrates round robin
-       among its sources, with a registered output.
+       drains and holds its head flit in a register, and also puts out the
+       flit that register takes next. A TX port holds a credit counter and
+       arbitrates round robin among its sources, with a registered output.
    * - Ingress and retry
      - ``ahn_ingress``
-     - The 16-entry RXREQ queue. Checks the head request, accepts or
-       retries it in one cycle, answers malformed requests, keeps the retry
-       queues and runs the credit arbiter.
+     - The 16-entry RXREQ queue. Checks a request as it enters the head
+       register, accepts or retries it in one cycle at the head, answers
+       malformed requests, keeps the retry queues and runs the credit
+       arbiter.
    * - Partition admission
      - ``ahn_admission``
      - Charges IDs to partitions and kinds, answers the ingress head and
-       the arbiter in the same cycle, holds the free-ID bitmap. Sits inside
-       the ingress.
+       the arbiter in the same cycle from compares made a cycle ahead, holds
+       the free-ID bitmap. Sits inside the ingress.
    * - Hazard and serialization
      - ``ahn_hazard``
      - 96-entry line CAM with per-line wait chains. Sends chain heads to
@@ -942,97 +944,96 @@ design was not run in either build, because the tracker, the data buffer
 and the memory ports have no complete run yet. The unit figures are in the
 README.
 
+The ingress decides the head request from registers of its own. The RXREQ
+buffer puts out the flit that its head register takes at the end of the
+cycle, and the ingress checks and decodes that flit in the same cycle
+(source, opcode, size, slice, class, partition, requester, response shape
+and the error code the flit would get) into registers that load with the
+same enable as the head register. When the flit is at the head in the next
+cycle, the accept or retry decision starts from those registers, and the
+request input feeds only the decode, the response flits and the allocation
+record. The decode takes no cycle of its own, because it runs in the cycle
+in which the flit enters the head register, so the latency table is
+unchanged. Before this change the partition input of the request drove 141
+loads across the three units of the linked ingress without a buffer
+(380 ps).
+
+Admission answers from registers in the same way. It keeps, per partition,
+the usage less the minimum quota and the usage less the maximum quota, and
+the shared pool less the shared entries in use. Each is formed for every
+step of the cycle's events like the usage count (see below), and the late
+head and grant decisions select one. The quota, pool and top-class tests of
+a cycle are then sign tests and compares with small constants a few gates
+from the registers, where they were compares of two registers. The gap to
+the maximum is formed from the maximum of the cycle before, which is why a
+written maximum now applies from the second cycle after the access phase of
+its write, the same cycle as a written minimum (see Admission in the
+Interface chapter). Debt stays a direct input of the masks, so its cycles
+do not move.
+
+The credit lookup of the next head is made a cycle ahead as well. The
+ingress passes the key of the flit that enters the head register (its node,
+its class, or the PCrdType of a PCrdReturn, and its partition), and
+admission compares it with the 88 held credits and registers the matches.
+In the next cycle the matches lack only the credit granted in the cycle
+before, whose ID was still free when the compares ran. The grant's key is
+compared with the same key in the grant's cycle and the result registered,
+so it adds that credit in the next cycle, and credits spent in the cycle
+before drop out with their held bits. Every held credit carries a flag that
+marks the lowest ID among the held credits of its node, class and
+partition. The lookup takes the flagged match, or the late grant when it
+has the key and no flagged match lies below it, and reads the ID and the
+below-minimum flag out of the one-hot result by OR. When a credit is spent,
+the lowest remaining match takes over the flag, a prefix OR that ends in a
+register. Both the registered matches and the lookup are checked against a
+direct compare in every simulation and in the admission proof.
+
 The credit arbiter keeps the admission masks off its requester search. The
-masks depend on the accept decision of the ingress head in the same cycle
-(its checks, its credit lookup and its partition), and the search over 32
-requesters would otherwise start only after it. The retry queues therefore
-offer retries whose partition passes the quota, pool and debt rules, but
-not the free-ID check, the arbiter searches registered offers, and only the
-winner's partition is checked against the masks of the cycle. When a head
-allocation has just made that partition inadmissible, nothing is granted in
-that cycle and the queue offers by the new masks in the next. Because the
-free-ID check stays out of the queues, a retry is still granted two cycles
+retry queues offer retries whose partition passes the quota, pool and debt
+rules, but not the free-ID check. The arbiter searches every class in the
+cycle in which the queues make their offers and registers each class's
+winner with its requester, retry index and partition, a pre-selection per
+class. In the next cycle it picks the class by weighted round robin from
+registers, takes that class's winner and checks the winner's partition
+against the masks of the cycle. When a head allocation has just made that
+partition inadmissible, nothing is granted in that cycle and the queue
+offers by the new masks in the next. The old arbiter registered the offers
+in that same cycle and searched them in the next, so an offer reaches a
+grant in the same cycle as before, and a retry is still granted two cycles
 after the retire that frees an ID, as in the latency table.
 
-The register between the queues and the arbiter sits in the arbiter, so that
-the arbiter's whole cycle starts from its own flops and the queues compute
-their offers in the cycle before. Each queue offers two retries, the one to
-grant next and the one to grant after it, and the arbiter registers both, as
-offered and as patched for a grant of that queue. The patch in the next
-cycle is then a select on the queue's grant flag, which keeps back-to-back
-grants to a lone requester with two admissible retries. The arbiter also
-registers, per class, whether any queue offers in the next cycle. It forms
-that flag both with and without the patch of the winner of every class, and
-the late grant only selects one, so the class pick of the next cycle starts
-from flops and does not wait for the patch and a 32-way OR. The class
-weights and age limit are registered too, so a new weight takes effect one
-cycle later than a new quota.
+A grant changes the next offers of its class, so every class is searched
+twice side by side, on the offers as the queues make them and on the offers
+as a grant of the class leaves them. After a grant the winner offers its
+patched candidate (its second offer, or its first if that survives the
+skip) and goes behind every other requester, so it wins only when no other
+requester offers, while the others keep their order. The late grant selects
+one of the two winners. The arbiter still registers both candidates of
+every queue, as offered and as patched, because each queue takes the index
+it removes on a grant from its own registered candidate. The granted index
+would come out of the class pick on one net with 640 loads in the queues.
+The arbiter also registers, per class, whether any queue offers in the next
+cycle, formed with and without the patch, and the class weights and age
+limit. A simulation assertion and the arbiter's proof check in every cycle
+that the registered winner of each class is the first requester in its
+order with an offer.
 
-The requester search runs for all four classes at once, beside the class
-pick, and the pick then selects one of four winners. Each class keeps its
-order as a precedence matrix of 496 bits, one for each pair of requesters,
-and a requester wins when no other requester with an offer precedes it. That
-is one AND of 31 terms per requester, much shallower than the two chained
-round-robin searches it replaces, and a grant rewrites only the 31 bits of
-the winner's row and column. The winner's requester and partition are read
-out of the one-hot result by OR. The turn of a capped partition lives in
-admission and reaches the arbiter only through the quota and admission
-masks. It is a register per partition, so it adds one gate to those masks,
-and the head decision only selects its next value.
+Each class keeps its order as a precedence matrix of 496 bits, one for each
+pair of requesters, and a requester wins when no other requester with an
+offer precedes it. That is one AND of 31 terms per requester, and a grant
+rewrites only the 31 bits of the winner's row and column. The turn of a
+capped partition lives in admission and reaches the arbiter only through
+the quota and admission masks. It is a register per partition, so it adds
+one gate to those masks, and the head decision only selects its next value.
 
 Admission finds the lowest free ID and the highest free ID with a prefix OR
 of log depth and reads the ID out of the one-hot result by OR. Written as
 loops over the IDs, these were 88-step priority chains.
 
-The credit lookup needs no search on its way to the outputs. Every held
-credit carries a flag that marks the lowest ID among the held credits of
-its node, class and partition. The 88 compares with the head's key, masked
-by the flags, leave at most one bit set, and the ID and the below-minimum
-flag are read out of it by OR. When a credit is spent, the lowest remaining
-match takes over the flag, a prefix OR that ends in a register. A grant
-moves the flags one cycle later, from registers, because the grant is
-decided late in its cycle. In that cycle the flags are corrected before the
-lookup by a second set of compares with the granted key. Each key bit fans
-out to the 88 compares, which synthesis buffers as a single chain (nine
-buffers, 575 ps, before this change), so the key is gated per group of
-eight IDs by whether the group holds a credit. On the worst path the chain
-is now six buffers long.
-
-Every queue compares its two offers with its own candidate in the cycle
-they are registered, because a grant to that queue removes exactly that
-candidate. For the same reason each queue takes the index to remove from
-its own registered candidate. The granted index would come out of the class
-pick on one net with 640 loads in the queues, which nothing in the flow
-buffers. The winner's partition, read out of the one-hot result, selects
-one bit of each of two admission masks, the masks of the cycle and the masks
-after an allocation by the head, and the head decision picks between the
-two bits as the last step before the grant. As a unit (``make synth
-UNITS=ahn_credit_arb``), the arbiter meets the period with 434 ps of slack,
-with 20,218 cells and 4,226 flops, of which 1,984 hold the four precedence
-matrices. Its worst path runs from the after-allocation masks at the input
-through the partition select and the class pick to the grant at the output,
-so it carries both port budgets. With the head's choice of masks made
-before the arbiter and every candidate checked beside the search, it met
-the period with 228 ps and 21,947 cells, and the two-level round robin
-before it with 49 ps and 49,631 cells.
-
-Admission still fails as a unit (``make synth UNITS=ahn_admission``), by
-29 ps with 23,644 cells and 2,098 flops, now with the turn of a capped
-partition and the accounting described below. Its worst path is the credit
-lookup from the head's node through the buffer chain, a compare and the OR
-of the 88 matches to the hit output. It runs from input to output, so it
-carries both port budgets, and 330 ps of it is the chain of six buffers.
-Synthesis drops the group gates because the held bit of every compare
-implies them. We tried gates driven by registered group flags instead, and
-synthesis moved each gate behind its compares, so the chain grew to nine
-buffers and the unit failed by 161 ps. Before the turn and the accounting
-change, the unit failed by 79 ps on the same lookup, to the credit ID
-output. The figures are in the README.
-
 Linked with admission and the arbiter (``make synth UNITS=ahn_ingress``),
 the ingress is one netlist whose long paths cross all three. The head
-decision comes late, because the request is an input of the ingress, and
-every step after it used to be arithmetic. The accept flag chose one of two
+decision and the grant come late in the cycle, and every step after them
+used to be arithmetic. The accept flag chose one of two
 sets of admission masks before the arbiter's check, the grant followed the
 check, and admission then added the grant to the usage counts, the free
 count and the shared count behind the head's increments. We now form every
@@ -1045,20 +1046,33 @@ remove and after none, and the waiting counts after a push and after a
 grant. Nothing changes at the ports and no cycle is added, so the latency
 table and the starvation bounds stand.
 
-The linked ingress still fails, by 502 ps after repair (611 ps raw) with
-151,051 cells and 12,154 flops. Its worst path runs from the request's
-partition input through the after-allocation masks, the arbiter's check and
-the grant into the retry queues, where a grant removes an entry. The
-partition input spans the three units and drives 141 loads without a buffer
-(380 ps), and synthesis spreads the grant to the remove gates of the 128
-queues as a chain of five buffers (250 ps). In these runs the resizer's
-repair only resized gates and inserted no buffer. Paths that end in
-admission fail as well, the same one at the usage counts, and one from the
-configured maximum quota through the quota masks, every queue's offer and
-the offered flags to the turn of a capped partition. With the late selects but before the per-queue index, the
-linked ingress failed by 650 ps after repair (2,498 ps raw) on the granted
-index, whose single net had 640 loads in the queues. The design before both
-changes was not linked with this arbiter.
+``make synth UNITS=ahn_ingress`` synthesizes admission and the arbiter as
+units and then times the ingress linked with both, with the pre-placement
+repair and the fanout limit described above. Admission meets the period as
+a unit with 364 ps of slack after repair (334 ps raw), with 24,609 cells and
+2,637 flops. Its worst path runs from the head's partition input through
+the after-allocation masks to their output, so it carries both port
+budgets. The arbiter meets it with 348 ps (384 ps raw), with 23,035 cells
+and 3,122 flops, on the path from the admission mask input through the
+winner's partition select and the class pick to the grant output. The
+linked ingress meets it with 85 ps after repair (220 ps short before
+repair), with 155,820 cells, 11,616 flops and no failing end. Its worst path
+starts at the memory debt input with the 30% input budget and runs through
+admission's masks, the head's admission, the arbiter's check and the grant
+into a retry queue's partition register, depth 40. The grant leaves the
+arbiter about 1,500 ps into the cycle, and its buffer tree to the 128 queues
+takes most of the 600 ps that follow.
+
+Before these changes admission failed as a unit by 29 ps, on the credit
+lookup from the head's node input through a chain of six buffers, the 88
+compares and the OR to the hit output. The arbiter met the period with
+434 ps. The linked ingress failed by 502 ps after repair (611 ps raw), from
+the request's partition input, which drove 141 loads without a buffer,
+through the after-allocation masks, the arbiter's check and the grant to a
+retry queue's partition register. Those runs used a repair that only
+resized drivers, so they are not measured exactly as the figures above. The whole design has not been linked and
+timed again since this change, so the ingress figure of the linked design
+below (-98 ps) is that of the design before it.
 
 The tracker and the data buffer each went through ABC as one large
 mapping, and neither finished within 30 minutes. Both are now split into
@@ -1272,7 +1286,7 @@ every cycle it is valid.
      - Flow control
    * - link_rx RXREQ
      - ingress
-     - ``req_flit_t`` (queue head)
+     - ``req_flit_t`` (queue head, and the flit the head takes next)
      - ingress pops one per cycle
    * - link_rx RXRSP, RXDAT
      - tracker, snoop, memory port, data buffer
@@ -1498,7 +1512,9 @@ parameter whose default is the product value.
      - Method
    * - Credit arbiter
      - While a requester offers, no other requester of its class is
-       granted twice before it (see Isolation and starvation).
+       granted twice before it (see Isolation and starvation). The winner
+       registered for each class is the first requester in its order with
+       an offer.
      - 4 requesters, 2 partitions, 2 classes
      - k-induction, depth 6
    * - Admission
@@ -1506,7 +1522,9 @@ parameter whose default is the product value.
        each partition's usage counts the IDs charged to it. Classes 0 to 2
        take an entry above a partition's minimum only while the shared
        entries in use are below the pool, so the four entries above the pool
-       go to class 3 alone.
+       go to class 3 alone. The credit matches registered a cycle ahead,
+       with the late grant added, are exactly the held credits of the
+       head's key.
      - 8 IDs (``NUM_REQ_ID``), so the pool is at most 4; traffic in
        partitions 0 and 15 with quotas from 0 to 8, rewritten in any cycle
      - k-induction
@@ -1581,8 +1599,11 @@ testbench covers those paths.
 
 The arbiter and admission proofs close by k-induction (``smtbmc``), so
 they hold at every depth. Admission needs helper invariants for that (the
-free count, the first-credit flags and the pipelined shared count), which
-sit in its ``ifdef FORMAL`` block. The filter proof is bounded. It checks
+free count, the first-credit flags before and after the late grant, the
+late grant's record, the quota gaps and the pipelined shared count), which
+sit in its ``ifdef FORMAL`` block and its accounting checks. The admission
+wrapper drives the key of the next head and keeps the head's partition as
+admission registers it, as the ingress does. The filter proof is bounded. It checks
 every trace of 8 cycles from reset, which is one cycle of reset, two rows of
 array initialization and five cycles of operations. That reaches the bypass
 from S4 and from the write queue, but not a drained write (9 cycles) or a

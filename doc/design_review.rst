@@ -18,7 +18,9 @@ against the maximum bucket. Rows C7 to C12 come from a review of the change
 that serves the requesters of a class least recently granted first and
 checks every retry's wait against 64 grants, by a reviewer who had not seen
 its RTL. Rows C13 to C19 are faults found earlier in the plan of the same
-change. The architecture and the Interface chapter carry every fix.
+change. Rows TI1 to TI3 come from a review of the ingress and admission
+timing change, by a reviewer who had not seen its RTL. The architecture and
+the Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -698,3 +700,44 @@ fails is marked "fails", and the README lists it as a known issue.
        the memory port unit test, and the memory rate checks of
        ``binv_throttle`` and ``partition_flood``, which share no line
        between partitions and so see no lent send
+   * - TI1
+     - Admission forms its quota compares a cycle ahead, so it reads a
+       written maximum one cycle later than before. With max[P] lowered
+       from 10 to 7 at u[P] = 7 in an access phase W, an arrival in W+1 is
+       admitted by the old maximum, while four passages (Admission, the
+       quota write table, the Credit arbiter's timing of class weights and
+       the Where requests meet row of a quota write) still gave the old
+       cycle. The turn of a capped partition must read the same maximum as
+       rule 2, or in W+1 a partition would be capped by the new maximum
+       while rule 2 still admitted by the old.
+     - wrong specification
+     - Admission gives the cycle once, from the second cycle after the
+       access phase for both quotas, and the other passages refer to it.
+       The capped flag reads the same registered gap to the maximum as
+       rule 2. Usage above the lowered maximum drains as before.
+     - the case ``ingress_max_lowered`` of the ingress unit test, which
+       lowers a maximum while requests of its partition arrive back to
+       back, checked against the reference model
+   * - TI2
+     - The change deletes the line of mutant row M24 (the slice check of
+       the head request), and editing a committed row in place would
+       rewrite it.
+     - process
+     - M24 leaves the table because its line is gone and is recorded in
+       ``dv/mutants/retired.tsv``. Row M75 puts the same fault on the line
+       that now checks the slice of the flit entering the head register.
+     - ``make mutants ROWS=M75`` (killed by the ingress unit test)
+   * - TI3
+     - The plan did not give the reset value of the registered winners,
+       the decoded head and the registered credit matches, nor what the
+       winners hold while the arbiter is not enabled. A stale winner after
+       a reset in mid-traffic would be checked against admission in the
+       first cycle, while the first grant after reset must go to the lowest
+       class with an offer and within it to the lowest numbered requester.
+     - reset
+     - Every winner resets to none, and every decoded flag, key and match
+       to zero. The search runs in every cycle, enabled or not, so the
+       winner is right in the first enabled cycle. An assertion checks the
+       registered winner against the offers in every cycle.
+     - the case ``ingress_reset_first_grant`` of the ingress unit test,
+       and ``reset_mid_traffic`` in both builds

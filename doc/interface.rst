@@ -1905,8 +1905,8 @@ current class is 0 with no grants counted, every age counter is 0 and every
 skip count is 0. The first grant after reset therefore goes to the lowest
 class with an offer, and within it to the lowest numbered requester with an
 offer. A class weight or age limit written over APB is first used by the
-class pick in the second cycle after
-the access phase of the write, one cycle later than a written quota.
+class pick in the second cycle after the access phase of the write, the
+same cycle as a written quota.
 Because the current class keeps the grant only while its run of grants is
 below its weight, lowering the weight of the current class hands the grant
 over at once.
@@ -2029,10 +2029,11 @@ of these hold:
 The four entries above the pool are therefore usable by class 3 alone.
 The arithmetic saturates, and since every admission needs a free ID, quotas
 rewritten under traffic never promise an ID that does not exist. Usage
-above a lowered quota drains as transactions retire. A new maximum applies
-from the cycle after its write. A new minimum applies from the cycle after
-its write, and admission through the shared pool pauses for the two cycles
-after a minimum changes while the shared count is recomputed.
+above a lowered quota drains as transactions retire. A written quota, minimum
+or maximum, applies from the second cycle after the access phase of its
+write, because admission compares the usage with both quotas a cycle ahead.
+Admission through the shared pool also pauses for the two cycles after a
+minimum changes while the shared count is recomputed.
 
 Rule 4 treats a partition in debt like a partition at its maximum quota
 once it holds its minimum. A new request of that partition with AllowRetry
@@ -2097,8 +2098,7 @@ matching held credits.
    * - a maximum below the minimum
      - refused
 
-A refused write leaves the register unchanged and answers PSLVERR. A
-written quota applies from the cycle after its access phase.
+A refused write leaves the register unchanged and answers PSLVERR.
 
 Memory slots
 ------------
@@ -2440,7 +2440,7 @@ Where requests meet
    * - An exclusive and a write by another requester on one line
      - The write clears the monitor only if it is ordered before the
        exclusive.
-   * - A quota write and an admission in the same cycle
+   * - A quota write and an admission in its access phase or the cycle after
      - The admission uses the old value.
    * - A poisoned-way clear and a lookup of that set
      - Order is free, because software has flushed the caches first.

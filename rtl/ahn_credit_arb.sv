@@ -243,8 +243,8 @@ module ahn_credit_arb
   // winner next, and the winner goes behind every other requester, so it
   // wins only when no other requester offers. The others keep their order.
   // Both winners are searched beside each other and the late grant picks one.
-  always_comb begin
-    for (int c = 0; c < CLASSES; c++) begin
+  for (genvar c = 0; c < CLASSES; c++) begin : g_search
+    always_comb begin
       for (int r = 0; r < REQUESTERS; r++) begin
         kept_offers[c][r] = kept_in[c][r].valid;
       end
@@ -268,7 +268,8 @@ module ahn_credit_arb
         retry_idx_t granted_offer_idx;
         part_t granted_offer_part;
         granted_offer_idx = class_winner_r[c][r] ? patched_in[c][r].idx : kept_in[c][r].idx;
-        granted_offer_part = class_winner_r[c][r] ? patched_in[c][r].part_id : kept_in[c][r].part_id;
+        granted_offer_part = class_winner_r[c][r] ? patched_in[c][r].part_id :
+                                                    kept_in[c][r].part_id;
         kept_rn[c] = kept_rn[c] | (kept_first[c][r] ? rn_t'(r) : '0);
         kept_idx[c] = kept_idx[c] | (kept_first[c][r] ? kept_in[c][r].idx : '0);
         kept_part[c] = kept_part[c] | (kept_first[c][r] ? kept_in[c][r].part_id : '0);
