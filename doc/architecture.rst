@@ -381,6 +381,32 @@ union mask, and once the write's Comp is back it sends its Comp, which
 leaves nothing owed, so it retires. Each cycle the schedulers pick at most
 one entry for each output.
 
+An ID retires in one of two ways, and at most one retire leaves the tracker
+per cycle. A CompAck that is the last thing owed retires its entry in the
+cycle after the flit reaches the RXRSP port. We match the CompAck to its
+entry (the whole 12-bit TxnID) and to the node it must come from in the
+cycle it arrives, on the flit as it enters the link's receive buffer. RXRSP
+is popped every cycle, so the buffer's head in the next cycle is exactly
+that flit, and an assertion checks that the two views agree. Each entry
+also keeps a registered flag that says it owes nothing but its CompAck,
+formed from its next state. In the head cycle the retire then needs only
+the registered match, that flag, and the ID, partition and class of the
+matched entry, registered with the match. Any other retire (writes,
+atomics, copybacks, a DCT read whose forwarder answers after the CompAck)
+comes from a round-robin pick over the idle entries into a held register,
+so it leaves one cycle after its entry goes idle. A CompAck retire goes
+first, and the held pick then waits for the next cycle without one. The
+retire output is thus formed from flops, with an 88-input OR and a 2-to-1
+select behind them, because admission, the hazard CAM and the memory port
+turn it into decisions in the same cycle.
+
+The checks of what the entry owes stay in the head cycle, so a CompAck is
+accepted exactly when it was before. An entry allocated in the cycle of the
+match still owes its lookup in the head cycle, and an entry allocated in
+the head cycle is not yet active, so matching the node fields a cycle
+early never accepts a CompAck that the head would refuse. A CompAck that is
+refused is logged from the head, as any unexpected response.
+
 The 32 exclusive monitors live here too. They are read and changed when a
 lookup result returns, in the cycle the first step is chosen, so an
 exclusive passes or fails at the line's serialization point. The filter
@@ -722,7 +748,7 @@ Latency
        1, TX register 1
    * - CompAck on RXRSP to its ID free for reuse
      - 2 cycles
-     - RX 1, retire 1
+     - RX 1 (matched beside the head register), retire 1
    * - ID freed to PCrdGrant on TXRSP, with an admissible retry waiting
      - 2 cycles
      - arbiter search 2, including the TX register
@@ -1278,6 +1304,10 @@ every cycle it is valid.
      - tracker, snoop, memory port, data buffer
      - ``rsp_flit_t``, ``dat_flit_t`` (head)
      - none, popped every cycle
+   * - RXRSP port, beside link_rx
+     - tracker
+     - ``rsp_flit_t`` entering the receive buffer, for the CompAck match
+     - none
    * - ingress
      - tracker, hazard, data buffer
      - ``alloc_t``

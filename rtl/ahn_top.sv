@@ -403,6 +403,8 @@ module ahn_top
       .o_rsp_valid      (tracker_rsp_valid),
       .o_rsp            (tracker_rsp),
       .i_rsp_ready      (tracker_rsp_ready),
+      .i_rxrsp_port_valid(i_rxrsp_valid),
+      .i_rxrsp_port     (i_rxrsp_flit),
       .i_rxrsp_valid    (rxrsp_valid),
       .i_rxrsp          (rxrsp),
       .i_rxdat_valid    (rxdat_valid),

@@ -57,6 +57,10 @@ module ahn_tracker
     output rsp_flit_t o_rsp,
     input  logic      i_rsp_ready,
 
+    // RXRSP flit at the input of its link buffer, and the buffer head one
+    // cycle later
+    input logic      i_rxrsp_port_valid,
+    input rsp_flit_t i_rxrsp_port,
     input logic      i_rxrsp_valid,
     input rsp_flit_t i_rxrsp,
     input logic      i_rxdat_valid,
@@ -107,6 +111,10 @@ module ahn_tracker
   logic [ENTRIES-1:0] snooped_hit;
   logic [ENTRIES-1:0] mem_done_hit;
   logic [ENTRIES-1:0] ack_hit;
+  logic [ENTRIES-1:0] ack_match;
+  id_t ack_id;
+  part_t ack_part;
+  class_t ack_class;
   logic [ENTRIES-1:0] beat_hit;
   logic [ENTRIES-1:0] sent_hit;
   trk_todo_t taken[ENTRIES];
@@ -236,26 +244,32 @@ module ahn_tracker
   ahn_trk_rx #(
       .ENTRIES(ENTRIES)
   ) u_rx (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rxrsp_valid    (i_rxrsp_valid),
-      .i_rxrsp          (i_rxrsp),
-      .i_rxdat_valid    (i_rxdat_valid),
-      .i_rxdat          (i_rxdat),
-      .i_active         (entry_active),
-      .i_req            (entry_req),
-      .i_flags          (entry_flags),
-      .i_owed           (entry_owed),
-      .i_beats          (entry_beats),
-      .o_ack            (ack_hit),
-      .o_beat           (beat_hit),
-      .o_beat_index     (beat_index),
-      .o_beat_dirty     (beat_dirty),
-      .o_beat_full      (beat_full),
-      .o_beat_err       (beat_err),
-      .o_expect_req_data(o_expect_req_data),
-      .o_expect_operand (o_expect_operand),
-      .o_err            (o_err)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rxrsp_port_valid(i_rxrsp_port_valid),
+      .i_rxrsp_port      (i_rxrsp_port),
+      .i_rxrsp_valid     (i_rxrsp_valid),
+      .i_rxrsp           (i_rxrsp),
+      .i_rxdat_valid     (i_rxdat_valid),
+      .i_rxdat           (i_rxdat),
+      .i_active          (entry_active),
+      .i_req             (entry_req),
+      .i_flags           (entry_flags),
+      .i_owed            (entry_owed),
+      .i_beats           (entry_beats),
+      .o_ack             (ack_hit),
+      .o_ack_match       (ack_match),
+      .o_ack_id          (ack_id),
+      .o_ack_part        (ack_part),
+      .o_ack_class       (ack_class),
+      .o_beat            (beat_hit),
+      .o_beat_index      (beat_index),
+      .o_beat_dirty      (beat_dirty),
+      .o_beat_full       (beat_full),
+      .o_beat_err        (beat_err),
+      .o_expect_req_data (o_expect_req_data),
+      .o_expect_operand  (o_expect_operand),
+      .o_err             (o_err)
   );
 
   // Entries
@@ -404,8 +418,10 @@ module ahn_tracker
       .i_rst_n       (i_rst_n),
       .i_idle        (entry_idle),
       .i_ack_last    (entry_ack_last),
-      .i_ack         (ack_hit),
-      .i_ack_id      (i_rxrsp.txn_id[ID_W-1:0]),
+      .i_ack_match   (ack_match),
+      .i_ack_id      (ack_id),
+      .i_ack_part    (ack_part),
+      .i_ack_class   (ack_class),
       .i_req         (entry_req),
       .o_grant       (retire_grant),
       .o_retire_valid(o_retire_valid),

@@ -1,7 +1,8 @@
-// CompAck and write data beats at the RXRSP and RXDAT heads. Each is matched
-// to the entry of its ID, checked against what that entry owes and the node it
-// must come from, and turned into an entry event. Anything that matches no
-// entry is logged as a protocol error.
+// CompAck and write data beats. A write beat is matched at the RXDAT head. A
+// CompAck is matched to its entry and source node one cycle earlier, on the
+// flit as it enters the RXRSP buffer, so that the retire in the next cycle
+// starts at flops. What the entry owes is checked in the head cycle, and
+// anything that matches no entry is logged there as a protocol error.
 module ahn_trk_rx
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
@@ -15,6 +16,8 @@ module ahn_trk_rx
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the header fields that identify a CompAck or a write data beat are
     // read here. The data itself goes to the buffer.
+    input logic      i_rxrsp_port_valid,
+    input rsp_flit_t i_rxrsp_port,
     input logic      i_rxrsp_valid,
     input rsp_flit_t i_rxrsp,
     input logic      i_rxdat_valid,
@@ -27,12 +30,16 @@ module ahn_trk_rx
     input trk_owed_t  [ENTRIES-1:0]            i_owed,
     input logic       [ENTRIES-1:0][BEATS-1:0] i_beats,
 
-    output logic [ENTRIES-1:0] o_ack,
-    output logic [ENTRIES-1:0] o_beat,
-    output logic               o_beat_index,
-    output logic               o_beat_dirty,
-    output logic               o_beat_full,
-    output logic               o_beat_err,
+    output logic   [ENTRIES-1:0] o_ack,
+    output logic   [ENTRIES-1:0] o_ack_match,
+    output id_t                  o_ack_id,
+    output part_t                o_ack_part,
+    output class_t               o_ack_class,
+    output logic   [ENTRIES-1:0] o_beat,
+    output logic                 o_beat_index,
+    output logic                 o_beat_dirty,
+    output logic                 o_beat_full,
+    output logic                 o_beat_err,
 
     output id_mask_t     o_expect_req_data,
     output req_id_mask_t o_expect_operand,
@@ -40,9 +47,16 @@ module ahn_trk_rx
     output err_event_t o_err
 );
 
+  logic port_is_ack;
+  logic [ENTRIES-1:0] port_match;
+  part_t port_part;
+  class_t port_class;
+  logic [ENTRIES-1:0] ack_match_r;
+  id_t ack_id_r;
+  part_t ack_part_r;
+  class_t ack_class_r;
   logic rsp_is_ack;
   logic rsp_not_ours;
-  logic [ENTRIES-1:0] ack_ready;
   logic rsp_unexpected;
   logic dat_is_write;
   logic dat_copyback;
@@ -57,18 +71,55 @@ module ahn_trk_rx
   err_event_t held_err_r;
   err_event_t err_r;
 
+  // Match on entry, whole TxnID and source node. The node fields of an entry
+  // change only at allocation, and an entry allocated in this cycle still
+  // owes its lookup in the next, so checking them a cycle early is exact.
+  assign port_is_ack = i_rxrsp_port_valid && (i_rxrsp_port.opcode == RSP_COMP_ACK);
+
+  always_comb begin
+    port_part  = '0;
+    port_class = '0;
+    for (int n = 0; n < ENTRIES; n++) begin
+      port_match[n] = port_is_ack && (i_rxrsp_port.txn_id == txn_t'(n)) &&
+          ((i_flags[n].stash_ack ? i_req[n].stash_nid : i_req[n].src_id) ==
+           i_rxrsp_port.src_id);
+      if (port_match[n]) begin
+        port_part  = port_part | i_req[n].part_id;
+        port_class = port_class | qos_class(i_req[n].qos);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_match_r <= '0;
+      ack_id_r    <= '0;
+      ack_part_r  <= '0;
+      ack_class_r <= '0;
+    end else begin
+      ack_match_r <= port_match;
+      ack_id_r    <= i_rxrsp_port.txn_id[ID_W-1:0];
+      ack_part_r  <= port_part;
+      ack_class_r <= port_class;
+    end
+  end
+
   // CompAck. A back-invalidation never expects one, so a CompAck on its ID is
   // logged here like any other stray. The sink DBID of error responses is
   // dropped without a log entry.
   assign rsp_is_ack = i_rxrsp_valid && (i_rxrsp.opcode == RSP_COMP_ACK);
 
+  // What the entry owes, at the head
   always_comb begin
     for (int n = 0; n < ENTRIES; n++) begin
-      ack_ready[n] = i_active[n] && i_owed[n].ack && !i_owed[n].lookup &&
-          ((i_flags[n].stash_ack ? i_req[n].stash_nid : i_req[n].src_id) == i_rxrsp.src_id);
-      o_ack[n] = rsp_is_ack && (i_rxrsp.txn_id == txn_t'(n)) && ack_ready[n];
+      o_ack[n] = ack_match_r[n] && i_active[n] && i_owed[n].ack && !i_owed[n].lookup;
     end
   end
+
+  assign o_ack_match = ack_match_r;
+  assign o_ack_id = ack_id_r;
+  assign o_ack_part = ack_part_r;
+  assign o_ack_class = ack_class_r;
 
   assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID);
   assign rsp_unexpected = rsp_is_ack && !rsp_not_ours && (o_ack == '0);
@@ -142,6 +193,26 @@ module ahn_trk_rx
   assign o_err = err_r;
 
 `ifndef SYNTHESIS
+  // The RXRSP buffer is popped every cycle, so its head is the flit that was
+  // at its input one cycle before. These checks fail if that ever changes.
+  logic [ENTRIES-1:0] head_ack;
+
+  always_comb begin
+    for (int n = 0; n < ENTRIES; n++) begin
+      head_ack[n] = rsp_is_ack && (i_rxrsp.txn_id == txn_t'(n)) && i_active[n] &&
+          i_owed[n].ack && !i_owed[n].lookup &&
+          ((i_flags[n].stash_ack ? i_req[n].stash_nid : i_req[n].src_id) == i_rxrsp.src_id);
+    end
+  end
+
+  a_ack_head_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack == head_ack);
+  a_ack_match_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ack_match_r != '0) |-> (rsp_is_ack && (i_rxrsp.txn_id == txn_t'(ack_id_r)) &&
+                              (ack_match_r == (ENTRIES'(1) << ack_id_r))));
+  a_ack_match_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ack_match_r));
   a_ack_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ack));
   a_beat_onehot :
