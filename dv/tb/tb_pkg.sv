@@ -134,9 +134,12 @@ package tb_pkg;
     static string variant = "MESH";
     static bit trace = 0;
 
-    // Cycle of the last retire of each home ID at the tracker's output, the
-    // one internal probe, for the CompAck budget of the smoke test
+    // Internal probes of the tracker's retire output: the cycle of the last
+    // retire of each home ID, for the CompAck budget of the smoke test, and
+    // the cycles in which a CompAck retire went out while a scheduled retire
+    // waited, which compack_retire must reach
     static longint retire_cycle[int];
+    static longint ack_beside_held = 0;
 
     static function void fail(string msg);
       $fatal(1, "%s: seed %0d cycle %0d: %s", test, seed, cycle, msg);

@@ -26,9 +26,11 @@ class tb_sb;
   rsp_flit_t comp_last;
   longint snoops;
 
-  // Cycles of the latest CompAck on RXRSP and PCrdGrant on TXRSP
+  // Cycles of the latest CompAck on RXRSP and PCrdGrant on TXRSP, and of the
+  // latest CompAck on each TxnID
   longint ack_cycle = -1;
   txn_t ack_txn;
+  longint ack_cycle_of[int];
   longint grant_cycle = -1;
 
   // The model serves the request classes this release builds, as the package lists them
@@ -196,6 +198,7 @@ class tb_sb;
     if (f.opcode == RSP_COMP_ACK) begin
       ack_cycle = tb_ctx::cycle;
       ack_txn = f.txn_id;
+      ack_cycle_of[int'(f.txn_id)] = tb_ctx::cycle;
     end
     cm_rxrsp_pull(int'(f.data_pull));
     tb_ctx::model(cm_rxrsp(int'(f.src_id), int'(f.txn_id), int'(f.opcode), int'(f.resp_err), int'(f.resp),

@@ -233,3 +233,108 @@
     expect_log("CompAck on a back-invalidation ID", ERR_UNEXPECTED_RSP, ERR_SRC_TRACKER, rn_nid(SMOKE_RN), '0,
                BINV_ID_BASE + 2);
   endtask
+
+  // Wait until requester r holds n CompAcks back
+  task wait_acks_held(int r, int n);
+    longint start = tb_ctx::cycle;
+    while (env.rn[r].acks_held.size() < n) begin
+      @(negedge vif.clk);
+      if (tb_ctx::cycle - start > 4000)
+        tb_ctx::fail($sformatf("requester %0d holds %0d CompAcks, expected %0d", r, env.rn[r].acks_held.size(), n));
+    end
+  endtask
+
+  // CompAck retires in the cycle after the port while writes retire through
+  // the scheduler, and a CompAck whose TxnID names an entry only in its low bits
+  task t_compack_retire();
+    localparam int STRAY_RN = 3;
+    localparam int READERS = 8;
+    localparam int READS_EACH = 4;
+    localparam int WRITERS = 16;
+    localparam int WRITES_EACH = 6;
+    logic [11:0] high_bits[3] = '{12'h080, 12'h100, 12'h800};
+    longint unsigned k = 90000;
+    rsp_flit_t ack;
+    rsp_flit_t stray;
+    rsp_flit_t released[$];
+    longint worst = 0;
+    longint beside_held;
+    mem_latency(20, 60);
+
+    // A stray with a TxnID above the ID range is logged and retires nothing
+    env.rn[STRAY_RN].hold_acks = 1;
+    env.rn[STRAY_RN].cmd_req(REQ_READ_SHARED, k, SMOKE_CLASS);
+    wait_acks_held(STRAY_RN, 1);
+    ack = env.rn[STRAY_RN].acks_held.pop_front();
+    tb_ctx::retire_cycle.delete(int'(ack.txn_id));
+    foreach (high_bits[i]) begin
+      stray = ack;
+      stray.txn_id = ack.txn_id | txn_t'(high_bits[i]);
+      env.mesh.send_rsp(stray);
+      cycles(20);
+      `TB_ASSERT($sformatf("no retire of ID %0d on a CompAck with TxnID %h", ack.txn_id, stray.txn_id),
+                 !tb_ctx::retire_cycle.exists(int'(ack.txn_id)))
+      expect_log($sformatf("CompAck with TxnID %h", stray.txn_id), ERR_UNEXPECTED_RSP, ERR_SRC_TRACKER,
+                 rn_nid(STRAY_RN), '0, int'(stray.txn_id));
+    end
+    env.rn[STRAY_RN].hold_acks = 0;
+    env.mesh.send_rsp(ack);
+    wait_idle();
+    `TB_ASSERT("retire after the real CompAck", tb_ctx::retire_cycle.exists(int'(ack.txn_id)))
+    `TB_CHECK("CompAck to ID reusable after the strays", ACK_BUDGET,
+              tb_ctx::retire_cycle[int'(ack.txn_id)] + 1 - env.sb.ack_cycle_of[int'(ack.txn_id)])
+
+    // Reads of fresh lines wait for their CompAcks, which we hold back
+    k += 100;
+    for (int r = 0; r < READERS; r++) begin
+      env.rn[r].hold_acks = 1;
+      for (int i = 0; i < READS_EACH; i++) env.rn[r].cmd_req(REQ_READ_SHARED, k++, r % NUM_CLASS);
+    end
+    for (int r = 0; r < READERS; r++) wait_acks_held(r, READS_EACH);
+
+    // Writes keep IDs going idle while the held CompAcks arrive in a burst
+    for (int r = NUM_RN - WRITERS; r < NUM_RN; r++)
+      for (int i = 0; i < WRITES_EACH; i++) env.rn[r].cmd_req(REQ_WRITE_NO_SNP_FULL, k++, r % NUM_CLASS);
+    cycles(150);
+    beside_held = tb_ctx::ack_beside_held;
+    for (int r = 0; r < READERS; r++) begin
+      env.rn[r].hold_acks = 0;
+      while (env.rn[r].acks_held.size() != 0) begin
+        ack = env.rn[r].acks_held.pop_front();
+        tb_ctx::retire_cycle.delete(int'(ack.txn_id));
+        released.push_back(ack);
+        env.mesh.send_rsp(ack);
+      end
+    end
+
+    // Every CompAck that was the last thing owed frees its ID within the
+    // budget. The writes reuse the freed IDs, so each first retire is taken
+    // in the cycle it is seen.
+    begin
+      longint start = tb_ctx::cycle;
+      int measured = 0;
+      bit seen[int];
+      while (measured < released.size()) begin
+        @(negedge vif.clk);
+        if (tb_ctx::cycle - start > 2000) tb_ctx::fail($sformatf("%0d of %0d released CompAcks retired nothing",
+                                                                  released.size() - measured, released.size()));
+        foreach (released[i]) begin
+          int id = int'(released[i].txn_id);
+          longint took;
+          if (seen.exists(id) || !tb_ctx::retire_cycle.exists(id)) continue;
+          seen[id] = 1;
+          measured++;
+          took = tb_ctx::retire_cycle[id] + 1 - env.sb.ack_cycle_of[id];
+          if (took > worst) worst = took;
+        end
+      end
+    end
+    wait_idle();
+    beside_held = tb_ctx::ack_beside_held - beside_held;
+    $display("FIGURE compack_retire %s: worst CompAck to ID reusable over %0d held CompAcks %0d cycles (budget %0d), %0d of them beside a waiting scheduled retire",
+             tb_ctx::variant, released.size(), worst, ACK_BUDGET, beside_held);
+    if (worst > ACK_BUDGET)
+      tb_ctx::fail($sformatf("CompAck to ID reusable took %0d cycles, budget %0d", worst, ACK_BUDGET));
+    tb_ctx::checks++;
+    `TB_ASSERT("a CompAck retire met a waiting scheduled retire", beside_held > 0)
+  endtask

@@ -125,6 +125,8 @@ module tb_top
     tb_ctx::cycle++;
     if (block_rst_n && dut.u_tracker.o_retire_valid)
       tb_ctx::retire_cycle[int'(dut.u_tracker.o_retire.id)] = tb_ctx::cycle - 1;
+    if (block_rst_n && dut.u_tracker.u_retire.ack_retire && dut.u_tracker.u_retire.held_valid_r)
+      tb_ctx::ack_beside_held++;
     if (env != null) begin
       env.step(dout, !rst_prev, !block_rst_n, next_in);
       din <= next_in;
