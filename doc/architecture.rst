@@ -387,18 +387,18 @@ cycle after the flit reaches the RXRSP port. We match the CompAck to its
 entry (the whole 12-bit TxnID) and to the node it must come from in the
 cycle it arrives, on the flit as it enters the link's receive buffer. RXRSP
 is popped every cycle, so the buffer's head in the next cycle is exactly
-that flit, and an assertion checks that the two views agree. Each entry
-also keeps a registered flag that says it owes nothing but its CompAck,
-formed from its next state. In the head cycle the retire then needs only
-the registered match, that flag, and the ID, partition and class of the
-matched entry, registered with the match. Any other retire (writes,
-atomics, copybacks, a DCT read whose forwarder answers after the CompAck)
-comes from a round-robin pick over the idle entries into a held register,
-so it leaves one cycle after its entry goes idle. A CompAck retire goes
-first, and the held pick then waits for the next cycle without one. The
-retire output is thus formed from flops, with an 88-input OR and a 2-to-1
-select behind them, because admission, the hazard CAM and the memory port
-turn it into decisions in the same cycle.
+that flit, and an assertion checks that the two views agree. In the head
+cycle the retire then needs only the registered match, each entry's flag
+that it owes nothing but its CompAck (a few gates on its own registers),
+and the ID, partition and class of the matched entry, registered with the
+match. Any other retire (writes, atomics, copybacks, a DCT read whose
+forwarder answers after the CompAck) comes from a round-robin pick over the
+idle entries into a held register, so it leaves one cycle after its entry
+goes idle. A CompAck retire goes first, and the held pick then waits for
+the next cycle without one. The retire output is thus formed from flops,
+with the flag, an 88-input OR and a 2-to-1 select behind them, because
+admission, the hazard CAM and the memory port turn it into decisions in the
+same cycle.
 
 The checks of what the entry owes stay in the head cycle, so a CompAck is
 accepted exactly when it was before. An entry allocated in the cycle of the

@@ -61,8 +61,6 @@ module ahn_trk_entry
 
   logic active_r;
   logic active_nxt;
-  logic ack_last_r;
-  logic ack_last_nxt;
   logic decide_r;
   logic decide_nxt;
   trk_todo_t todo_r;
@@ -132,12 +130,6 @@ module ahn_trk_entry
         (i_ack && (flags_r.comp_after_ack || purge_waiting)) || i_alu_done;
     active_nxt = active_r && !i_retire;
   end
-
-  // Retire-ready except the CompAck, registered from next state so that the
-  // CompAck retire starts at a flop
-  assign ack_last_nxt = active_nxt && !decide_nxt && (todo_nxt == '0) &&
-      (owed_nxt == OWED_ACK) && !flags_r.comp_after_ack &&
-      !(result_nxt.purge_owed && !result_nxt.purge_done);
 
   // Results
   always_comb begin
@@ -247,14 +239,6 @@ module ahn_trk_entry
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_alloc) begin
-      ack_last_r <= 1'b0;
-    end else begin
-      ack_last_r <= ack_last_nxt;
-    end
-  end
-
   // Request and message contents
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
@@ -276,15 +260,12 @@ module ahn_trk_entry
   assign o_owed = owed_r;
   assign o_beats = beats_r;
   assign o_idle = active_r && !decide_r && (todo_r == '0) && (owed_r == '0);
-  assign o_ack_last = ack_last_r;
+  assign o_ack_last = active_r && !decide_r && (todo_r == '0) && (owed_r == OWED_ACK) &&
+      !flags_r.comp_after_ack && !purge_waiting;
 
 `ifndef SYNTHESIS
   a_alloc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !active_r);
-  a_ack_last_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ack_last_r == (active_r && !decide_r && (todo_r == '0) && (owed_r == OWED_ACK) &&
-                     !flags_r.comp_after_ack && !purge_waiting));
   a_retire_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_retire |-> (o_idle || (o_ack_last && i_ack)));
