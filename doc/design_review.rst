@@ -18,7 +18,9 @@ against the maximum bucket. Rows C7 to C12 come from a review of the change
 that serves the requesters of a class least recently granted first and
 checks every retry's wait against 64 grants, by a reviewer who had not seen
 its RTL. Rows C13 to C19 are faults found earlier in the plan of the same
-change. The architecture and the Interface chapter carry every fix.
+change. Rows TR1 and TR2 come from a review of the tracker's retire-path
+timing change by a reviewer who had not seen its RTL. The architecture and
+the Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -698,3 +700,31 @@ fails is marked "fails", and the README lists it as a known issue.
        the memory port unit test, and the memory rate checks of
        ``binv_throttle`` and ``partition_flood``, which share no line
        between partitions and so see no lent send
+   * - TR1
+     - The plan matched a CompAck to its entry a cycle early by a decode of
+       the low 7 bits of TxnID. Requester 3's ReadShared holds ID 5 and owes
+       only its CompAck, and requester 3 sends a stray CompAck with TxnID
+       0x105. ID 5 retires at once, the stray is not logged, and the line
+       is released before requester 3 has acknowledged, so a snoop can
+       reach it between its response and its CompAck.
+     - minor, a detail missing from the plan
+     - The early match compares the whole 12-bit TxnID, as the head check
+       did, and an assertion checks that every match names the TxnID of
+       the head in the next cycle.
+     - ``compack_retire`` in both builds (strays with TxnID bits 7, 8 and
+       11 set are logged and retire nothing)
+   * - TR2
+     - A retire that is not caused by a CompAck now leaves one cycle later
+       than before (writes, atomics, copybacks, dataless requests without
+       CompAck, a DCT read whose forwarder answers last, a declined
+       stash), and the architecture did not say so. A back-invalidation
+       waiting on such a head starts one cycle later. No stated figure
+       fails.
+     - minor, documentation
+     - The Tracker and snoop engine section says that a scheduled retire
+       leaves from a held register one cycle after its entry goes idle and
+       that a CompAck retire goes first.
+     - ``compack_retire`` in both builds, in which CompAck retires meet
+       waiting scheduled retires and still free their IDs within 2 cycles,
+       and the write flows of ``smoke``, ``id_reuse_tx_backpressure`` and
+       ``wb_then_read_reorder``
