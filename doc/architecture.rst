@@ -1182,10 +1182,32 @@ its own, where one gate of the summary drove 264 entry pins (836 ps) and
 the first step reached all 88 entries through three such nets. As a unit
 (``make synth UNITS=ahn_tracker``), the tracker with the summary change
 alone failed by 277 ps (870 ps raw) on the first step, and with both
-changes it fails by 118 ps with 6 failing ends. Its worst path now runs
+changes it fails by 118 ps with 6 failing ends. Its worst path then ran
 from the RXRSP input through the CompAck checks and the retire pick to the
-retire output, so it carries both port budgets. That path cannot take a
-register, because CompAck to a reusable ID is budgeted at two cycles.
+retire output, so it carried both port budgets.
+
+That path now starts at flops, inside the two-cycle CompAck budget. The
+CompAck is matched in the cycle it reaches the RXRSP port, beside the
+link's head register, and a scheduled retire leaves from a held register
+(see Tracker and snoop engine). With the current timing script, whose
+repair buffers every net past a fanout of 20, ``make synth
+UNITS=ahn_tracker`` gives -6 ps after repair (+148 ps raw) with 1,298
+failing ends. The worst path runs from the filter response input through
+the first step (``ahn_trk_lookup``) to an entry's action register, depth
+39. We also queried the same netlist after the same repair with
+``report_checks``, which ``make synth`` does not run. Every failing end is
+an entry's action, view or todo register. The retire output leaves 654 ps
+into the cycle, from an entry's todo register
+through its CompAck flag, the 88-input OR and the select, depth 14, and the
+CompAck match takes the RXRSP input into its registers by 1,223 ps. The 118 ps
+above came from the earlier script, which only resized drivers, and the
+RTL before this change has not been timed with the current one, so we do
+not know whether the first-step path failed there too.
+
+An earlier version of the change also registered each entry's CompAck flag
+from its next state. That put four more levels behind the first step, and
+the unit failed by 112 ps at those flag registers, so the flag is formed
+from the entry's registers as before.
 
 We also tried to take the memory port's path apart in the regulator, by
 registering each ID's token flags and forming the own-partition flag in the

@@ -418,6 +418,7 @@ module ahn_tracker
       .i_rst_n       (i_rst_n),
       .i_idle        (entry_idle),
       .i_ack_last    (entry_ack_last),
+      .i_ack         (ack_hit),
       .i_ack_match   (ack_match),
       .i_ack_id      (ack_id),
       .i_ack_part    (ack_part),

@@ -15,6 +15,7 @@ module ahn_trk_retire
 
     input logic     [ENTRIES-1:0] i_idle,
     input logic     [ENTRIES-1:0] i_ack_last,
+    input logic     [ENTRIES-1:0] i_ack,
     input logic     [ENTRIES-1:0] i_ack_match,
     input id_t                    i_ack_id,
     input part_t                  i_ack_part,
@@ -28,6 +29,8 @@ module ahn_trk_retire
 
   logic [ENTRIES-1:0] ack_retire_hit;
   logic ack_retire;
+  logic [ENTRIES-1:0] entry_retire_hit;
+  logic entry_retire;
   logic sched_valid;
   logic [ENTRIES-1:0] sched_grant;
   id_t sched_index;
@@ -40,8 +43,15 @@ module ahn_trk_retire
   retire_t held_r;
 
   // CompAck retire
+  // We form it twice. The copy from the raw match drives only the retire
+  // output, so that its select carries few loads, and the copy from the
+  // accepted CompAck drives the entries and the held register. They are
+  // equal, because an entry that owes only its CompAck is active and owes no
+  // lookup.
   assign ack_retire_hit = i_ack_match & i_ack_last;
   assign ack_retire = (ack_retire_hit != '0);
+  assign entry_retire_hit = i_ack & i_ack_last;
+  assign entry_retire = (entry_retire_hit != '0);
 
   // Scheduled pick, a cycle ahead
   ahn_trk_sched #(
@@ -66,7 +76,7 @@ module ahn_trk_retire
     end
   end
 
-  assign held_taken = held_valid_r && !ack_retire;
+  assign held_taken = held_valid_r && !entry_retire;
   assign held_load  = !held_valid_r || held_taken;
 
   always_ff @(posedge i_clk) begin
@@ -85,7 +95,7 @@ module ahn_trk_retire
 
   // Retire output
   assign o_retire_valid = ack_retire || held_valid_r;
-  assign o_grant = ack_retire ? ack_retire_hit : held_grant_r;
+  assign o_grant = entry_retire ? entry_retire_hit : held_grant_r;
 
   always_comb begin
     if (ack_retire) begin
@@ -117,6 +127,8 @@ module ahn_trk_retire
       held_valid_r |-> (held_grant_r != '0) && ((held_grant_r & ~i_idle) == '0));
   a_held_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_valid_r |-> (held_grant_r == '0));
+  a_ack_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_retire_hit == ack_retire_hit);
   a_ack_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_retire_hit & held_grant_r) == '0);
 `endif
