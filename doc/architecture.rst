@@ -1197,12 +1197,17 @@ the first step (``ahn_trk_lookup``) to an entry's action register, depth
 39. We also queried the same netlist after the same repair with
 ``report_checks``, which ``make synth`` does not run. Every failing end is
 an entry's action, view or todo register. The retire output leaves 654 ps
-into the cycle, from an entry's todo register
-through its CompAck flag, the 88-input OR and the select, depth 14, and the
-CompAck match takes the RXRSP input into its registers by 1,223 ps. The 118 ps
-above came from the earlier script, which only resized drivers, and the
-RTL before this change has not been timed with the current one, so we do
-not know whether the first-step path failed there too.
+into the cycle, from an entry's todo register through its CompAck flag,
+the 88-input OR and the select, depth 14, and the CompAck match takes the
+RXRSP input into its registers by 1,223 ps.
+
+On the RTL before this change, the same ``make synth UNITS=ahn_tracker``
+gives -204 ps after repair (-118 ps raw) with 6 failing ends, on the path
+from the RXRSP input to the retire output, depth 26, and the same query
+found its first-step
+path to an entry's action register at +35 ps. Neither the lookup nor the
+entries changed, so the 41 ps that this path lost comes from the repair's
+buffering of the new netlist, which we have not traced.
 
 An earlier version of the change also registered each entry's CompAck flag
 from its next state. That put four more levels behind the first step, and
