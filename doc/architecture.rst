@@ -403,6 +403,32 @@ union mask, and once the write's Comp is back it sends its Comp, which
 leaves nothing owed, so it retires. Each cycle the schedulers pick at most
 one entry for each output.
 
+An ID retires in one of two ways, and at most one retire leaves the tracker
+per cycle. A CompAck that is the last thing owed retires its entry in the
+cycle after the flit reaches the RXRSP port. We match the CompAck to its
+entry (the whole 12-bit TxnID) and to the node it must come from in the
+cycle it arrives, on the flit as it enters the link's receive buffer. RXRSP
+is popped every cycle, so the buffer's head in the next cycle is exactly
+that flit, and an assertion checks that the two views agree. In the head
+cycle the retire then needs only the registered match, each entry's flag
+that it owes nothing but its CompAck (a few gates on its own registers),
+and the ID, partition and class of the matched entry, registered with the
+match. Any other retire (writes, atomics, copybacks, a DCT read whose
+forwarder answers after the CompAck) comes from a round-robin pick over the
+idle entries into a held register, so it leaves one cycle after its entry
+goes idle. A CompAck retire goes first, and the held pick then waits for
+the next cycle without one. The retire output is thus formed from flops,
+with the flag, an 88-input OR and a 2-to-1 select behind them, because
+admission, the hazard CAM and the memory port turn it into decisions in the
+same cycle.
+
+The checks of what the entry owes stay in the head cycle, so a CompAck is
+accepted exactly when it was before. An entry allocated in the cycle of the
+match still owes its lookup in the head cycle, and an entry allocated in
+the head cycle is not yet active, so matching the node fields a cycle
+early never accepts a CompAck that the head would refuse. A CompAck that is
+refused is logged from the head, as any unexpected response.
+
 The 32 exclusive monitors live here too. They are read and changed when a
 lookup result returns, in the cycle the first step is chosen, so an
 exclusive passes or fails at the line's serialization point. The filter
@@ -782,7 +808,7 @@ Latency
        1, TX register 1
    * - CompAck on RXRSP to its ID free for reuse
      - 2 cycles
-     - RX 1, retire 1
+     - RX 1 (matched beside the head register), retire 1
    * - ID freed to PCrdGrant on TXRSP, with an admissible retry waiting
      - 2 cycles
      - arbiter search 2, including the TX register
@@ -1228,10 +1254,37 @@ its own, where one gate of the summary drove 264 entry pins (836 ps) and
 the first step reached all 88 entries through three such nets. As a unit
 (``make synth UNITS=ahn_tracker``), the tracker with the summary change
 alone failed by 277 ps (870 ps raw) on the first step, and with both
-changes it fails by 118 ps with 6 failing ends. Its worst path now runs
+changes it fails by 118 ps with 6 failing ends. Its worst path then ran
 from the RXRSP input through the CompAck checks and the retire pick to the
-retire output, so it carries both port budgets. That path cannot take a
-register, because CompAck to a reusable ID is budgeted at two cycles.
+retire output, so it carried both port budgets.
+
+That path now starts at flops, inside the two-cycle CompAck budget. The
+CompAck is matched in the cycle it reaches the RXRSP port, beside the
+link's head register, and a scheduled retire leaves from a held register
+(see Tracker and snoop engine). With the current timing script, whose
+repair buffers every net past a fanout of 20, ``make synth
+UNITS=ahn_tracker`` gives -6 ps after repair (+148 ps raw) with 1,298
+failing ends. The worst path runs from the filter response input through
+the first step (``ahn_trk_lookup``) to an entry's action register, depth
+39. We also queried the same netlist after the same repair with
+``report_checks``, which ``make synth`` does not run. Every failing end is
+an entry's action, view or todo register. The retire output leaves 654 ps
+into the cycle, from an entry's todo register through its CompAck flag,
+the 88-input OR and the select, depth 14, and the CompAck match takes the
+RXRSP input into its registers by 1,223 ps.
+
+On the RTL before this change, the same ``make synth UNITS=ahn_tracker``
+gives -204 ps after repair (-118 ps raw) with 6 failing ends, on the path
+from the RXRSP input to the retire output, depth 26, and the same query
+found its first-step
+path to an entry's action register at +35 ps. Neither the lookup nor the
+entries changed, so the 41 ps that this path lost comes from the repair's
+buffering of the new netlist, which we have not traced.
+
+An earlier version of the change also registered each entry's CompAck flag
+from its next state. That put four more levels behind the first step, and
+the unit failed by 112 ps at those flag registers, so the flag is formed
+from the entry's registers as before.
 
 We also tried to take the memory port's path apart in the regulator, by
 registering each ID's token flags and forming the own-partition flag in the
@@ -1403,6 +1456,10 @@ every cycle it is valid.
      - tracker, snoop, memory port, data buffer
      - ``rsp_flit_t``, ``dat_flit_t`` (head)
      - none, popped every cycle
+   * - RXRSP port, beside link_rx
+     - tracker
+     - ``rsp_flit_t`` entering the receive buffer, for the CompAck match
+     - none
    * - ingress
      - tracker, hazard, data buffer
      - ``alloc_t``

@@ -1481,6 +1481,7 @@ class tb_tests;
       "lost_dirty_partial_followup": t_lost_dirty_partial_followup();
       "snoop_stray_beat": t_snoop_stray_beat();
       "poison_clear_random": t_poison_clear_random();
+      "compack_retire": t_compack_retire();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
