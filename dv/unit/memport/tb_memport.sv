@@ -104,6 +104,9 @@ module tb_memport;
   longint       accept_cycle[NUM_ID];
   longint       issue_cycle [NUM_ID];
   longint       debt_rise   [NUM_PART];
+  longint       debt_fall   [NUM_PART];
+  longint       min_rate_set[NUM_PART];
+  logic [15:0]  min_rate_before[NUM_PART];
   logic [NUM_PART-1:0] debt_before;
   logic [NUM_PART-1:0] debt_seen;
   longint       txreq_first [NUM_ID];
@@ -118,6 +121,9 @@ module tb_memport;
       if (issue_valid) issue_cycle[issue.id] = cycle;
       for (int p = 0; p < NUM_PART; p++) begin
         if (debt[p] && !debt_before[p]) debt_rise[p] = cycle;
+        if (!debt[p] && debt_before[p]) debt_fall[p] = cycle;
+        if (cfg.bucket_min_rate[p] != min_rate_before[p]) min_rate_set[p] = cycle;
+        min_rate_before[p] = cfg.bucket_min_rate[p];
       end
       debt_before = debt;
       debt_seen = debt_seen | debt;
@@ -356,6 +362,7 @@ module tb_memport;
     phase = "reset";
     debt_before = '0;
     debt_seen = '0;
+    for (int p = 0; p < NUM_PART; p++) min_rate_before[p] = '0;
     rst_n = 1'b0;
     trk_req_valid = 1'b0;
     trk_req = '0;
@@ -1015,6 +1022,70 @@ module tb_memport;
       expect_true(dut.u_sched.slots_used_r == '0, "every slot free after the retires");
     end
     cfg.mem_slots <= 7'd8;
+    check_quiet();
+
+    // Cycles of a debt. Partition DEBTOR's minimum bucket is brought to exactly zero and then
+    // given no refill, and its maximum bucket holds one line with a refill of 2^-16 line per
+    // cycle. Two heads that back-invalidation waits on are sent from level 1. The first leaves the
+    // maximum bucket at zero, so no debt. The second takes both buckets below zero, and the debt
+    // must show from the third cycle after its issue. A minimum refill of 1/4 line per cycle,
+    // first seen in cycle C, brings the minimum bucket from -2 lines to zero in cycle R = C + 8,
+    // and the debt must end in cycle R + 1. Both cycles are those of the Bandwidth regulation
+    // section, read at the debt output that admission takes in the same cycle.
+    phase = "regulator_debt_cycles";
+    begin
+      localparam int DEBTOR = 12;
+      localparam int REFILL = 16'h4000;
+      localparam int LINES_OWED = 2;
+      mem_req_t heads[2];
+      longint issued[2];
+      longint repaid;
+      cfg.mem_slots <= 7'd8;
+      cfg.bucket_min_rate[DEBTOR] <= 16'hffff;
+      cfg.bucket_min_depth[DEBTOR] <= 8'd0;
+      cfg.bucket_max_rate[DEBTOR] <= 16'h0001;
+      cfg.bucket_max_depth[DEBTOR] <= 8'd1;
+      step(400);
+      cfg.bucket_min_rate[DEBTOR] <= 16'h0000;
+      step(4);
+      debt_seen = '0;
+      for (int index = 0; index < 2; index++) begin
+        heads[index] = make_req(DEBTOR + 16 * (index + 1), MEM_READ_DMT, 46'hb0 + index);
+        found_valid <= 1'b1;
+        found.slot <= 3'(3 + index);
+        found.hit <= 1'b1;
+        found.id <= heads[index].id;
+        step();
+        found_valid <= 1'b0;
+        push(1'b0, heads[index]);
+        check_txreq(heads[index]);
+        issued[index] = issue_cycle[heads[index].id];
+        step(12);
+        if (index == 0) expect_true(debt_seen == '0, "no debt while the maximum bucket is at zero");
+      end
+      expect_true(debt_seen == NUM_PART'(1 << DEBTOR), "the debtor alone reported in debt");
+      expect_true(debt_rise[DEBTOR] - issued[1] == 3,
+                  $sformatf("debt from the third cycle after the issue that causes it (%0d)",
+                            debt_rise[DEBTOR] - issued[1]));
+      step(20);
+      expect_true(debt[DEBTOR], "debt held while neither bucket refills");
+      cfg.bucket_min_rate[DEBTOR] <= 16'(REFILL);
+      step(2);
+      repaid = min_rate_set[DEBTOR] + LINES_OWED * 32'h10000 / REFILL;
+      while (debt[DEBTOR] && cycle < repaid + 20) step();
+      step();
+      expect_true(debt == '0, "debt repaid once the refill lifts the minimum bucket to zero");
+      expect_true(debt_fall[DEBTOR] == repaid + 1,
+                  $sformatf("debt ends in the cycle after the bucket reaches zero (refill from cycle %0d, zero in cycle %0d, debt ended in cycle %0d)",
+                            min_rate_set[DEBTOR], repaid, debt_fall[DEBTOR]));
+      $display("regulator_debt_cycles: issue in cycle %0d, debt from cycle %0d, refill from cycle %0d, bucket at zero in cycle %0d, debt ended in cycle %0d",
+               issued[1], debt_rise[DEBTOR], min_rate_set[DEBTOR], repaid, debt_fall[DEBTOR]);
+      for (int index = 0; index < 2; index++) retire_id(heads[index].id);
+      cfg.bucket_min_rate[DEBTOR] <= 16'h0000;
+      cfg.bucket_min_depth[DEBTOR] <= 8'hff;
+      cfg.bucket_max_rate[DEBTOR] <= 16'hffff;
+      cfg.bucket_max_depth[DEBTOR] <= 8'hff;
+    end
     check_quiet();
 
     $display("tb_memport: %0d passed, 0 failed", passed);
