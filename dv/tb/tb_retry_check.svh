@@ -6,6 +6,16 @@ class tb_retry_check;
   // IDs of a held partition that other classes may take between two grants of a waiting class
   localparam int SHARE_BOUND = 3;
 
+  // Cycles in a row without an offer of the waiting class after which the turn of a capped
+  // partition moves on
+  localparam int TURN_LAPSE = 16;
+
+  // A stretch without an offer is measured between a RetryAck and a PCrdGrant as seen at the
+  // requesters. Both leave through one TXRSP queue, which other responses can hold for a few
+  // cycles, and a retry reaches the offers two cycles after its RetryAck, so we accept a stretch
+  // this much shorter than TURN_LAPSE as a possible lapse.
+  localparam int LAPSE_SLACK = 4;
+
   typedef struct {
     int part;
     longint stamp;
@@ -79,6 +89,25 @@ class tb_retry_check;
   static longint overtaken;
   static string first_overtaken;
 
+  // A capped partition's turn holds the bound only while the waiting class offers the
+  // partition. From the ports we know that a requester offers its retry of p whenever that retry
+  // is its oldest of the class and p passes the rules, and we cannot tell whether a requester
+  // whose oldest retry lies in another partition offers p. A stretch in which no requester has
+  // its oldest retry of the class in p may therefore leave the class without an offer, and once
+  // it has lasted TURN_LAPSE cycles the turn may have moved on. Other classes can then take IDs
+  // without bound until the stretch ends, so the count starts again at its end.
+  static longint gap_start[NUM_CLASS][NUM_PART];
+  static string gap_holders[NUM_CLASS][NUM_PART];
+  static longint count_from[NUM_CLASS][NUM_PART];
+  static longint raw_taken[NUM_CLASS][NUM_PART];
+  static string lapse_trace[NUM_CLASS][NUM_PART];
+  static longint lapse_start[NUM_CLASS][NUM_PART];
+  static longint lapse_end[NUM_CLASS][NUM_PART];
+  static longint lapse_before[NUM_CLASS][NUM_PART];
+  static longint lapse_takes[NUM_CLASS][NUM_PART];
+  static longint lapse_count;
+  static longint excused;
+
   // Requests sent with AllowRetry set, until their first response
   typedef struct {
     int cls;
@@ -115,6 +144,10 @@ class tb_retry_check;
         for (int p = 0; p < NUM_PART; p++) begin
           waiting_in[c][p] = 0;
           taken[c][p] = 0;
+          raw_taken[c][p] = 0;
+          gap_start[c][p] = -1;
+          lapse_trace[c][p] = "";
+          lapse_start[c][p] = -1;
         end
       end
       for (int p = 0; p < NUM_PART; p++) begin
@@ -185,9 +218,13 @@ class tb_retry_check;
     waiting[rn][cls].push_back(w);
     if (waiting_in[cls][part] == 0) begin
       share_start[cls][part] = tb_ctx::cycle;
+      count_from[cls][part] = tb_ctx::cycle;
       taken[cls][part] = 0;
+      raw_taken[cls][part] = 0;
+      lapse_trace[cls][part] = "";
     end
     waiting_in[cls][part]++;
+    update_gaps(cls);
     if (log_on) log.push_back('{tb_ctx::cycle, 1'b0, rn, cls, part});
   endfunction
 
@@ -242,6 +279,13 @@ class tb_retry_check;
   // A wait for a share of a held partition ends at a grant of it to the waiting class, when the
   // class has no retry of it left, or as an open wait
   static function void end_share(int cls, int part);
+    flush_lapse(cls, part);
+    if (raw_taken[cls][part] > SHARE_BOUND && taken[cls][part] <= SHARE_BOUND) begin
+      excused++;
+      $display("retry sharing: other classes took %0d IDs of partition %0d from cycle %0d to cycle %0d while class %0d waited, %0d after its turn last may have lapsed; stretches without an oldest retry of class %0d in partition %0d:%s",
+               raw_taken[cls][part], part, share_start[cls][part], tb_ctx::cycle, cls, taken[cls][part], cls, part,
+               lapse_trace[cls][part]);
+    end
     tb_ctx::checks++;
     run_stats[cls].count_taken++;
     stats[cls].count_taken++;
@@ -249,19 +293,100 @@ class tb_retry_check;
     if (taken[cls][part] > stats[cls].worst_taken) stats[cls].worst_taken = taken[cls][part];
     if (taken[cls][part] > SHARE_BOUND) begin
       if (overtaken == 0)
-        first_overtaken = $sformatf("other classes took %0d IDs of partition %0d from cycle %0d to cycle %0d while class %0d had retries of it waiting",
-                                    taken[cls][part], part, share_start[cls][part], tb_ctx::cycle, cls);
+        first_overtaken = $sformatf("other classes took %0d IDs of partition %0d from cycle %0d to cycle %0d while class %0d had retries of it waiting and offered it (%0d in all from cycle %0d, stretches without an oldest retry of it:%s)",
+                                    taken[cls][part], part, count_from[cls][part], tb_ctx::cycle, cls,
+                                    raw_taken[cls][part], share_start[cls][part], lapse_trace[cls][part]);
       overtaken++;
     end
     share_start[cls][part] = tb_ctx::cycle;
+    count_from[cls][part] = tb_ctx::cycle;
     taken[cls][part] = 0;
+    raw_taken[cls][part] = 0;
+    lapse_trace[cls][part] = "";
+
+    // The grant shows an offer of the class in the partition
+    if (gap_start[cls][part] >= 0) begin
+      flush_lapse(cls, part);
+      gap_start[cls][part] = tb_ctx::cycle;
+      gap_holders[cls][part] = holders(cls, part);
+    end
+  endfunction
+
+  // Whether some requester's oldest retry of the class lies in the partition
+  static function bit oldest_in(int cls, int part);
+    for (int r = 0; r < NUM_RN; r++)
+      if (waiting[r][cls].size() != 0 && waiting[r][cls][0].part == part) return 1;
+    return 0;
+  endfunction
+
+  // Partitions of the oldest retries of the requesters waiting in a partition, marked with a plus
+  // where the requester has spent its skips and offers only that oldest retry
+  static function string holders(int cls, int part);
+    string text = "";
+    for (int r = 0; r < NUM_RN; r++)
+      foreach (waiting[r][cls][i])
+        if (waiting[r][cls][i].part == part) begin
+          text = {text, $sformatf(" %0d:%0d%s", r, waiting[r][cls][0].part, bypass[r][cls] >= BYPASS_GRANTS ? "+" : "")};
+          break;
+        end
+    return text;
+  endfunction
+
+  // The count of a waiting class starts again where its turn may have lapsed. Each stretch is
+  // traced once, with the IDs counted before it and those taken during it.
+  static function void lapse(int cls, int part, longint at);
+    if (lapse_start[cls][part] != gap_start[cls][part]) begin
+      flush_lapse(cls, part);
+      lapse_count++;
+      lapse_start[cls][part] = gap_start[cls][part];
+      lapse_before[cls][part] = taken[cls][part];
+      lapse_takes[cls][part] = 0;
+    end else lapse_takes[cls][part] += taken[cls][part];
+    lapse_end[cls][part] = at;
+    taken[cls][part] = 0;
+    count_from[cls][part] = at;
+  endfunction
+
+  static function void flush_lapse(int cls, int part);
+    if (lapse_start[cls][part] < 0) return;
+    lapse_trace[cls][part] = {lapse_trace[cls][part],
+                              $sformatf(" [cycles %0d to %0d, %0d IDs before it, %0d during it, requester:oldest partition%s]",
+                                        lapse_start[cls][part], lapse_end[cls][part], lapse_before[cls][part],
+                                        lapse_takes[cls][part], gap_holders[cls][part])};
+    lapse_start[cls][part] = -1;
+  endfunction
+
+  static function bit gap_long(int cls, int part);
+    return gap_start[cls][part] >= 0 && tb_ctx::cycle + 2 - gap_start[cls][part] >= TURN_LAPSE - LAPSE_SLACK;
+  endfunction
+
+  // Stretches without an oldest retry in a capped partition, after every change of the queues
+  static function void update_gaps(int cls);
+    for (int p = 0; p < NUM_PART; p++) begin
+      bit open = capped[p] && waiting_in[cls][p] != 0 && !oldest_in(cls, p);
+      if (open && gap_start[cls][p] < 0) begin
+        gap_start[cls][p] = tb_ctx::cycle;
+        gap_holders[cls][p] = holders(cls, p);
+      end
+      if (!open && gap_start[cls][p] >= 0) begin
+        if (gap_long(cls, p) && waiting_in[cls][p] != 0) lapse(cls, p, tb_ctx::cycle);
+        flush_lapse(cls, p);
+        gap_start[cls][p] = -1;
+      end
+    end
   endfunction
 
   // An ID taken by one class counts against every other class waiting in the partition
   static function void take_share(int cls, int part);
     if (!capped[part]) return;
     for (int c = 0; c < NUM_CLASS; c++)
-      if (c != cls && waiting_in[c][part] != 0) taken[c][part]++;
+      if (c != cls && waiting_in[c][part] != 0) count_take(c, part);
+  endfunction
+
+  static function void count_take(int cls, int part);
+    if (gap_long(cls, part)) lapse(cls, part, tb_ctx::cycle);
+    taken[cls][part]++;
+    raw_taken[cls][part]++;
   endfunction
 
   // A grant ends the segment of the retry it is spent on and of every younger retry of its
@@ -302,6 +427,7 @@ class tb_retry_check;
 
     waited = class_grants[cls] - waiting[rn][cls][pos].stamp;
     waiting[rn][cls].delete(pos);
+    update_gaps(cls);
     run_stats[cls].count_charged++;
     stats[cls].count_charged++;
     if (waited > run_stats[cls].worst_charged) run_stats[cls].worst_charged = waited;
@@ -326,7 +452,8 @@ class tb_retry_check;
     if (retry || !capped[q.part]) return;
     for (int c = 0; c < NUM_CLASS; c++)
       if (c != q.cls && waiting_in[c][q.part] != 0) begin
-        if (share_start[c][q.part] < q.sent) taken[c][q.part]++;
+        if (gap_long(c, q.part)) lapse(c, q.part, tb_ctx::cycle);
+        if (count_from[c][q.part] < q.sent) count_take(c, q.part);
         else unsure_takes++;
       end
   endfunction
@@ -361,6 +488,9 @@ class tb_retry_check;
       end
     if (late != 0)
       tb_ctx::fail($sformatf("starvation: %0d wait segments exceeded 64 grants, the first: %s", late, first_late));
+    if (lapse_count != 0)
+      $display("retry sharing: %0d stretches of %0d cycles or more in which a waiting class had no oldest retry in a capped partition, %0d waits above %0d IDs came after such a stretch, %0d accepted requests not counted because their acceptance may precede the count",
+               lapse_count, TURN_LAPSE - LAPSE_SLACK, excused, SHARE_BOUND, unsure_takes);
     if (overtaken != 0)
       tb_ctx::fail($sformatf("sharing of a partition at its maximum: %0d times other classes took more than %0d IDs between two grants of a waiting class, the first: %s",
                              overtaken, SHARE_BOUND, first_overtaken));
