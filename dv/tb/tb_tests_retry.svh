@@ -49,9 +49,11 @@
   endtask
 
   // ------------------------------------------------------------------
-  // Class weights and the age limit rewritten in mid-flood. We replay every grant through our
-  // own weighted round robin with aging, fed with the retries seen waiting on TXRSP, and the
-  // class of each grant must be one that the rules allow.
+  // Class weights and the age limit rewritten in mid-flood. Half of the requesters flood open
+  // partitions and half a partition capped at its maximum quota. We replay every grant through
+  // our own weighted round robin with aging, fed with the retries seen waiting on TXRSP, and the
+  // class of each grant must be one that the rules allow. Grants of the capped partition must
+  // also follow its turn.
 
   typedef struct packed {
     logic [1:0] cur;
@@ -65,6 +67,11 @@
     logic [7:0] limit;
   } class_cfg_t;
 
+  typedef struct {
+    longint cycle;
+    int part;
+  } ack_seen_t;
+
   // Cycles around a register write or a RetryAck in which the arbiter may still decide on the
   // old view, generous beside its pipeline to TXRSP
   localparam int ARB_SLACK = 16;
@@ -72,12 +79,91 @@
   // More states than this means the check cannot decide
   localparam int WRR_STATES_MAX = 200000;
 
-  bit wrr_next[longint];
+  // Shared pool with every minimum quota at 0, and the maximum quota of the open partitions
+  localparam int POOL = 84;
+  localparam int OPEN_MAX = 84;
 
+  bit wrr_next[longint];
+  longint pool_open_grants;
+
+  // Requests that hold an ID, rebuilt from what the requesters see. A request that got no
+  // RetryAck held an ID at the home for part of the time from its send to its completion, and a
+  // credited request from its grant. The grant is decided at most ID_LEAD cycles before the
+  // requester sends on it, and the ID retires at most ID_LAG cycles after the completion.
+  localparam int ID_LEAD = 16;
+  localparam int ID_LAG = 16;
+
+  longint id_sent[longint];
+  int id_part[longint];
+  int id_held[NUM_PART + 1][$];
+  bit busy_on;
+
+  task busy_sampler();
+    while (busy_on) begin
+      for (int r = 0; r < NUM_RN; r++)
+        foreach (env.rn[r].ot[t]) begin
+          longint key = longint'(r) * 4096 + t;
+          if (env.rn[r].ot[t].phase != tb_rn::PH_RETRIED && !id_sent.exists(key)) begin
+            id_sent[key] = tb_ctx::cycle;
+            id_part[key] = int'(env.rn[r].ot[t].req.part_id);
+          end
+        end
+      foreach (id_sent[key]) begin
+        int r = int'(key / 4096);
+        int t = int'(key % 4096);
+        if (!env.rn[r].ot.exists(t)) begin
+          for (longint c = id_sent[key] - ID_LEAD; c <= tb_ctx::cycle + ID_LAG; c++)
+            foreach (id_held[p])
+              if (p == NUM_PART || p == id_part[key]) begin
+                while (id_held[p].size() <= c) id_held[p].push_back(0);
+                id_held[p][c]++;
+              end
+          id_sent.delete(key);
+        end else if (env.rn[r].ot[t].phase == tb_rn::PH_RETRIED) id_sent.delete(key);
+      end
+      cycles(1);
+    end
+  endtask
+
+  // Most IDs that the partition (NUM_PART for all) can have had in use while a grant seen in
+  // cycle t was decided
+  function int busy_around(longint t, int part = NUM_PART);
+    int most = 0;
+    for (longint c = t - ID_LEAD; c <= t; c++)
+      if (c < 0 || c >= id_held[NUM_PART].size()) return NUM_REQ_ID;
+      else if (c < id_held[part].size() && id_held[part][c] > most) most = id_held[part][c];
+    return most;
+  endfunction
+
+  // Successors of every state for a grant of class granted, over the register values that may
+  // have been in force, every subset of the classes that may offer, and a full shared pool
+  function void wrr_expand(bit states[longint], class_cfg_t cfgs[$], int cfg_first, int cfg_last,
+                           logic [3:0] sure, logic [3:0] maybe, bit pool_shut, int granted);
+    wrr_next.delete();
+    foreach (states[key])
+      for (int j = cfg_first; j <= cfg_last; j++) begin
+        for (int m = 0; m < 16; m++)
+          if ((4'(m) & ~maybe) == 0)
+            wrr_step(wrr_state_t'(key[$bits(wrr_state_t)-1:0]), cfgs[j].weight, cfgs[j].limit, sure | 4'(m), granted);
+        if (pool_shut)
+          wrr_step(wrr_state_t'(key[$bits(wrr_state_t)-1:0]), cfgs[j].weight, cfgs[j].limit, 4'b1000, granted);
+      end
+  endfunction
+
+  // TXRSP events before a grant the replay cannot follow
+  function void show_events(tb_retry_check::event_t ev[$], int last);
+    for (int j = (last > 60 ? last - 60 : 0); j <= last; j++)
+      $display("retry_class_regs_mid_flood: TXRSP cycle %0d %s requester %0d class %0d partition %0d, IDs in use at most %0d",
+               ev[j].cycle - env.mesh.latency, ev[j].grant ? "PCrdGrant" : " RetryAck", ev[j].rn, ev[j].cls,
+               ev[j].part, busy_around(ev[j].cycle));
+  endfunction
+
+  // An age counts the grants to other classes while its class has an offer, so it starts again
+  // once the class has none
   function automatic wrr_state_t wrr_charge(wrr_state_t s, logic [3:0] offers, int granted);
     for (int c = 0; c < NUM_CLASS; c++)
-      if (c == granted) s.age[c] = 0;
-      else if (offers[c] && s.age[c] != 8'hff) s.age[c] = s.age[c] + 1;
+      if (c == granted || !offers[c]) s.age[c] = 0;
+      else if (s.age[c] != 8'hff) s.age[c] = s.age[c] + 1;
     return s;
   endfunction
 
@@ -128,19 +214,40 @@
     end
   endfunction
 
-  // Class order of every logged grant. A class offers for certain when one of its retries was
-  // acknowledged at least ARB_SLACK cycles before the grant and is still waiting, and may offer
-  // when its only waiting retries are younger or a RetryAck of it follows within ARB_SLACK.
-  function void check_class_order(class_cfg_t cfgs[$], output longint checked, output longint open_grants,
-                                  output int states_max);
+  // Class order of every logged grant. A class offers for certain when one of its retries of an
+  // open partition was acknowledged at least ARB_SLACK cycles before the grant and is still
+  // waiting, and that partition is surely below its maximum quota. It may offer when its only
+  // waiting retries are younger or lie in the capped partition (which offers to one class at a
+  // time, and only below its maximum). With every minimum quota at 0, a full shared pool holds
+  // back classes 0 to 2 together in every partition and leaves class 3 its four entries, so a
+  // grant of class 3 may also have been decided with class 3 alone offering, unless the IDs
+  // in use show the pool open.
+  //
+  // Grants of the capped partition follow its turn: after a grant of class k the turn is the
+  // first class after k with a waiting retry there. Every requester that retries in the capped
+  // partition retries only there, so its oldest retry of each class is one of it and the turn
+  // cannot lapse for want of an offer.
+  function void check_class_order(class_cfg_t cfgs[$], int capped_part, output longint checked,
+                                  output longint open_grants, output longint decided, output int states_max,
+                                  output longint turn_checked, output longint turn_open);
     tb_retry_check::event_t ev[$];
-    longint acks[NUM_RN][NUM_CLASS][$];
+    ack_seen_t acks[NUM_RN][NUM_CLASS][$];
     bit states[longint];
     wrr_state_t s;
+    logic [3:0] turns;
+    logic [3:0] allowed;
+    int part_count[NUM_CLASS];
+    logic [3:0] dry;
     ev = tb_retry_check::log;
     checked = 0;
     open_grants = 0;
+    decided = 0;
     states_max = 0;
+    turn_checked = 0;
+    turn_open = 0;
+    turns = '1;
+    dry = '0;
+    foreach (part_count[c]) part_count[c] = 0;
 
     // After reset the current class is unknown, and no class has waited
     s = '0;
@@ -153,31 +260,99 @@
     end
 
     foreach (ev[i]) begin
-      logic [3:0] sure, maybe;
+      logic [3:0] sure, maybe, part_sure, part_maybe, sure_seen, maybe_seen;
       longint t, tx;
       int k;
       int cfg_first, cfg_last;
+      int busy;
       bit ambiguous;
+      bit pool_shut;
+      int classes_allowed;
       if (!ev[i].grant) begin
-        acks[ev[i].rn][ev[i].cls].push_back(ev[i].cycle);
+        acks[ev[i].rn][ev[i].cls].push_back('{ev[i].cycle, ev[i].part});
+        if (ev[i].part == capped_part) part_count[ev[i].cls]++;
         continue;
       end
       t = ev[i].cycle;
       k = ev[i].cls;
+      busy = busy_around(t);
+      if (busy < POOL) pool_open_grants++;
 
-      // Offers
+      // Classes waiting in the capped partition, and those whose turn it can be there. A class
+      // that may have had no retry waiting there since the last grant of it passes the turn on to
+      // the next class that surely has one.
+      part_sure = '0;
+      part_maybe = '0;
+      for (int r = 0; r < NUM_RN; r++)
+        for (int c = 0; c < NUM_CLASS; c++)
+          foreach (acks[r][c][j])
+            if (acks[r][c][j].part == capped_part) begin
+              if (acks[r][c][j].cycle <= t - ARB_SLACK) part_sure[c] = 1;
+              else part_maybe[c] = 1;
+            end
+      for (int j = i + 1; j < ev.size() && ev[j].cycle <= t + ARB_SLACK; j++)
+        if (!ev[j].grant && ev[j].part == capped_part) part_maybe[ev[j].cls] = 1;
+      part_maybe = part_maybe & ~part_sure;
+      allowed = turns;
+      for (int pass = 0; pass < NUM_CLASS; pass++)
+        for (int c = 0; c < NUM_CLASS; c++)
+          if (allowed[c] && (dry[c] || !part_sure[c]))
+            for (int step = 1; step < NUM_CLASS; step++) begin
+              int n = (c + step) % NUM_CLASS;
+              allowed[n] = 1;
+              if (part_sure[n] && !dry[n]) break;
+            end
+
+      // Offers. Only the class whose turn it is offers the capped partition, and only below its
+      // maximum.
       sure = '0;
       maybe = '0;
       for (int r = 0; r < NUM_RN; r++)
         for (int c = 0; c < NUM_CLASS; c++)
-          foreach (acks[r][c][j])
-            if (acks[r][c][j] <= t - ARB_SLACK) sure[c] = 1;
+          foreach (acks[r][c][j]) begin
+            bit old = acks[r][c][j].cycle <= t - ARB_SLACK;
+            if (acks[r][c][j].part == capped_part) begin
+              if (allowed[c]) maybe[c] = 1;
+            end else if (old && busy_around(t, acks[r][c][j].part) < OPEN_MAX) sure[c] = 1;
             else maybe[c] = 1;
+          end
       for (int j = i + 1; j < ev.size() && ev[j].cycle <= t + ARB_SLACK; j++)
-        if (!ev[j].grant) maybe[ev[j].cls] = 1;
+        if (!ev[j].grant && (ev[j].part != capped_part || allowed[ev[j].cls])) maybe[ev[j].cls] = 1;
+      sure_seen = sure;
+      maybe_seen = maybe;
       sure[k] = 1;
       maybe = maybe & ~sure;
-      void'(acks[ev[i].rn][k].pop_front());
+      foreach (acks[ev[i].rn][k][j])
+        if (acks[ev[i].rn][k][j].part == ev[i].part) begin
+          acks[ev[i].rn][k].delete(j);
+          break;
+        end
+
+      // Turn of the capped partition
+      if (ev[i].part == capped_part) begin
+        if (allowed != '1) begin
+          if (!allowed[k]) begin
+            tb_ctx::fail($sformatf("turn of capped partition %0d: PCrdGrant of class %0d to requester %0d on TXRSP in cycle %0d, while the turn can only be at classes 0x%0h (classes waiting there 0x%0h, maybe 0x%0h)",
+                                   capped_part, k, ev[i].rn, t - env.mesh.latency, allowed, part_sure, part_maybe));
+            return;
+          end
+          if ($countones(allowed) > 1) turn_open++;
+          turn_checked++;
+        end
+        turns = '0;
+        for (int step = 1; step <= NUM_CLASS; step++) begin
+          int c = (k + step) % NUM_CLASS;
+          if (part_sure[c] && c != k) begin
+            turns[c] = 1;
+            break;
+          end
+          if (part_maybe[c] || c == k) turns[c] = 1;
+        end
+        part_count[k]--;
+        dry = '0;
+      end
+      for (int c = 0; c < NUM_CLASS; c++)
+        if (part_count[c] == 0) dry[c] = 1;
 
       // Registers in force while the grant may have been decided, in TXRSP cycles
       tx = t - env.mesh.latency;
@@ -187,15 +362,20 @@
         if (cfgs[j].cycle <= tx - ARB_SLACK - 2) cfg_first = j;
         if (cfgs[j].cycle <= tx + 2) cfg_last = j;
       end
-      ambiguous = cfg_first != cfg_last || maybe != 0;
+      pool_shut = k == NUM_CLASS - 1 && busy >= POOL;
+      ambiguous = cfg_first != cfg_last || maybe != 0 || pool_shut;
       if (ambiguous) open_grants++;
 
-      wrr_next.delete();
-      foreach (states[key])
-        for (int j = cfg_first; j <= cfg_last; j++)
-          for (int m = 0; m < 16; m++)
-            if ((4'(m) & ~maybe) == 0)
-              wrr_step(wrr_state_t'(key[$bits(wrr_state_t)-1:0]), cfgs[j].weight, cfgs[j].limit, sure | 4'(m), k);
+      // Classes that some reading allows, to tell how far the grant was decided
+      classes_allowed = 0;
+      for (int g = 0; g < NUM_CLASS; g++) begin
+        logic [3:0] with_g = sure_seen | (4'b1 << g);
+        wrr_expand(states, cfgs, cfg_first, cfg_last, with_g, maybe_seen & ~with_g,
+                   g == NUM_CLASS - 1 && busy >= POOL, g);
+        if (wrr_next.size() != 0) classes_allowed++;
+      end
+      if (classes_allowed == 1) decided++;
+      wrr_expand(states, cfgs, cfg_first, cfg_last, sure, maybe, pool_shut, k);
       if (wrr_next.size() == 0) begin
         string seen = "";
         int shown = 0;
@@ -206,14 +386,26 @@
                                     x.age[2], x.age[3])};
           shown++;
         end
+        show_events(ev, i);
+        for (int r = 0; r < NUM_RN; r++)
+          for (int c = 0; c < NUM_CLASS; c++)
+            foreach (acks[r][c][j])
+              $display("retry_class_regs_mid_flood: waiting at the grant: requester %0d class %0d partition %0d since cycle %0d",
+                       r, c, acks[r][c][j].part, acks[r][c][j].cycle - env.mesh.latency);
+        foreach (cfgs[j])
+          $display("retry_class_regs_mid_flood: CLASS_WEIGHT 0x%04h CLASS_AGE_LIMIT %0d from cycle %0d", cfgs[j].weight,
+                   cfgs[j].limit, cfgs[j].cycle);
         tb_ctx::fail($sformatf("class order: PCrdGrant of class %0d to requester %0d on TXRSP in cycle %0d is not one the weighted round robin and aging allow (classes offering 0x%0h, maybe 0x%0h, CLASS_WEIGHT 0x%04h, CLASS_AGE_LIMIT %0d), from %0d states:%s",
                                k, ev[i].rn, tx, sure, maybe, cfgs[cfg_last].weight, cfgs[cfg_last].limit,
                                states.size(), seen));
         return;
       end
-      if (wrr_next.size() > WRR_STATES_MAX)
+      if (wrr_next.size() > WRR_STATES_MAX) begin
+        show_events(ev, i);
         tb_ctx::fail($sformatf("class order: %0d arbiter states after the grant in cycle %0d, too many to decide",
                                wrr_next.size(), tx));
+        return;
+      end
       states = wrr_next;
       if (states.size() > states_max) states_max = states.size();
       checked++;
@@ -222,24 +414,40 @@
 
   task t_retry_class_regs_mid_flood();
     localparam int PART = 7;
+    localparam int OPEN_LO = 8;
+    localparam int OPEN_HI = 11;
     localparam int STEPS = 7;
     logic [15:0] weights[STEPS] = '{16'h4321, 16'h0000, 16'hf102, 16'h0f00, 16'h1234, 16'h0305, 16'h2222};
     int limits[STEPS] = '{8, 0, 3, 0, 1, 2, 0};
     class_cfg_t cfgs[$];
     class_cfg_t cfg;
-    longint checked, open_grants;
+    longint checked, open_grants, decided, turn_checked, turn_open;
     int states_max;
     apb_write(REG_QUOTA_MAX + 4 * PART, 6);
+    tb_retry_check::capped[PART] = 1;
     mem_latency(20, 40);
+    pool_open_grants = 0;
     tb_retry_check::log.delete();
     tb_retry_check::log_on = 1;
+    id_sent.delete();
+    id_part.delete();
+    foreach (id_held[p]) id_held[p].delete();
+    busy_on = 1;
+    fork
+      busy_sampler();
+    join_none
     cfg.cycle = 0;
     cfg.weight = 16'h1111;
     cfg.limit = 16;
     cfgs.push_back(cfg);
 
-    // Every requester keeps up to eight reads of each class in partition PART
+    // Every requester keeps up to eight reads of each class, requesters 0 to 15 in partition
+    // PART and the others in the open partitions
     traffic_reads_fresh(NUM_CLASS * RETRY_DEPTH, 4'b1111, PART, PART);
+    for (int r = NUM_RN / 2; r < NUM_RN; r++) begin
+      env.rn[r].tr.part_lo = OPEN_LO;
+      env.rn[r].tr.part_hi = OPEN_HI;
+    end
     for (int i = 0; i < STEPS; i++) begin
       cycles(1500);
       for (int c = 0; c < NUM_CLASS; c++)
@@ -257,17 +465,23 @@
     cycles(1500);
     env.traffic(0);
     wait_idle();
+    cycles(ID_LAG + 2);
+    busy_on = 0;
     tb_retry_check::log_on = 0;
 
-    check_class_order(cfgs, checked, open_grants, states_max);
-    $display("retry_class_regs_mid_flood %s: %0d grants replayed, %0d of them near a register write or a change of the offering classes, at most %0d arbiter states",
-             tb_ctx::variant, checked, open_grants, states_max);
+    check_class_order(cfgs, PART, checked, open_grants, decided, states_max, turn_checked, turn_open);
+    $display("retry_class_regs_mid_flood %s: %0d grants replayed, %0d of them with more than one reading (near a register write, a change of the offering classes or while the shared pool may be full), %0d with one class alone allowed, at most %0d arbiter states, %0d decided while the shared pool was surely open",
+             tb_ctx::variant, checked, open_grants, decided, states_max, pool_open_grants);
+    $display("retry_class_regs_mid_flood %s: %0d grants of capped partition %0d checked against its turn, %0d of them with more than one class possible",
+             tb_ctx::variant, turn_checked, PART, turn_open);
     for (int c = 0; c < NUM_CLASS; c++) begin
       `TB_ASSERT($sformatf("class %0d had retries", c), env.sb.retries[c] > 0)
       `TB_CHECK($sformatf("class %0d PCrdGrants equal RetryAcks", c), env.sb.retries[c], env.sb.grants[c])
       `TB_CHECK($sformatf("class %0d retries left waiting", c), 0, waiting_retries(c))
     end
     `TB_ASSERT("most grants were decided with a single reading", checked > 2 * open_grants)
+    `TB_ASSERT("grants of the capped partition were checked against its turn", turn_checked > 100)
+    `TB_ASSERT("most turns were decided with a single reading", turn_checked > 2 * turn_open)
   endtask
 
   // ------------------------------------------------------------------
