@@ -1316,33 +1316,49 @@ class tb_tests;
     wait_idle();
   endtask
 
-  task t_partition_flood();
+  // Maximum bucket of each flood partition in partition_flood_max_rate, 0.0061 lines per cycle,
+  // 0.092 for the fifteen against the 0.3 that memory serves
+  localparam int FLOOD_MAX_RATE = 400;
+  localparam int FLOOD_MAX_DEPTH = 2;
+
+  task t_partition_flood(bit max_rates = 0);
     real solo_part[NUM_PART], solo_rn[NUM_RN], flood_part[NUM_PART], flood_rn[NUM_RN];
     real kept;
+    longint binv_before = 0;
     // The flood partitions share a pool that the test keeps full, so they are
     // admissible only now and then and are held back on purpose.
     for (int p = 1; p < NUM_PART; p++) tb_retry_check::pool_held[p] = 1;
     apb_write(REG_QUOTA_MIN + 4 * 0, 16);
     apb_write(REG_MEM_SLOTS, 45);
     apb_write(REG_BUCKET_MIN_RATE + 4 * 0, 5898);
+    if (max_rates)
+      for (int p = 1; p < NUM_PART; p++) begin
+        apb_write(REG_BUCKET_MAX_RATE + 4 * p, FLOOD_MAX_RATE);
+        apb_write(REG_BUCKET_DEPTH + 4 * p, FLOOD_MAX_DEPTH << 8);
+      end
     mem_measure(0.3, 150);
-    start_rate_watch();
+    if (!max_rates) start_rate_watch();
     flood_phase(0, 20000, solo_part, solo_rn);
+    if (max_rates) begin
+      foreach (env.sb.binv_snoops[line]) binv_before += env.sb.binv_snoops[line];
+      start_rate_watch();
+    end
     flood_phase(1, 20000, flood_part, flood_rn);
     for (int p = 0; p < NUM_PART; p++)
-      $display("FIGURE partition_flood %s partition %0d: solo %0.4f, flood %0.4f lines/cycle", tb_ctx::variant, p,
+      $display("FIGURE %s %s partition %0d: solo %0.4f, flood %0.4f lines/cycle", tb_ctx::test, tb_ctx::variant, p,
                solo_part[p], flood_part[p]);
     for (int r = 0; r < NUM_RN; r++)
-      $display("partition_flood: requester %0d solo %0.4f, flood %0.4f lines/cycle", r, solo_rn[r], flood_rn[r]);
+      $display("%s: requester %0d solo %0.4f, flood %0.4f lines/cycle", tb_ctx::test, r, solo_rn[r], flood_rn[r]);
     kept = solo_part[0] > 0 ? flood_part[0] / solo_part[0] : 0.0;
-    $display("FIGURE partition_flood %s: protected partition keeps %0.1f%% of its solo throughput, target 90%%",
-             tb_ctx::variant, 100.0 * kept);
+    $display("FIGURE %s %s: protected partition keeps %0.1f%% of its solo throughput, target 90%%",
+             tb_ctx::test, tb_ctx::variant, 100.0 * kept);
+    if (max_rates) check_flood_max_rates(binv_before);
+    else check_partition_flood_rates();
+    check_flood_spread(flood_part);
     if (kept < 0.9)
       tb_ctx::fail($sformatf("isolation: partition 0 keeps %0.1f%% of its solo throughput, below the 90%% target",
                              100.0 * kept));
     tb_ctx::checks++;
-    check_partition_flood_rates();
-    check_flood_spread(flood_part);
   endtask
 
   // Partitions 1 to 15 are configured alike, so the flood must serve them alike
@@ -1360,8 +1376,8 @@ class tb_tests;
       end
     end
     ratio = lo > 0.0 ? hi / lo : 1.0e9;
-    $display("FIGURE partition_flood %s: flood partitions max/min throughput %0.4f/%0.4f (partitions %0d and %0d) = %0.3f, target 1.15",
-             tb_ctx::variant, hi, lo, hi_part, lo_part, ratio);
+    $display("FIGURE %s %s: flood partitions max/min throughput %0.4f/%0.4f (partitions %0d and %0d) = %0.3f, target 1.15",
+             tb_ctx::test, tb_ctx::variant, hi, lo, hi_part, lo_part, ratio);
     if (ratio > 1.15)
       tb_ctx::fail($sformatf("flood partitions: throughput ratio %0.3f between partitions %0d and %0d is above the 1.15 target",
                              ratio, hi_part, lo_part));
@@ -1411,6 +1427,8 @@ class tb_tests;
       "throughput_one_class": t_throughput(0);
       "fairness_saturate": t_fairness_saturate();
       "partition_flood": t_partition_flood();
+      "partition_flood_max_rate": t_partition_flood(1);
+      "lent_tokens": t_lent_tokens();
       "clean_unique_fields": t_opcode_fields(REQ_CLEAN_UNIQUE);
       "make_unique_fields": t_opcode_fields(REQ_MAKE_UNIQUE);
       "clean_shared_fields": t_opcode_fields(REQ_CLEAN_SHARED);

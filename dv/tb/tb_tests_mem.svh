@@ -496,3 +496,118 @@
     end
     check_rates("partition_flood", lines, watched, max_rate, max_depth);
   endtask
+
+  // ------------------------------------------------------------------
+  // A send on a waiter's tokens. Partition LENT_OWNER spends its only token and then sends a
+  // ReadUnique that waits for memory. A ReadShared of partition LENT_WAITER joins the line behind
+  // it, so the ReadUnique's memory read leaves on the waiter's tokens and is charged to it.
+
+  localparam int LENT_OWNER = 5;
+  localparam int LENT_WAITER = 2;
+
+  function longint mem_reads_total();
+    longint n = 0;
+    if (env.axi_build) foreach (env.axi.reads_of[line]) n += env.axi.reads_of[line];
+    else foreach (env.sub.reads_of[line]) n += env.sub.reads_of[line];
+    return n;
+  endfunction
+
+  task t_lent_tokens();
+    longint unsigned spent = (longint'(6) << 16) + 17;
+    longint unsigned shared_k = (longint'(6) << 16) + 42;
+    longint start, owner_sent, waiter_sent, lent_read;
+    longint reads_before, reads_in_window;
+    logic [31:0] charged[NUM_PART];
+    int max_rate[NUM_PART], max_depth[NUM_PART];
+    foreach (max_rate[p]) begin
+      max_rate[p] = RESET_MAX_RATE;
+      max_depth[p] = RESET_MAX_DEPTH;
+    end
+
+    // The owner keeps one whole maximum token and gains the next after 65,536 cycles
+    mem_latency(20, 40);
+    apb_write(REG_BUCKET_MAX_RATE + 4 * LENT_OWNER, 1);
+    apb_write(REG_BUCKET_DEPTH + 4 * LENT_OWNER, 32'h0100);
+    max_rate[LENT_OWNER] = 1;
+    max_depth[LENT_OWNER] = 1;
+    apb_write(REG_MON_CONTROL, MON_CLEAR);
+    start = tb_ctx::cycle;
+    reads_before = mem_reads_total();
+
+    // The owner's token goes on a line of its own
+    env.rn[3].cmd_req(REQ_READ_SHARED, spent, 0, LENT_OWNER);
+    wait_idle();
+    `TB_CHECK("the owner's first read reached memory on its own token", 1, mem_reads_of(k_line(spent)))
+
+    // Its next read waits, because neither bucket holds a whole token
+    env.rn[4].cmd_req(REQ_READ_UNIQUE, shared_k, 0, LENT_OWNER);
+    owner_sent = tb_ctx::cycle;
+    cycles(600);
+    `TB_CHECK("the owner's read waits without tokens", 0, mem_reads_of(k_line(shared_k)))
+
+    // A waiter of another partition joins the line and lends its tokens
+    env.rn[9].cmd_req(REQ_READ_SHARED, shared_k, 0, LENT_WAITER);
+    waiter_sent = tb_ctx::cycle;
+    lent_read = -1;
+    for (int i = 0; i < 400 && lent_read < 0; i++) begin
+      cycles(1);
+      if (mem_reads_of(k_line(shared_k)) != 0) lent_read = tb_ctx::cycle;
+    end
+    `TB_ASSERT("the owner's read left once the waiter joined its line", lent_read > 0)
+    $display("FIGURE lent_tokens %s: owner's read sent %0d cycles after the waiter's request, after %0d cycles without tokens",
+             tb_ctx::variant, lent_read - waiter_sent, waiter_sent - owner_sent);
+    wait_idle();
+
+    // Charges at the monitors and the memory model
+    reads_in_window = mem_reads_total() - reads_before;
+    apb_write(REG_MON_CONTROL, MON_SNAPSHOT);
+    foreach (charged[p]) apb_read(REG_MON_READS + 4 * p, charged[p]);
+    `TB_CHECK("MON_READS of the owner counts its own token's read alone", 1, charged[LENT_OWNER])
+    `TB_ASSERT($sformatf("MON_READS of the waiter (%0d) counts the lent read", charged[LENT_WAITER]),
+               charged[LENT_WAITER] >= 1)
+    begin
+      longint sum = 0;
+      foreach (charged[p]) sum += charged[p];
+      `TB_CHECK("every memory read of the window is charged to one partition", reads_in_window, sum)
+      `TB_CHECK("the waiter is charged every read but the owner's own", reads_in_window - 1, charged[LENT_WAITER])
+    end
+
+    // No partition beyond its maximum rate times the window plus its depth
+    for (int p = 0; p < NUM_PART; p++) begin
+      real tokens = real'(max_rate[p]) * real'(tb_ctx::cycle - start) / 65536.0 + real'(max_depth[p]);
+      if (charged[p] == 0) continue;
+      $display("lent_tokens %s: partition %0d charged %0d lines in %0d cycles, %0.2f tokens at its maximum",
+               tb_ctx::variant, p, charged[p], tb_ctx::cycle - start, tokens);
+      if (real'(charged[p]) > tokens)
+        tb_ctx::fail($sformatf("partition %0d charged %0d memory lines in %0d cycles, above its maximum of %0.2f tokens",
+                               p, charged[p], tb_ctx::cycle - start, tokens));
+      tb_ctx::checks++;
+    end
+  endtask
+
+  // partition_flood with the flood partitions' maximum rates summing to less than memory serves,
+  // so the maximum buckets bind. We count lines over the flood phase only.
+  task check_flood_max_rates(longint binv_before);
+    longint lines[NUM_PART];
+    longint watched;
+    int max_rate[NUM_PART], max_depth[NUM_PART];
+    longint binv_now = 0;
+    stop_rate_watch(lines, watched);
+    foreach (env.sb.binv_snoops[line]) binv_now += env.sb.binv_snoops[line];
+
+    // Without back-invalidation no head is sent from level 1, so nothing is owed
+    if (binv_now == binv_before) foreach (rate_owed[p]) rate_owed[p] = 0;
+    $display("partition_flood_max_rate %s: %0d back-invalidation snoops in the window", tb_ctx::variant,
+             binv_now - binv_before);
+    foreach (max_rate[p]) begin
+      max_rate[p] = p == 0 ? RESET_MAX_RATE : FLOOD_MAX_RATE;
+      max_depth[p] = p == 0 ? RESET_MAX_DEPTH : FLOOD_MAX_DEPTH;
+    end
+    check_rates("partition_flood_max_rate", lines, watched, max_rate, max_depth);
+    for (int p = 1; p < NUM_PART; p++) begin
+      real tokens = real'(FLOOD_MAX_RATE) * real'(watched) / 65536.0 + real'(FLOOD_MAX_DEPTH);
+      $display("FIGURE partition_flood_max_rate %s partition %0d: %0d memory lines in %0d cycles, %0.1f tokens at its maximum",
+               tb_ctx::variant, p, lines[p], watched, tokens);
+      `TB_ASSERT($sformatf("partition %0d read memory", p), lines[p] > 0)
+    end
+  endtask
