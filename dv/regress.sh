@@ -87,7 +87,7 @@ for r in "${runs[@]}"; do
     read -r word detail <"$build/runs/$r"
     echo "$word $1 $2 $3 $detail"
   else
-    echo "FAIL $1 $2 $3 (not run, build log $4)"
+    echo "NOTRUN $1 $2 $3 (not run, build log $4)"
   fi
 done >"$results"
 
@@ -98,10 +98,11 @@ while read -r status name v s rest; do
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name $v $s"
-  elif [ -f "$known" ] && grep -Eq "^$name[[:space:]]+$v[[:space:]]+$s([[:space:]]|$)" "$known"; then
+  elif [ "$status" = FAIL ] && [ -f "$known" ] && grep -Eq "^$name[[:space:]]+$v[[:space:]]+$s([[:space:]]|$)" "$known"; then
     known_failed=$((known_failed + 1))
     echo "KNOWN $name $v $s"
   else
+    # A listed run that never ran is a failure like any other
     failed=$((failed + 1))
     echo "FAIL $name $v $s $rest"
   fi
