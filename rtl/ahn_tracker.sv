@@ -128,6 +128,13 @@ module ahn_tracker
   trk_flags_t alloc_flags;
   trk_view_t [GROUPS-1:0] start_view;
   trk_step_t [GROUPS-1:0] start_step;
+  trk_step_t [GROUPS-1:0] entry_start_step;
+  logic first_mem;
+  id_t first_id;
+  trk_req_t first_req;
+  mem_op_e first_op;
+  resp_e first_resp;
+  logic mem_bypass_open;
   logic excl_pass;
   logic excl_fail;
   trk_snooped_t [GROUPS-1:0] snooped_info;
@@ -191,8 +198,22 @@ module ahn_tracker
       .o_view       (start_view),
       .o_step       (start_step),
       .o_excl_pass  (excl_pass),
-      .o_excl_fail  (excl_fail)
+      .o_excl_fail  (excl_fail),
+      .o_first_mem  (first_mem),
+      .o_first_id   (first_id),
+      .o_first_req  (first_req),
+      .o_first_op   (first_op),
+      .o_first_resp (first_resp)
   );
+
+  // A first memory request that the issue stage takes straight from the
+  // lookup never sets its entry's to-do bit
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      entry_start_step[g] = start_step[g];
+      entry_start_step[g].todo.mem = start_step[g].todo.mem && !mem_bypass_open;
+    end
+  end
 
   // Snoop summaries
   ahn_trk_snooped #(
@@ -277,7 +298,7 @@ module ahn_tracker
         .i_alloc_flags   (alloc_flags),
         .i_start         (start_hit[n]),
         .i_start_view    (start_view[n/TRK_GROUP]),
-        .i_start_step    (start_step[n/TRK_GROUP]),
+        .i_start_step    (entry_start_step[n/TRK_GROUP]),
         .i_decide        (decide_hit[n]),
         .i_decide_step   (decide_step[n/TRK_GROUP]),
         .i_snooped       (snooped_hit[n]),
@@ -367,33 +388,39 @@ module ahn_tracker
   ahn_trk_issue #(
       .ENTRIES(ENTRIES)
   ) u_issue (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_home_nid      (i_home_nid),
-      .i_todo          (entry_todo),
-      .i_req           (entry_req),
-      .i_view          (entry_view),
-      .i_action        (entry_action),
-      .o_rsp_taken     (rsp_taken),
-      .o_dat_taken     (dat_taken),
-      .o_snp_taken     (snp_taken),
-      .o_mem_taken     (mem_taken),
-      .o_upd_taken     (upd_taken),
-      .o_rsp_valid     (o_rsp_valid),
-      .o_rsp           (o_rsp),
-      .i_rsp_ready     (i_rsp_ready),
-      .o_dat_send_valid(o_dat_send_valid),
-      .o_dat_send      (o_dat_send),
-      .i_dat_send_ready(i_dat_send_ready),
-      .o_snp_job_valid (o_snp_job_valid),
-      .o_snp_job       (o_snp_job),
-      .i_snp_job_ready (i_snp_job_ready),
-      .o_mem_req_valid (o_mem_req_valid),
-      .o_mem_req       (o_mem_req),
-      .i_mem_req_ready (i_mem_req_ready),
-      .o_update_valid  (o_update_valid),
-      .o_update        (o_update),
-      .i_update_ready  (i_update_ready)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_home_nid       (i_home_nid),
+      .i_todo           (entry_todo),
+      .i_req            (entry_req),
+      .i_view           (entry_view),
+      .i_action         (entry_action),
+      .o_rsp_taken      (rsp_taken),
+      .o_dat_taken      (dat_taken),
+      .o_snp_taken      (snp_taken),
+      .o_mem_taken      (mem_taken),
+      .o_upd_taken      (upd_taken),
+      .o_rsp_valid      (o_rsp_valid),
+      .o_rsp            (o_rsp),
+      .i_rsp_ready      (i_rsp_ready),
+      .o_dat_send_valid (o_dat_send_valid),
+      .o_dat_send       (o_dat_send),
+      .i_dat_send_ready (i_dat_send_ready),
+      .o_snp_job_valid  (o_snp_job_valid),
+      .o_snp_job        (o_snp_job),
+      .i_snp_job_ready  (i_snp_job_ready),
+      .o_mem_req_valid  (o_mem_req_valid),
+      .o_mem_req        (o_mem_req),
+      .i_mem_req_ready  (i_mem_req_ready),
+      .i_first_mem      (first_mem),
+      .i_first_id       (first_id),
+      .i_first_req      (first_req),
+      .i_first_op       (first_op),
+      .i_first_resp     (first_resp),
+      .o_mem_bypass_open(mem_bypass_open),
+      .o_update_valid   (o_update_valid),
+      .o_update         (o_update),
+      .i_update_ready   (i_update_ready)
   );
 
   // Retire
@@ -443,6 +470,11 @@ module ahn_tracker
   a_lookup_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (start_hit != '0) |-> ((start_hit & entry_active) != '0));
+  // Memory has not seen a request that still waits in the issue register, so
+  // its ID has nothing answered yet and cannot retire
+  a_mem_req_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_req_valid && o_retire_valid |-> (o_retire.id != o_mem_req.id));
   a_no_double_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_retire_valid |-> ((retire_grant & retired_r) == '0));

@@ -2,6 +2,8 @@
 // bit is set, and the picked entry's request, view and action are formatted
 // into a TXRSP flit, a buffer send, a snoop job, a memory request or a filter
 // update. An entry's to-do bit is cleared by the taken mask of its output.
+// The memory request leaves from a register, which a lookup result can also
+// load directly while no entry waits for it.
 module ahn_trk_issue
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
@@ -40,6 +42,15 @@ module ahn_trk_issue
     output mem_req_t o_mem_req,
     input  logic     i_mem_req_ready,
 
+    // Memory request of a lookup result's first step, and whether it may skip
+    // the to-do bit
+    input  logic     i_first_mem,
+    input  id_t      i_first_id,
+    input  trk_req_t i_first_req,
+    input  mem_op_e  i_first_op,
+    input  resp_e    i_first_resp,
+    output logic     o_mem_bypass_open,
+
     output logic    o_update_valid,
     output sf_req_t o_update,
     input  logic    i_update_ready
@@ -65,6 +76,9 @@ module ahn_trk_issue
   logic snp_accept;
   logic mem_accept;
   logic upd_accept;
+  logic mem_pick_valid;
+  logic mem_free;
+  logic mem_bypass;
 
   // Picked entries
   trk_req_t rsp_req;
@@ -78,6 +92,28 @@ module ahn_trk_issue
   trk_action_t mem_action;
   trk_req_t upd_req;
   trk_view_t upd_view;
+
+  // DMT reads return to the requester, home reads to this ID
+  /* verilator lint_off UNUSEDSIGNAL */  // a memory request takes few fields of the entry request
+  function automatic mem_req_t format_mem_req(input trk_req_t req, input mem_op_e op,
+                                              input resp_e resp, input id_t id,
+                                              input node_t home_nid);
+    format_mem_req = '0;
+    format_mem_req.id = id;
+    format_mem_req.op = op;
+    format_mem_req.line = req.line;
+    format_mem_req.part_id = req.part_id;
+    format_mem_req.qos = req.qos;
+    format_mem_req.return_resp = resp;
+    if (op == MEM_READ_DMT) begin
+      format_mem_req.return_nid = req.src_id;
+      format_mem_req.return_txn_id = req.txn_id;
+    end else begin
+      format_mem_req.return_nid = home_nid;
+      format_mem_req.return_txn_id = txn_t'(id);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Requests per output
   always_comb begin
@@ -94,7 +130,7 @@ module ahn_trk_issue
   assign rsp_accept = o_rsp_valid && i_rsp_ready;
   assign dat_accept = o_dat_send_valid && i_dat_send_ready;
   assign snp_accept = o_snp_job_valid && i_snp_job_ready;
-  assign mem_accept = o_mem_req_valid && i_mem_req_ready;
+  assign mem_accept = mem_pick_valid && mem_free;
   assign upd_accept = o_update_valid && i_update_ready;
 
   ahn_trk_sched #(
@@ -144,7 +180,7 @@ module ahn_trk_issue
       .i_rst_n  (i_rst_n),
       .i_request(mem_request),
       .i_accept (mem_accept),
-      .o_valid  (o_mem_req_valid),
+      .o_valid  (mem_pick_valid),
       .o_grant  (mem_grant),
       .o_index  (mem_index)
   );
@@ -270,23 +306,42 @@ module ahn_trk_issue
     end
   end
 
-  // Memory request. DMT reads return to the requester, home reads to this ID.
-  always_comb begin
-    o_mem_req = '0;
-    o_mem_req.id = mem_index;
-    o_mem_req.op = mem_action.mem_op;
-    o_mem_req.line = mem_req.line;
-    o_mem_req.part_id = mem_req.part_id;
-    o_mem_req.qos = mem_req.qos;
-    o_mem_req.return_resp = mem_action.mem_resp;
-    if (mem_action.mem_op == MEM_READ_DMT) begin
-      o_mem_req.return_nid = mem_req.src_id;
-      o_mem_req.return_txn_id = mem_req.txn_id;
-    end else begin
-      o_mem_req.return_nid = i_home_nid;
-      o_mem_req.return_txn_id = txn_t'(mem_index);
+  // Memory request
+  // The register is free when empty or taken this cycle. A waiting entry goes
+  // first, and only when none waits may the lookup result of this cycle load
+  // it, which keeps a filter-missing read inside its latency budget. The
+  // bypass condition comes from flops and the port's early ready, so the late
+  // first step reaches the valid flop alone.
+  logic     mem_valid_r;
+  mem_req_t mem_req_r;
+  trk_req_t first_req;
+
+  assign mem_free = !mem_valid_r || i_mem_req_ready;
+  assign o_mem_bypass_open = !mem_pick_valid && mem_free;
+  assign mem_bypass = o_mem_bypass_open && i_first_mem;
+  assign first_req = stash_route(i_first_req, i_first_id);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_valid_r <= 1'b0;
+    end else if (mem_free) begin
+      mem_valid_r <= mem_pick_valid || mem_bypass;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (mem_free) begin
+      if (mem_pick_valid) begin
+        mem_req_r <=
+            format_mem_req(mem_req, mem_action.mem_op, mem_action.mem_resp, mem_index, i_home_nid);
+      end else begin
+        mem_req_r <= format_mem_req(first_req, i_first_op, i_first_resp, i_first_id, i_home_nid);
+      end
+    end
+  end
+
+  assign o_mem_req_valid = mem_valid_r;
+  assign o_mem_req = mem_req_r;
 
   // Filter update
   always_comb begin
@@ -342,6 +397,10 @@ module ahn_trk_issue
       (o_snp_job_valid && !i_snp_job_ready) |=> (o_snp_job_valid && $stable(
       o_snp_job
   )));
+  a_mem_bypass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_bypass |-> !mem_accept);
+  a_mem_bypass_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_bypass |-> !i_todo[i_first_id].mem);
   a_mem_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_mem_req_valid && !i_mem_req_ready) |=> (o_mem_req_valid && $stable(

@@ -27,7 +27,14 @@ module ahn_trk_lookup
     output trk_view_t [ GROUPS-1:0] o_view,
     output trk_step_t [ GROUPS-1:0] o_step,
     output logic                    o_excl_pass,
-    output logic                    o_excl_fail
+    output logic                    o_excl_fail,
+
+    // The result's request and first memory request, for the issue bypass
+    output logic     o_first_mem,
+    output id_t      o_first_id,
+    output trk_req_t o_first_req,
+    output mem_op_e  o_first_op,
+    output resp_e    o_first_resp
 );
 
   logic      lookup_valid;
@@ -111,9 +118,15 @@ module ahn_trk_lookup
     end
   end
 
+  assign o_first_mem  = lookup_valid && step.todo.mem;
+  assign o_first_id   = i_rsp.id;
+  assign o_first_req  = req;
+  assign o_first_op   = step.action.mem_op;
+  assign o_first_resp = step.action.mem_resp;
+
   // Exclusive store outcome, for the event counters
-  assign o_excl_pass = (o_start != '0) && (step.action.grant_err == RESPERR_EXOK);
-  assign o_excl_fail = (o_start != '0) && step.action.excl_fail;
+  assign o_excl_pass  = (o_start != '0) && (step.action.grant_err == RESPERR_EXOK);
+  assign o_excl_fail  = (o_start != '0) && step.action.excl_fail;
 
 `ifndef SYNTHESIS
   a_start_onehot :
