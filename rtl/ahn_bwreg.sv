@@ -2,7 +2,9 @@
 // bucket, refilled every cycle by its rate up to its depth and charged one
 // line per memory request. Every cycle we sort the waiting requests into five
 // priority levels and register the first non-empty level as the eligible mask,
-// together with the partition each request would be charged to. A request
+// together with the partition each request would be charged to. Only queued
+// requests are sorted, from registered state, so nothing that arrives or is
+// sent in a cycle reaches the levels before the next one. A request
 // that requests of other partitions wait behind on its line can be sent on
 // their tokens, and is then charged to the waiter whose token it used.
 module ahn_bwreg
@@ -228,15 +230,8 @@ module ahn_bwreg
   // Priority levels
   // ------------------------------------------------------------------
 
-  id_mask_t                              waiting;
-  id_mask_t                              held_min_ok;
-  id_mask_t                              held_max_ok;
-  logic                                  push_min_ok;
-  logic                                  push_max_ok;
-  logic                                  push_top;
   id_mask_t                              min_ok;
   id_mask_t                              max_ok;
-  id_mask_t                              top;
   id_mask_t                              skip;
   logic     [  NUM_ID-1:0][NUM_PART-1:0] lend_min_set;
   logic     [  NUM_ID-1:0][NUM_PART-1:0] lend_max_set;
@@ -244,7 +239,6 @@ module ahn_bwreg
   id_mask_t                              lend_max;
   id_mask_t                              lend_top_min;
   id_mask_t                              lend_top_max;
-  part_t    [  NUM_ID-1:0]               own_part;
   part_t    [  NUM_ID-1:0]               lender_min;
   part_t    [  NUM_ID-1:0]               lender_max;
   id_mask_t                              own_pays;
@@ -252,7 +246,6 @@ module ahn_bwreg
   part_t    [  NUM_ID-1:0]               lender_min_r;
   part_t    [  NUM_ID-1:0]               lender_max_r;
   id_mask_t [  LEVELS-1:0]               held_level;
-  logic     [  LEVELS-1:0]               push_level;
   id_mask_t                              eligible_nxt;
   id_mask_t                              eligible_r;
   logic     [         2:0]               level_nxt;
@@ -269,23 +262,15 @@ module ahn_bwreg
     end
   endfunction
 
-  // A request sent in the cycle it arrives counts as waiting too, which keeps
-  // the late send decision off the level pick. A send on arrival needs an
-  // empty queue, and the queue masks the eligible mask with its own pending
-  // bits, so that entry never issues.
+  // Own tokens
+  // A request that arrives in this cycle is not sorted yet. If it is not
+  // sent at once it is pending from the next cycle, and part_r then holds
+  // its partition.
   always_comb begin
-    push_min_ok = min_token[i_push.part_id];
-    push_max_ok = max_token[i_push.part_id];
-    push_top = i_push.qos[QOS_W-1-:CLASS_W] == CLASS_W'(TOP_CLASS);
     for (int id = 0; id < NUM_ID; id++) begin
-      held_min_ok[id] = min_token[part_r[id]];
-      held_max_ok[id] = max_token[part_r[id]];
-      own_part[id] = push_hit[id] ? i_push.part_id : part_r[id];
-      waiting[id] = i_pending[id] || push_hit[id];
-      min_ok[id] = push_hit[id] ? push_min_ok : held_min_ok[id];
-      max_ok[id] = push_hit[id] ? push_max_ok : held_max_ok[id];
-      top[id] = push_hit[id] ? push_top : top_r[id];
-      skip[id] = binv_head_r[id] || (push_hit[id] ? i_push.bypass_tokens : bypass_r[id]);
+      min_ok[id] = min_token[part_r[id]];
+      max_ok[id] = max_token[part_r[id]];
+      skip[id]   = binv_head_r[id] || bypass_r[id];
     end
 
     // Tokens lent by the waiters behind a request
@@ -319,47 +304,33 @@ module ahn_bwreg
     end
 
     // A request lent a level also sits in every later one, which does no
-    // harm, because only the first level that is not empty counts. The
-    // queued requests and the arriving one are graded apart, so the request
-    // input reaches the level pick only at its last OR. An arriving ID is
-    // never pending.
-    held_level[0] = i_pending & (binv_head_r | bypass_r);
-    held_level[1] = i_pending & ((held_min_ok & top_r) | lend_top_min);
-    held_level[2] = i_pending & ((held_min_ok & ~top_r) | lend_min);
-    held_level[3] = i_pending & ((held_max_ok & top_r) | lend_top_max);
-    held_level[4] = i_pending & ((held_max_ok & ~top_r) | lend_max);
-
-    push_level[0] = i_push.bypass_tokens || binv_head_r[i_push.id];
-    push_level[1] = (push_min_ok && push_top) || lend_top_min[i_push.id];
-    push_level[2] = (push_min_ok && !push_top) || lend_min[i_push.id];
-    push_level[3] = (push_max_ok && push_top) || lend_top_max[i_push.id];
-    push_level[4] = (push_max_ok && !push_top) || lend_max[i_push.id];
+    // harm, because only the first level that is not empty counts.
+    held_level[0] = i_pending & skip;
+    held_level[1] = i_pending & ((min_ok & top_r) | lend_top_min);
+    held_level[2] = i_pending & ((min_ok & ~top_r) | lend_min);
+    held_level[3] = i_pending & ((max_ok & top_r) | lend_top_max);
+    held_level[4] = i_pending & ((max_ok & ~top_r) | lend_max);
   end
 
   ahn_bwreg_level #(
       .LEVELS(LEVELS)
   ) u_level (
-      .i_held      (held_level),
-      .i_push_valid(i_push_valid),
-      .i_push_hit  (push_hit),
-      .i_push_level(push_level),
-      .o_eligible  (eligible_nxt),
-      .o_level     (level_nxt)
+      .i_held    (held_level),
+      .o_eligible(eligible_nxt),
+      .o_level   (level_nxt)
   );
 
   // Partition charged
   // The own partition pays whenever its own tokens place the request in the
   // chosen level. When level[2] or level[4] is chosen, no waiting request has
   // a class 3 lender, so the lender sets above are the right ones there too.
-  // Both lenders are registered, and the late level sets only one flag per
-  // ID. The payer is put together in the next cycle, where part_r already
-  // holds the own partition of a request that has just arrived.
+  // Both lenders are registered, and the level sets only one flag per ID.
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
       unique case (level_nxt)
-        3'd1: own_pays[id] = min_ok[id] && top[id];
+        3'd1: own_pays[id] = min_ok[id] && top_r[id];
         3'd2: own_pays[id] = min_ok[id];
-        3'd3: own_pays[id] = max_ok[id] && top[id];
+        3'd3: own_pays[id] = max_ok[id] && top_r[id];
         3'd4: own_pays[id] = max_ok[id];
         default: own_pays[id] = 1'b1;
       endcase
@@ -421,7 +392,7 @@ module ahn_bwreg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charge));
   a_eligible_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (eligible_nxt & ~waiting) == '0);
+    (eligible_nxt & ~i_pending) == '0);
   a_eligible_has_tokens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (eligible_nxt & ~skip & ~min_ok & ~max_ok & ~lend_min & ~lend_max) == '0);
@@ -429,15 +400,18 @@ module ahn_bwreg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_charged && !i_issue_direct && (level_r != 3'd0) |->
       ((level_r <= 3'd2) ? min_token[issue_part] : max_token[issue_part]));
-  // Payer in its direct form, chosen in the cycle of the level
+  // Payer in its direct form, chosen in the cycle of the level. The own
+  // partition is the one part_r holds in the next cycle.
+  part_t [NUM_ID-1:0] own_part;
   part_t [NUM_ID-1:0] payer_nxt;
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
+      own_part[id] = push_hit[id] ? i_push.part_id : part_r[id];
       unique case (level_nxt)
-        3'd1: payer_nxt[id] = (min_ok[id] && top[id]) ? own_part[id] : lender_min[id];
+        3'd1: payer_nxt[id] = (min_ok[id] && top_r[id]) ? own_part[id] : lender_min[id];
         3'd2: payer_nxt[id] = min_ok[id] ? own_part[id] : lender_min[id];
-        3'd3: payer_nxt[id] = (max_ok[id] && top[id]) ? own_part[id] : lender_max[id];
+        3'd3: payer_nxt[id] = (max_ok[id] && top_r[id]) ? own_part[id] : lender_max[id];
         3'd4: payer_nxt[id] = max_ok[id] ? own_part[id] : lender_max[id];
         default: payer_nxt[id] = own_part[id];
       endcase
@@ -459,7 +433,7 @@ module ahn_bwreg
     a_top_level_payer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eligible_nxt[id] && ((level_nxt == 3'd1) || (level_nxt == 3'd3)) |->
-        ((payer_nxt[id] == own_part[id]) && top[id]) || i_waiter_top[id][payer_nxt[id]]);
+        ((payer_nxt[id] == own_part[id]) && top_r[id]) || i_waiter_top[id][payer_nxt[id]]);
   end
   for (genvar p = 0; p < NUM_PART; p++) begin : g_bucket_checks
     a_min_floor :

@@ -9,12 +9,7 @@ module ahn_bwreg_level
     parameter  int unsigned LEVELS  = 5,
     localparam int unsigned LEVEL_W = $clog2(LEVELS)
 ) (
-    // Queued requests by level, and the levels of the arriving one
-    input id_mask_t [LEVELS-1:0] i_held,
-    input logic                  i_push_valid,
-    input id_mask_t              i_push_hit,
-    input logic     [LEVELS-1:0] i_push_level,
-
+    input  id_mask_t [ LEVELS-1:0] i_held,
     output id_mask_t               o_eligible,
     output logic     [LEVEL_W-1:0] o_level
 );
@@ -24,7 +19,7 @@ module ahn_bwreg_level
 
   always_comb begin
     for (int l = 0; l < LEVELS; l++) begin
-      filled[l] = (i_held[l] != '0) || (i_push_valid && i_push_level[l]);
+      filled[l] = (i_held[l] != '0);
     end
     first = filled & ~(filled - 1'b1);
 
@@ -34,13 +29,13 @@ module ahn_bwreg_level
       if (first[l]) begin
         o_level |= LEVEL_W'(l);
       end
-      o_eligible |= {NUM_ID{first[l]}} & (i_held[l] | (i_push_hit & {NUM_ID{i_push_level[l]}}));
+      o_eligible |= {NUM_ID{first[l]}} & i_held[l];
     end
   end
 
 `ifndef SYNTHESIS
   always_comb begin
-    a_eligible_from_level : assert ((o_eligible & ~(i_held[o_level] | i_push_hit)) == '0);
+    a_eligible_from_level : assert ((o_eligible & ~i_held[o_level]) == '0);
   end
 `endif
 
