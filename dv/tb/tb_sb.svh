@@ -20,6 +20,7 @@ class tb_sb;
   longint dmt_latency_min = -1;
   longint dmt_latency_sum;
   longint dmt_latency_last = -1;
+  longint dmt_latency_max = -1;
 
   // Latest flits of a few kinds, for directed tests that run one request at a time
   req_flit_t txreq_last;
@@ -93,6 +94,7 @@ class tb_sb;
           if (dmt_latency_min < 0 || latency < dmt_latency_min) dmt_latency_min = latency;
           dmt_latency_sum += latency;
           dmt_latency_last = latency;
+          if (latency > dmt_latency_max) dmt_latency_max = latency;
           rxreq_cycle.delete(key);
         end
       end

@@ -1469,6 +1469,7 @@ class tb_tests;
       "followup_later_request": t_followup_later_request();
       "poison_table_overflow": t_poison_table_overflow();
       "smoke": t_smoke();
+      "read_miss_back_to_back": t_read_miss_back_to_back();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

@@ -233,3 +233,30 @@
     expect_log("CompAck on a back-invalidation ID", ERR_UNEXPECTED_RSP, ERR_SRC_TRACKER, rn_nid(SMOKE_RN), '0,
                BINV_ID_BASE + 2);
   endtask
+
+  // Filter-missing reads from eight requesters at once. Their flits reach
+  // RXREQ on consecutive cycles, so their lookups and memory requests follow
+  // each other cycle by cycle, and every one must still leave on TXREQ within
+  // the read budget.
+  task t_read_miss_back_to_back();
+    localparam int READERS = 8;
+    longint unsigned first = 72000;
+    longint reads = env.sb.dmt_reads;
+    mem_latency(20, 20);
+    env.sb.dmt_latency_max = -1;
+    for (int r = 0; r < READERS; r++) env.rn[r].cmd_req(REQ_READ_SHARED, first + r, SMOKE_CLASS);
+    wait_idle();
+    for (int r = 0; r < READERS; r++) expect_state(r, first + r, ST_UC);
+    if (env.axi_build) begin
+      $display("FIGURE read_miss_back_to_back AXI: RXREQ flit to TXREQ flit not measured, the AXI build reads memory on AR");
+      return;
+    end
+    `TB_CHECK("DMT reads sent", reads + READERS, env.sb.dmt_reads)
+    $display("FIGURE read_miss_back_to_back MESH: RXREQ flit to TXREQ flit %0d cycles at worst over %0d back-to-back reads (budget %0d)",
+             env.sb.dmt_latency_max, READERS, READ_BUDGET);
+    `TB_ASSERT("latency measured", env.sb.dmt_latency_max >= 0)
+    if (env.sb.dmt_latency_max > READ_BUDGET)
+      tb_ctx::fail($sformatf("a back-to-back read took %0d cycles to TXREQ, budget %0d",
+                             env.sb.dmt_latency_max, READ_BUDGET));
+    tb_ctx::checks++;
+  endtask
