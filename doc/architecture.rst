@@ -381,6 +381,18 @@ union mask, and once the write's Comp is back it sends its Comp, which
 leaves nothing owed, so it retires. Each cycle the schedulers pick at most
 one entry for each output.
 
+The memory request leaves the tracker from a register in the issue stage,
+because the memory port decides a send from it in the same cycle. The
+register loads the memory scheduler's pick, so a memory request from a
+later step leaves one cycle after its pick. When no entry waits for the
+register and it is empty or taken in this cycle, it loads the first step's
+memory request straight from the lookup result instead, and that entry's
+to-do bit is never set. A filter-missing read thus goes from its lookup
+result into the register in one cycle, as it went into its to-do bit
+before, and keeps its 9-cycle budget. The bypass condition comes from the
+to-do flops and the port's ready, which the port forms from registers, so
+only the valid flop waits for the first step.
+
 The 32 exclusive monitors live here too. They are read and changed when a
 lookup result returns, in the cycle the first step is chosen, so an
 exclusive passes or fails at the line's serialization point. The filter
@@ -631,12 +643,18 @@ Bandwidth regulation
 
 The regulator keeps a minimum and a maximum bucket per partition as signed
 fixed-point counts (10 integer and 16 fraction bits). Every cycle it sorts
-the waiting IDs into five levels (back-invalidation work, then class 3 and
+the queued IDs into five levels (back-invalidation work, then class 3 and
 the rest of partitions holding minimum tokens, then the same for maximum
 tokens) and registers the first level that is not empty as the eligible
 mask. The queue then takes the oldest eligible ID. Registering the mask
-keeps the bucket compare and the level select off the pick path, at the
-price of one cycle before a queued request can go.
+keeps the bucket compare and the level select off the pick path. The sort
+reads only registers (the pending bits, each ID's partition and class, the
+buckets and the charge in flight, and the hazard unit's waiter masks), so
+neither the request that arrives in a cycle nor that cycle's send reaches
+the levels or the charged partitions before the next cycle. The price is
+that a request queued on arrival is sorted in the next cycle and can leave
+in the one after, two cycles after it arrived. A request that is sent on
+arrival does not pay it.
 
 Each CAM entry of the hazard unit keeps two masks of the partitions waiting
 behind it on its line, one of all of them and one of those with a class 3
@@ -904,15 +922,13 @@ the next pending bits. With that, the scheduler maps in a few minutes.
 The regulator also sat on the worst path of both ports. The request input
 went through the intake choice, the per-ID attributes and the 96-bit ORs of
 each level before the level pick, and the chosen level then selected a
-payer for every ID. We now grade the queued requests and the arriving one
-apart, so the request joins the level pick only at its last OR. The
-arriving request counts as waiting even when it is sent at once, which is
-harmless because a send on arrival needs an empty queue and the queue masks
-the eligible mask with its own pending bits. Both lenders of every ID are
-registered, the level sets one flag per ID that says whether the own
-partition pays, and the payer is formed in the next cycle from flops. The
-charged partition of an issue is read from the queue's one-hot pick by OR,
-without the ID encoder.
+payer for every ID. Both lenders of every ID are registered, the level sets
+one flag per ID that says whether the own partition pays, and the payer is
+formed in the next cycle from flops. The charged partition of an issue is
+read from the queue's one-hot pick by OR, without the ID encoder. The
+arriving request is no longer sorted at all (see Bandwidth regulation), so
+the request input now reaches only the send on arrival and the registers
+that store the request.
 
 The ingress has no such cone. It was slow because one Yosys process mapped
 admission, the credit arbiter and the 128 retry queues one after another,

@@ -18,7 +18,9 @@ against the maximum bucket. Rows C7 to C12 come from a review of the change
 that serves the requesters of a class least recently granted first and
 checks every retry's wait against 64 grants, by a reviewer who had not seen
 its RTL. Rows C13 to C19 are faults found earlier in the plan of the same
-change. The architecture and the Interface chapter carry every fix.
+change. Rows TM1 to TM3 come from a review of the memory path's timing
+change by a reviewer who had not seen its RTL. The architecture and the
+Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -698,3 +700,36 @@ fails is marked "fails", and the README lists it as a known issue.
        the memory port unit test, and the memory rate checks of
        ``binv_throttle`` and ``partition_flood``, which share no line
        between partitions and so see no lent send
+   * - TM1
+     - The regulator now sorts only queued requests, from registers. A
+       request that arrives while others wait, or that arrives on an empty
+       queue without tokens of its own but with a partition lending it
+       tokens, leaves two cycles after it arrived. A model written from the
+       Interface chapter as it stood expects it one cycle after, and a memory
+       request from a later step of a flow leaves the tracker one cycle
+       after its pick, which the architecture did not say.
+     - minor, specification
+     - The Bandwidth regulation section of the Interface chapter gives the
+       two cycles and the lent case, and the architecture's Tracker and
+       Bandwidth regulation sections describe the memory register and the
+       sort from registers.
+     - ``memport`` and ``memport_axi`` unit tests, whose timing checks pass
+       unchanged. No test checks the two cycles themselves.
+   * - TM2
+     - Every memory request that does not take the lookup bypass spends one
+       more cycle in the tracker, and every queued one one more in the
+       port. In the isolation test the flood keeps the queue busy, so a
+       protected read lives about a cycle longer than in the solo run.
+     - minor, budget
+     - The isolation and throughput runs were measured again in both
+       builds after the change, and the Budgets section gives the figures.
+     - ``partition_flood``, ``throughput_one_class`` and
+       ``throughput_four_class`` in both builds
+   * - TM3
+     - The proposal did not say that the tracker's memory register is reset.
+       A valid bit left set by a reset in mid-traffic would put a stale
+       request before the memory port in the first cycle after reset.
+     - minor, missing detail
+     - The valid bit is control state with a synchronous reset to zero, so
+       the port sees no request after a reset until the tracker loads one.
+     - ``reset_mid_traffic`` in both builds

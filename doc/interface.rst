@@ -2228,12 +2228,16 @@ queues). A requester whose eight waiting retries of a class belong to a
 partition in debt holds its further requests of that class, whatever their
 partition, until the debt is repaid.
 
-The scheduler sorts the waiting requests into levels one cycle ahead, so a
-request sent while others wait leaves at least one cycle after it arrived,
-and a level that has just emptied can leave one cycle without a send. A
-request that arrives while nothing waits and a slot is free is sent at
-once if its partition has a token. A bucket is tested after the charges of
-earlier cycles, so a partition never sends on a token it has already spent.
+A request that arrives while nothing waits and a slot is free is sent at
+once if its partition has a token or it skips the token test (level 1).
+Otherwise it joins the queue. The scheduler sorts the queued requests into
+levels one cycle ahead, from the state of the cycle before, so a queued
+request is sorted in the cycle after it arrived and leaves at least two
+cycles after it arrived. This holds also for a request that could go on
+lent tokens, because tokens are lent only to queued requests. A level that
+has just emptied can leave one cycle without a send. A bucket is tested
+after the charges of earlier cycles, so a partition never sends on a token
+it has already spent.
 
 For example, a partition with a maximum rate of 0x1000 (1/16 line per
 cycle) and a maximum depth of 2, and no minimum rate, can send two requests
