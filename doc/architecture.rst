@@ -922,13 +922,13 @@ the next pending bits. With that, the scheduler maps in a few minutes.
 The regulator also sat on the worst path of both ports. The request input
 went through the intake choice, the per-ID attributes and the 96-bit ORs of
 each level before the level pick, and the chosen level then selected a
-payer for every ID. Both lenders of every ID are registered, the level sets
-one flag per ID that says whether the own partition pays, and the payer is
-formed in the next cycle from flops. The charged partition of an issue is
-read from the queue's one-hot pick by OR, without the ID encoder. The
-arriving request is no longer sorted at all (see Bandwidth regulation), so
-the request input now reaches only the send on arrival and the registers
-that store the request.
+payer for every ID. The level sets one flag per ID that says whether the
+own partition pays, and the lender of the chosen level's bucket is
+registered beside it, so the payer is formed in the next cycle from flops by
+a 2:1 select. The charged partition of an issue is read from the queue's
+one-hot pick by OR, without the ID encoder. The arriving request is no
+longer sorted at all (see Bandwidth regulation), so the request input now
+reaches only the send on arrival and the registers that store the request.
 
 The ingress has no such cone. It was slow because one Yosys process mapped
 admission, the credit arbiter and the 128 retry queues one after another,

@@ -188,12 +188,38 @@ module ahn_bwreg
     end
   end
 
+  // Token flags, one copy for the sort and one for the send on arrival
+  logic [NUM_PART-1:0][INT_W-1:0] min_whole;
+  logic [NUM_PART-1:0][INT_W-1:0] max_whole;
+  logic [NUM_PART-1:0]            arrival_min_token;
+  logic [NUM_PART-1:0]            arrival_max_token;
+
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      min_token[p] = has_tokens(min_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1);
-      max_token[p] = has_tokens(max_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1);
+      min_whole[p] = min_bucket_r[p][BUCKET_W-1-:INT_W];
+      max_whole[p] = max_bucket_r[p][BUCKET_W-1-:INT_W];
     end
   end
+
+  ahn_bwreg_token #(
+      .WHOLE_W(INT_W)
+  ) u_token (
+      .i_min_whole(min_whole),
+      .i_max_whole(max_whole),
+      .i_charge   (charge_r),
+      .o_min_token(min_token),
+      .o_max_token(max_token)
+  );
+
+  ahn_bwreg_token #(
+      .WHOLE_W(INT_W)
+  ) u_arrival_token (
+      .i_min_whole(min_whole),
+      .i_max_whole(max_whole),
+      .i_charge   (charge_r),
+      .o_min_token(arrival_min_token),
+      .o_max_token(arrival_max_token)
+  );
 
   // Partitions down to their last whole token, for the correction below
   always_ff @(posedge i_clk) begin
@@ -243,8 +269,8 @@ module ahn_bwreg
   part_t    [  NUM_ID-1:0]               lender_max;
   id_mask_t                              own_pays;
   id_mask_t                              own_pays_r;
-  part_t    [  NUM_ID-1:0]               lender_min_r;
-  part_t    [  NUM_ID-1:0]               lender_max_r;
+  logic                                  lend_max_level;
+  part_t    [  NUM_ID-1:0]               lender_r;
   id_mask_t [  LEVELS-1:0]               held_level;
   id_mask_t                              eligible_nxt;
   id_mask_t                              eligible_r;
@@ -324,7 +350,12 @@ module ahn_bwreg
   // The own partition pays whenever its own tokens place the request in the
   // chosen level. When level[2] or level[4] is chosen, no waiting request has
   // a class 3 lender, so the lender sets above are the right ones there too.
-  // Both lenders are registered, and the level sets only one flag per ID.
+  // The lender of the chosen level's bucket is registered with the flag, so
+  // the pick reads the payer through a 2:1 select per ID and the registered
+  // level reaches only the 16 spent flags below. A select by the level there
+  // fed all 384 payer bits, which synthesis buffered as one long chain.
+  assign lend_max_level = (level_nxt >= 3'd3);
+
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
       unique case (level_nxt)
@@ -342,26 +373,20 @@ module ahn_bwreg
       eligible_r <= '0;
       level_r <= '0;
       own_pays_r <= '0;
-      lender_min_r <= '0;
-      lender_max_r <= '0;
+      lender_r <= '0;
     end else begin
       eligible_r <= eligible_nxt;
       level_r <= level_nxt;
       own_pays_r <= own_pays;
-      lender_min_r <= lender_min;
-      lender_max_r <= lender_max;
+      for (int id = 0; id < NUM_ID; id++) begin
+        lender_r[id] <= lend_max_level ? lender_max[id] : lender_min[id];
+      end
     end
   end
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
-      if (own_pays_r[id]) begin
-        payer[id] = part_r[id];
-      end else if (level_r >= 3'd3) begin
-        payer[id] = lender_max_r[id];
-      end else begin
-        payer[id] = lender_min_r[id];
-      end
+      payer[id] = own_pays_r[id] ? part_r[id] : lender_r[id];
     end
   end
 
@@ -384,10 +409,23 @@ module ahn_bwreg
   assign o_eligible = eligible_r & ~spent_id;
 
   // Token test of a request that arrives while nothing waits
-  assign o_part_token = min_token | max_token;
+  assign o_part_token = arrival_min_token | arrival_max_token;
   assign o_binv_head  = binv_head_r;
 
 `ifndef SYNTHESIS
+  a_token_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (arrival_min_token == min_token) && (arrival_max_token == max_token));
+  a_token_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_part_token == (min_token | max_token));
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_token_checks
+    a_min_token :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      min_token[p] == has_tokens(min_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1));
+    a_max_token :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      max_token[p] == has_tokens(max_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1));
+  end
   a_charge_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charge));
   a_eligible_waiting :

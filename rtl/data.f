@@ -11,6 +11,7 @@ ahn_mem_err.sv
 ahn_mem_age.sv
 ahn_mem_queue.sv
 ahn_bwreg_level.sv
+ahn_bwreg_token.sv
 ahn_bwreg.sv
 ahn_mem_sched.sv
 ahn_memport_mesh.sv

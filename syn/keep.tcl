@@ -21,7 +21,7 @@ foreach pattern {
   ahn_trk_decide$* ahn_trk_issue$* ahn_trk_atomic$*
   ahn_databuf_merge$* ahn_databuf_masks$* ahn_databuf_send$*
   ahn_mem_sched$* ahn_mem_queue$* ahn_mem_age$* ahn_mem_err$*
-  ahn_bwreg$* ahn_bwreg_level$*
+  ahn_bwreg$* ahn_bwreg_level$* ahn_bwreg_token$*
   ahn_sf_s3$* ahn_sf_s3_match$* ahn_sf_s3_compare$*
   ahn_sf_park$* ahn_sf_next$* ahn_sf_wq$*
   ahn_snoop_fold$* ahn_snoop_done$*
