@@ -41,7 +41,8 @@ module ahn_bwreg
     input  logic                i_issue,
     input  logic                i_issue_direct,
     input  id_mask_t            i_pick,
-    output part_t               o_issue_charge_part,
+    output part_t               o_pick_charge_part,
+    output logic                o_pick_spent,
 
     // Partitions waiting behind each request ID
     input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
@@ -143,7 +144,9 @@ module ahn_bwreg
   // Back-invalidation writes are charged to no partition. A request sent in
   // the cycle it arrives is sent on its own tokens and has no attributes
   // stored yet. The queue's pick is one-hot, and reading it out by OR saves
-  // the ID encoder on the way to the monitor output.
+  // the ID encoder on the way to the monitor output. The scheduler makes the
+  // choice between the arriving request and the pick for the monitors
+  // itself, so that the late send on arrival only selects at the output.
   part_t [NUM_ID-1:0] payer;
   part_t              pick_payer;
   logic               pick_bypass;
@@ -162,7 +165,7 @@ module ahn_bwreg
   assign issue_part = i_issue_direct ? i_push.part_id : pick_payer;
   assign issue_bypass = i_issue_direct ? i_push.bypass_tokens : pick_bypass;
   assign issue_charged = i_issue && !issue_bypass;
-  assign o_issue_charge_part = issue_part;
+  assign o_pick_charge_part = pick_payer;
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
@@ -391,8 +394,10 @@ module ahn_bwreg
   end
 
   // The registered mask does not know of the issue in the cycle it was built.
-  // A request whose payer spent its last whole token of the mask's bucket then
-  // is held back for this cycle, so no bucket is overdrawn.
+  // A pick whose payer spent its last whole token of the mask's bucket then is
+  // held back for this cycle, so no bucket is overdrawn. The test runs beside
+  // the pick and is read out through it, because as a mask in front of the
+  // pick each partition's flag fed all 96 IDs on the pick path.
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
       unique case (level_r)
@@ -406,7 +411,8 @@ module ahn_bwreg
     end
   end
 
-  assign o_eligible = eligible_r & ~spent_id;
+  assign o_eligible   = eligible_r;
+  assign o_pick_spent = (i_pick & spent_id) != '0;
 
   // Token test of a request that arrives while nothing waits
   assign o_part_token = arrival_min_token | arrival_max_token;
@@ -434,6 +440,8 @@ module ahn_bwreg
   a_eligible_has_tokens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (eligible_nxt & ~skip & ~min_ok & ~max_ok & ~lend_min & ~lend_max) == '0);
+  a_spent_not_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_spent |-> !i_issue || i_issue_direct);
   a_payer_has_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_charged && !i_issue_direct && (level_r != 3'd0) |->

@@ -110,6 +110,9 @@ module ahn_mem_sched
   logic                    queue_pop;
   logic     [  SLOT_W-1:0] slots_used_r;
   logic                    slot_free;
+  part_t                   pick_charge_part;
+  logic                    pick_spent;
+  logic                    pick_ok;
 
   ahn_mem_queue u_queue (
       .i_clk        (i_clk),
@@ -132,26 +135,27 @@ module ahn_mem_sched
   );
 
   ahn_bwreg u_bwreg (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_cfg              (i_cfg),
-      .i_push_valid       (push),
-      .i_push             (push_req),
-      .i_found_valid      (i_found_valid),
-      .i_found            (i_found),
-      .i_retire_valid     (i_retire_valid),
-      .i_retire           (i_retire),
-      .i_pending          (pending),
-      .o_eligible         (eligible),
-      .o_part_token       (part_token),
-      .o_binv_head        (binv_head),
-      .i_issue            (o_issue_valid && i_issue_ready),
-      .i_issue_direct     (direct_ok),
-      .i_pick             (pick_onehot),
-      .o_issue_charge_part(o_issue_charge_part),
-      .i_waiter_part      (i_waiter_part),
-      .i_waiter_top       (i_waiter_top),
-      .o_debt             (o_debt)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_push_valid      (push),
+      .i_push            (push_req),
+      .i_found_valid     (i_found_valid),
+      .i_found           (i_found),
+      .i_retire_valid    (i_retire_valid),
+      .i_retire          (i_retire),
+      .i_pending         (pending),
+      .o_eligible        (eligible),
+      .o_part_token      (part_token),
+      .o_binv_head       (binv_head),
+      .i_issue           (o_issue_valid && i_issue_ready),
+      .i_issue_direct    (direct_ok),
+      .i_pick            (pick_onehot),
+      .o_pick_charge_part(pick_charge_part),
+      .o_pick_spent      (pick_spent),
+      .i_waiter_part     (i_waiter_part),
+      .i_waiter_top      (i_waiter_top),
+      .o_debt            (o_debt)
   );
 
   assign slot_free = (slots_used_r < SLOT_W'(i_cfg.mem_slots));
@@ -169,20 +173,24 @@ module ahn_mem_sched
   assign direct_binv = o_binv_req_ready && binv_allowed && empty && slot_free;
   assign direct_ok = direct_trk || direct_binv;
   assign direct = direct_ok && i_issue_ready;
-  assign queue_pop = pick_valid && slot_free && i_issue_ready;
+  assign pick_ok = pick_valid && slot_free && !pick_spent;
+  assign queue_pop = pick_ok && i_issue_ready;
 
-  assign o_issue_valid = direct_ok || (pick_valid && slot_free);
+  assign o_issue_valid = direct_ok || pick_ok;
 
   always_comb begin
     if (direct_trk) begin
       o_issue_id = i_trk_req.id;
       o_issue = i_trk_req;
+      o_issue_charge_part = i_trk_req.part_id;
     end else if (direct_binv) begin
       o_issue_id = i_binv_req.id;
       o_issue = i_binv_req;
+      o_issue_charge_part = i_binv_req.part_id;
     end else begin
       o_issue_id = pick_id;
       o_issue = pick;
+      o_issue_charge_part = pick_charge_part;
     end
   end
   assign o_pending = pending;
