@@ -669,10 +669,13 @@ charged partition from that register, so the pick path is unchanged.
 
 A charge reaches the buckets a cycle after the issue, so the refill adder,
 the depth cap and the charge run from flops. The token test subtracts the
-charge still in flight, and the mask registered in the issue cycle is
-corrected in the next by holding back every ID whose registered payer has
-just spent its last whole token of that level's bucket. No bucket is
-overdrawn except by the debt of level 1, which the -256 line floor bounds.
+charge still in flight. The mask registered in the issue cycle does not
+know of that issue, so in the next cycle the pick is held back when its
+registered payer has just spent its last whole token of that level's
+bucket, and that cycle sends nothing. The test runs beside the pick rather
+than as a mask in front of it, which would put each partition's flag on all
+96 IDs of the pick path. No bucket is overdrawn except by the debt of level
+1, which the -256 line floor bounds.
 
 With the reset values every partition has maximum tokens and none has
 minimum tokens, so the order is oldest first with class 3 ahead, as before
@@ -1270,6 +1273,48 @@ buffers' delay to some paths, so the figures differ from the ones above:
      - the memory port path above
 
 Every other unit meets the period in both builds.
+
+Memory path
+~~~~~~~~~~~
+
+Resizing, buffering and local registers did not take the memory port path
+apart, so the path was split by a change of structure. The tracker's memory
+request now leaves from a register in its issue stage, which the lookup
+result can load directly while nothing else waits (see Tracker), so the port
+decides its send on arrival from flops. The regulator sorts only queued
+requests, from registers, so the arriving request no longer fans out into
+the five levels and the own-partition flags of all 96 IDs. A filter-missing
+read keeps its 9 cycles.
+
+Unit synthesis then showed two more nets of the same kind. Synthesis
+buffers a net with about a hundred loads as a chain of buffer pairs, about
+70 ps a pair, and puts the loads it takes to be late at the end of the
+chain. It cannot see paths that continue into another kept module, so the
+send on arrival and the pick both sat at the end of such chains. Each token
+flag fed the sort of every ID and the send on arrival. The send now takes
+its flags from a kept copy of the compare (``ahn_bwreg_token``). The
+registered level selected between the two registered lenders of all 96
+IDs, 384 select loads on the pick path. The sort now registers the lender of
+the chosen level's bucket, and the pick reads the payer through a 2:1 select
+per ID. The spent test of the pick (see Bandwidth regulation) no longer
+masks the eligible IDs in front of the age matrix, for the same reason. The
+choice between the arriving request and the pick for the monitors is made
+at the scheduler's output, so the late send on arrival only selects there.
+
+The AXI memory port lost 127 ps when the age matrix was rewritten, with 1,215
+more cells in the regulator, although the regulator's RTL had not changed.
+The logic did not change either. After Yosys's automatic names (such as
+``$procmux$19581``) are renumbered in order of appearance, the regulator's
+canonical netlist before and after the rewrite is identical. The old matrix,
+with one always block per pair, made Yosys number about 86,000 more such
+objects before the regulator, and ABC maps the same logic differently when
+the order of its input changes. The slack lost was that of the request
+input's cone through the levels to the own-partition flags, which is gone
+now. We checked this by synthesizing the AXI memory port again at the
+commit of the earlier figures (43,348 cells in the regulator against
+44,563).
+
+RESULTS_TABLE
 
 Unit interfaces
 ===============

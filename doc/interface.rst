@@ -2237,7 +2237,9 @@ cycles after it arrived. This holds also for a request that could go on
 lent tokens, because tokens are lent only to queued requests. A level that
 has just emptied can leave one cycle without a send. A bucket is tested
 after the charges of earlier cycles, so a partition never sends on a token
-it has already spent.
+it has already spent. When the oldest request of the chosen level would be
+charged to a partition whose send in the cycle before took the last whole
+token of that level's bucket, nothing is sent in that cycle.
 
 For example, a partition with a maximum rate of 0x1000 (1/16 line per
 cycle) and a maximum depth of 2, and no minimum rate, can send two requests
