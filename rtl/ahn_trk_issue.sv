@@ -311,9 +311,14 @@ module ahn_trk_issue
   // first, and only when none waits may the lookup result of this cycle load
   // it, which keeps a filter-missing read inside its latency budget. The
   // bypass condition comes from flops and the port's early ready, so the late
-  // first step reaches the valid flop alone.
+  // first step reaches the valid flop alone. The pick and the lookup fill
+  // registers of their own and a flop selects one at the output, because a
+  // select in front of one register was folded into the pick's 88-way OR,
+  // with the first step, which comes last, at its far end.
   logic     mem_valid_r;
-  mem_req_t mem_req_r;
+  logic     mem_from_pick_r;
+  mem_req_t mem_pick_r;
+  mem_req_t mem_first_r;
   trk_req_t first_req;
 
   assign mem_free = !mem_valid_r || i_mem_req_ready;
@@ -324,24 +329,25 @@ module ahn_trk_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mem_valid_r <= 1'b0;
+      mem_from_pick_r <= 1'b0;
     end else if (mem_free) begin
       mem_valid_r <= mem_pick_valid || mem_bypass;
+      mem_from_pick_r <= mem_pick_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (mem_free) begin
-      if (mem_pick_valid) begin
-        mem_req_r <=
-            format_mem_req(mem_req, mem_action.mem_op, mem_action.mem_resp, mem_index, i_home_nid);
-      end else begin
-        mem_req_r <= format_mem_req(first_req, i_first_op, i_first_resp, i_first_id, i_home_nid);
-      end
+    if (mem_free && mem_pick_valid) begin
+      mem_pick_r <=
+          format_mem_req(mem_req, mem_action.mem_op, mem_action.mem_resp, mem_index, i_home_nid);
+    end
+    if (o_mem_bypass_open) begin
+      mem_first_r <= format_mem_req(first_req, i_first_op, i_first_resp, i_first_id, i_home_nid);
     end
   end
 
   assign o_mem_req_valid = mem_valid_r;
-  assign o_mem_req = mem_req_r;
+  assign o_mem_req = mem_from_pick_r ? mem_pick_r : mem_first_r;
 
   // Filter update
   always_comb begin
