@@ -429,6 +429,18 @@ the head cycle is not yet active, so matching the node fields a cycle
 early never accepts a CompAck that the head would refuse. A CompAck that is
 refused is logged from the head, as any unexpected response.
 
+The memory request leaves the tracker from a register in the issue stage,
+because the memory port decides a send from it in the same cycle. The
+register loads the memory scheduler's pick, so a memory request from a
+later step leaves one cycle after its pick. When no entry waits for the
+register and it is empty or taken in this cycle, it loads the first step's
+memory request straight from the lookup result instead, and that entry's
+to-do bit is never set. A filter-missing read thus goes from its lookup
+result into the register in one cycle, as it went into its to-do bit
+before, and keeps its 9-cycle budget. The bypass condition comes from the
+to-do flops and the port's ready, which the port forms from registers, so
+only the valid flop waits for the first step.
+
 The 32 exclusive monitors live here too. They are read and changed when a
 lookup result returns, in the cycle the first step is chosen, so an
 exclusive passes or fails at the line's serialization point. The filter
@@ -717,12 +729,18 @@ Bandwidth regulation
 
 The regulator keeps a minimum and a maximum bucket per partition as signed
 fixed-point counts (10 integer and 16 fraction bits). Every cycle it sorts
-the waiting IDs into five levels (back-invalidation work, then class 3 and
+the queued IDs into five levels (back-invalidation work, then class 3 and
 the rest of partitions holding minimum tokens, then the same for maximum
 tokens) and registers the first level that is not empty as the eligible
 mask. The queue then takes the oldest eligible ID. Registering the mask
-keeps the bucket compare and the level select off the pick path, at the
-price of one cycle before a queued request can go.
+keeps the bucket compare and the level select off the pick path. The sort
+reads only registers (the pending bits, each ID's partition and class, the
+buckets and the charge in flight, and the hazard unit's waiter masks), so
+neither the request that arrives in a cycle nor that cycle's send reaches
+the levels or the charged partitions before the next cycle. The price is
+that a request queued on arrival is sorted in the next cycle and can leave
+in the one after, two cycles after it arrived. A request that is sent on
+arrival does not pay it.
 
 Each CAM entry of the hazard unit keeps two masks of the partitions waiting
 behind it on its line, one of all of them and one of those with a class 3
@@ -737,10 +755,13 @@ charged partition from that register, so the pick path is unchanged.
 
 A charge reaches the buckets a cycle after the issue, so the refill adder,
 the depth cap and the charge run from flops. The token test subtracts the
-charge still in flight, and the mask registered in the issue cycle is
-corrected in the next by holding back every ID whose registered payer has
-just spent its last whole token of that level's bucket. No bucket is
-overdrawn except by the debt of level 1, which the -256 line floor bounds.
+charge still in flight. The mask registered in the issue cycle does not
+know of that issue, so in the next cycle the pick is held back when its
+registered payer has just spent its last whole token of that level's
+bucket, and that cycle sends nothing. The test runs beside the pick rather
+than as a mask in front of it, which would put each partition's flag on all
+96 IDs of the pick path. No bucket is overdrawn except by the debt of level
+1, which the -256 line floor bounds.
 
 With the reset values every partition has maximum tokens and none has
 minimum tokens, so the order is oldest first with class 3 ahead, as before
@@ -990,15 +1011,13 @@ the next pending bits. With that, the scheduler maps in a few minutes.
 The regulator also sat on the worst path of both ports. The request input
 went through the intake choice, the per-ID attributes and the 96-bit ORs of
 each level before the level pick, and the chosen level then selected a
-payer for every ID. We now grade the queued requests and the arriving one
-apart, so the request joins the level pick only at its last OR. The
-arriving request counts as waiting even when it is sent at once, which is
-harmless because a send on arrival needs an empty queue and the queue masks
-the eligible mask with its own pending bits. Both lenders of every ID are
-registered, the level sets one flag per ID that says whether the own
-partition pays, and the payer is formed in the next cycle from flops. The
-charged partition of an issue is read from the queue's one-hot pick by OR,
-without the ID encoder.
+payer for every ID. The level sets one flag per ID that says whether the
+own partition pays, and the lender of the chosen level's bucket is
+registered beside it, so the payer is formed in the next cycle from flops by
+a 2:1 select. The charged partition of an issue is read from the queue's
+one-hot pick by OR, without the ID encoder. The arriving request is no
+longer sorted at all (see Bandwidth regulation), so the request input now
+reaches only the send on arrival and the registers that store the request.
 
 The ingress has no such cone. It was slow because one Yosys process mapped
 admission, the credit arbiter and the 128 retry queues one after another,
@@ -1432,6 +1451,48 @@ behind the valid and the worst path of the unit at +326 ps, and the readies
 are now formed apart from that select. The linked design has not been timed
 again, and the data buffer, whose write stage 1 now also takes the counted
 flag, has not been synthesized again.
+
+Memory path
+~~~~~~~~~~~
+
+Resizing, buffering and local registers did not take the memory port path
+apart, so the path was split by a change of structure. The tracker's memory
+request now leaves from a register in its issue stage, which the lookup
+result can load directly while nothing else waits (see Tracker), so the port
+decides its send on arrival from flops. The regulator sorts only queued
+requests, from registers, so the arriving request no longer fans out into
+the five levels and the own-partition flags of all 96 IDs. A filter-missing
+read keeps its 9 cycles.
+
+Unit synthesis then showed two more nets of the same kind. Synthesis
+buffers a net with about a hundred loads as a chain of buffer pairs, about
+70 ps a pair, and puts the loads it takes to be late at the end of the
+chain. It cannot see paths that continue into another kept module, so the
+send on arrival and the pick both sat at the end of such chains. Each token
+flag fed the sort of every ID and the send on arrival. The send now takes
+its flags from a kept copy of the compare (``ahn_bwreg_token``). The
+registered level selected between the two registered lenders of all 96
+IDs, 384 select loads on the pick path. The sort now registers the lender of
+the chosen level's bucket, and the pick reads the payer through a 2:1 select
+per ID. The spent test of the pick (see Bandwidth regulation) no longer
+masks the eligible IDs in front of the age matrix, for the same reason. The
+choice between the arriving request and the pick for the monitors is made
+at the scheduler's output, so the late send on arrival only selects there.
+
+The AXI memory port lost 127 ps when the age matrix was rewritten, with 1,215
+more cells in the regulator, although the regulator's RTL had not changed.
+The logic did not change either. After Yosys's automatic names (such as
+``$procmux$19581``) are renumbered in order of appearance, the regulator's
+canonical netlist before and after the rewrite is identical. The old matrix,
+with one always block per pair, made Yosys number about 86,000 more such
+objects before the regulator, and ABC maps the same logic differently when
+the order of its input changes. The slack lost was that of the request
+input's cone through the levels to the own-partition flags, which is gone
+now. We checked this by synthesizing the AXI memory port again at the
+commit of the earlier figures (43,348 cells in the regulator against
+44,563).
+
+RESULTS_TABLE
 
 Unit interfaces
 ===============

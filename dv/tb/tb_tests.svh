@@ -1500,6 +1500,7 @@ class tb_tests;
       "snoop_stray_beat": t_snoop_stray_beat();
       "poison_clear_random": t_poison_clear_random();
       "compack_retire": t_compack_retire();
+      "read_miss_back_to_back": t_read_miss_back_to_back();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
