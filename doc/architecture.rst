@@ -391,7 +391,9 @@ to-do bit is never set. A filter-missing read thus goes from its lookup
 result into the register in one cycle, as it went into its to-do bit
 before, and keeps its 9-cycle budget. The bypass condition comes from the
 to-do flops and the port's ready, which the port forms from registers, so
-only the valid flop waits for the first step.
+only the valid flop waits for the first step. The pick and the lookup load
+registers of their own, and a flop selects the one that leaves, so the
+request reaches the port through one 2:1 select after the flops.
 
 The 32 exclusive monitors live here too. They are read and changed when a
 lookup result returns, in the cycle the first step is chosen, so an
@@ -748,8 +750,16 @@ Latency
      - 2 cycles
      - arbiter search 2, including the TX register
 
+In the first row the tracker's cycle ends in its memory request register,
+which the lookup result loads directly when no other entry waits for it,
+and the memory port's cycle is its send on arrival from that register into
+its TXREQ register. A memory request that queues in the port, or that comes
+from a later step of a flow, takes longer and is outside this budget.
+
 The ``smoke`` test measures these budgets at the ports in both builds. The
-first row needs a TXREQ read, so it is measured in MESH only. The free ID of
+first row needs a TXREQ read, so it is measured in MESH only. The
+``read_miss_back_to_back`` test measures the first row for eight reads from
+different requesters that arrive on consecutive cycles. The free ID of
 the second row cannot be seen at the ports, so we measure from the CompAck
 on RXRSP to the PCrdGrant that the freed ID carries. The test fills
 partition 0 to its maximum and leaves one retry waiting, and the retire then
@@ -784,7 +794,35 @@ its credit and resend. The throughput test uses H = 4, so an ID lives about
      - 84 / 187 = 0.449
 
 The target is 0.45, so the one-class case has no margin and the internal
-latencies above must hold. One lookup and one update per request fit in
+latencies above must hold. The memory request register of the tracker and
+the sort from registers add a cycle only to memory requests that do not
+take the lookup bypass or that queue in the port. In the throughput runs
+every read takes the bypass and is sent on arrival, and the home latency
+stays at 9.0 cycles on average under load. The runs below were measured
+after that change with ``make test TEST=<run> VARIANT=<build>`` at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Run
+     - MESH
+     - AXI
+   * - ``throughput_four_class``, lines per cycle
+     - 0.470
+     - 0.448
+   * - ``throughput_one_class``, lines per cycle
+     - 0.451
+     - 0.438
+   * - ``partition_flood``, protected partition's share of its solo
+       throughput
+     - 96.4%
+     - 96.2%
+
+The throughput figures are those of the design before the change. The
+protected partition of the isolation test lost 0.6 and 0.5 points (from
+97.0% and 96.7%), because its reads queue behind the flood and so pay the
+added cycle, while its solo run mostly sends on arrival. One lookup and one update per request fit in
 the two filter banks at 0.45 reads and 0.45 writes per cycle. Under a flood
 every request can be retried once, so RXREQ and TXRSP each carry up to 0.9
 flits per cycle. DMT reads ask for no receipt, which keeps RXRSP to one
@@ -1314,7 +1352,44 @@ now. We checked this by synthesizing the AXI memory port again at the
 commit of the earlier figures (43,348 cells in the regulator against
 44,563).
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - Unit (``make synth UNITS=...``)
+     - Before
+     - After
+     - Worst path after
+   * - ``ahn_memport_mesh``
+     - not run with this script
+     - +183 ps (+206 ps raw), 147,831 cells, 18,896 flops
+     - tracker request input through the send on arrival to the issue
+       valid output, depth 20, a path that carries both port budgets
+   * - ``ahn_memport_axi`` (AXI build)
+     - -213 ps (-88 ps raw), 148 failing ends
+     - +173 ps (+230 ps raw), 149,362 cells, 18,953 flops
+     - request input of back-invalidation through the send on arrival to
+       the issue valid output, depth 17
+   * - ``ahn_tracker``
+     - -118 ps, 6 failing ends, with the earlier repair that only resized
+       drivers
+     - -200 ps (-154 ps raw), 8 failing ends, 166,713 cells, 21,544 flops
+     - RXRSP input through the CompAck checks and the retire pick to the
+       retire output, depth 25, as before. The memory request registers
+       meet the period with 270 ps (from the lookup result input) and 957
+       ps (from the pick), and the request leaves 346 ps into the cycle
+       (``report_checks`` on the same netlist after the same repair)
+
+The before column of the memory ports comes from the same timing script on
+the RTL before this change. In the AXI build the regulator now maps to
+40,720 cells. A first version of the tracker loaded one register through a
+select between the pick and the lookup, and synthesis folded that select
+into the pick's 88-way OR with the late first step at its far end, which
+failed by 206 ps from the lookup result input. The pick and the lookup now
+load registers of their own. The tracker's remaining failure is the RXRSP
+path, which this change does not touch. The whole design was not
+synthesized and linked again for this change, so the linked slack of the
+memory path is not measured.
 
 Unit interfaces
 ===============
