@@ -18,9 +18,13 @@ against the maximum bucket. Rows C7 to C12 come from a review of the change
 that serves the requesters of a class least recently granted first and
 checks every retry's wait against 64 grants, by a reviewer who had not seen
 its RTL. Rows C13 to C19 are faults found earlier in the plan of the same
-change. Rows P1 and P2 come from a review of the poisoned-way clear, by a
-reviewer who had not seen its RTL. The architecture and the Interface
-chapter carry every fix.
+change. Rows P1 and P2 come from a review of the poisoned-way clear, rows
+TS1 to TS3 from a review of the snoop engine's timing change and of the drop
+of stray snoop data, rows TI1 to TI3 from a review of the ingress and
+admission timing change, rows TR1 and TR2 from a review of the tracker's
+retire-path timing change, and rows TM1 to TM3 from a review of the memory
+path's timing change, each by a reviewer who had not seen its RTL. The
+architecture and the Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
 test marked "not built" covers a request class or unit that does not exist
@@ -729,3 +733,151 @@ fails is marked "fails", and the README lists it as a known issue.
      - the case ``sf_broadcast_update_records`` of the filter unit test,
        which parks the update with every slot busy and retries it with the
        park table full as well
+   * - TS1
+     - The collector set a target's pending bit for the whole send set when
+       its job opened, not when that target's snoop left. R9 answers a
+       ReadUnique's snoop on ID 20 with beats 0 and 1 and then repeats beat
+       0 late. ID 20 is reused by a broadcast ReadUnique of another line,
+       whose snoop to R9 leaves 18 cycles after the job, and the late beat
+       arrives in between. It is counted as R9's first beat and merged, R9's
+       real beat 0 is then dropped as a repeat, and R gets 32 bytes of the
+       other line. The same holds across the follow-up round after a lost
+       dirty line.
+     - data corruption
+     - An answer counts only once the snoop to its source has left. The
+       sender marks every ID in its queue and shows the targets left in the
+       job it is sending, and the collector's match treats those as unsent.
+       A job with no target no longer enters the queue. The Snoop answers
+       section of the Interface chapter states the limit that remains, a
+       stray of an earlier round that arrives after the new snoop to the
+       same node has left.
+     - the case ``answer_before_snoop`` of the snoop unit test (strays
+       while the job is queued and while its second snoop is held by
+       TXSNP), and the snoop proof, which no longer assumes that an answer
+       waits for its snoop
+   * - TS2
+     - The snoop engine put out one error event per cycle and dropped the
+       others. In one cycle a repeated beat of job 20 and a SnpResp with
+       NDERR of job 33 arrive. ERR_UNEXPECTED_DAT is logged, ERR_SNOOP is
+       lost, its status bit stays clear, and an interrupt enabled only for
+       it never rises.
+     - lost error report
+     - The data beat's event waits one cycle behind the response's, as in
+       the tracker, and the Where requests meet table of the Interface
+       chapter gives the order.
+     - the case ``stray_error_and_two_events`` of the snoop unit test
+   * - TS3
+     - The proposal did not say which fields of a dropped snoop beat are
+       ignored. If a stray beat with DERR from a node that was not snooped
+       set the summary's error bit, a clean ReadShared would be handled as
+       a snoop error, with R getting DERR and a needless follow-up round.
+     - missing specification
+     - The Errors table and the Snoop answers section state that a stray's
+       RespErr, Resp and BE are ignored, and an assertion in ``ahn_snoop``
+       checks that a summary changes only when its job opens or an answer
+       counts.
+     - the cases ``stray_error_and_two_events`` and
+       ``stray_error_clean_job`` of the snoop unit test, with the assertion
+       on in every simulation
+   * - TI1
+     - Admission forms its quota compares a cycle ahead, so it reads a
+       written maximum one cycle later than before. With max[P] lowered
+       from 10 to 7 at u[P] = 7 in an access phase W, an arrival in W+1 is
+       admitted by the old maximum, while four passages (Admission, the
+       quota write table, the Credit arbiter's timing of class weights and
+       the Where requests meet row of a quota write) still gave the old
+       cycle. The turn of a capped partition must read the same maximum as
+       rule 2, or in W+1 a partition would be capped by the new maximum
+       while rule 2 still admitted by the old.
+     - wrong specification
+     - Admission gives the cycle once, from the second cycle after the
+       access phase for both quotas, and the other passages refer to it.
+       The capped flag reads the same registered gap to the maximum as
+       rule 2. Usage above the lowered maximum drains as before.
+     - the case ``ingress_max_lowered`` of the ingress unit test, which
+       lowers a maximum while requests of its partition arrive back to
+       back, checked against the reference model
+   * - TI2
+     - The change deletes the line of mutant row M24 (the slice check of
+       the head request), and editing a committed row in place would
+       rewrite it.
+     - process
+     - M24 leaves the table because its line is gone and is recorded in
+       ``dv/mutants/retired.tsv``. Row M75 puts the same fault on the line
+       that now checks the slice of the flit entering the head register.
+     - ``make mutants ROWS=M75`` (killed by the ingress unit test)
+   * - TI3
+     - The plan did not give the reset value of the registered winners,
+       the decoded head and the registered credit matches, nor what the
+       winners hold while the arbiter is not enabled. A stale winner after
+       a reset in mid-traffic would be checked against admission in the
+       first cycle, while the first grant after reset must go to the lowest
+       class with an offer and within it to the lowest numbered requester.
+     - reset
+     - Every winner resets to none, and every decoded flag, key and match
+       to zero. The search runs in every cycle, enabled or not, so the
+       winner is right in the first enabled cycle. An assertion checks the
+       registered winner against the offers in every cycle.
+     - the case ``ingress_reset_first_grant`` of the ingress unit test,
+       and ``reset_mid_traffic`` in both builds
+   * - TR1
+     - The plan matched a CompAck to its entry a cycle early by a decode of
+       the low 7 bits of TxnID. Requester 3's ReadShared holds ID 5 and owes
+       only its CompAck, and requester 3 sends a stray CompAck with TxnID
+       0x105. ID 5 retires at once, the stray is not logged, and the line
+       is released before requester 3 has acknowledged, so a snoop can
+       reach it between its response and its CompAck.
+     - minor, a detail missing from the plan
+     - The early match compares the whole 12-bit TxnID, as the head check
+       did, and an assertion checks that every match names the TxnID of
+       the head in the next cycle.
+     - ``compack_retire`` in both builds (strays with TxnID bits 7, 8 and
+       11 set are logged and retire nothing)
+   * - TR2
+     - A retire that is not caused by a CompAck now leaves one cycle later
+       than before (writes, atomics, copybacks, dataless requests without
+       CompAck, a DCT read whose forwarder answers last, a declined
+       stash), and the architecture did not say so. A back-invalidation
+       waiting on such a head starts one cycle later. No stated figure
+       fails.
+     - minor, documentation
+     - The Tracker and snoop engine section says that a scheduled retire
+       leaves from a held register one cycle after its entry goes idle and
+       that a CompAck retire goes first.
+     - ``compack_retire`` in both builds, in which CompAck retires meet
+       waiting scheduled retires and still free their IDs within 2 cycles,
+       and the write flows of ``smoke``, ``id_reuse_tx_backpressure`` and
+       ``wb_then_read_reorder``
+   * - TM1
+     - The regulator now sorts only queued requests, from registers. A
+       request that arrives while others wait, or that arrives on an empty
+       queue without tokens of its own but with a partition lending it
+       tokens, leaves two cycles after it arrived. A model written from the
+       Interface chapter as it stood expects it one cycle after, and a memory
+       request from a later step of a flow leaves the tracker one cycle
+       after its pick, which the architecture did not say.
+     - minor, specification
+     - The Bandwidth regulation section of the Interface chapter gives the
+       two cycles and the lent case, and the architecture's Tracker and
+       Bandwidth regulation sections describe the memory register and the
+       sort from registers.
+     - ``memport`` and ``memport_axi`` unit tests, whose timing checks pass
+       unchanged. No test checks the two cycles themselves.
+   * - TM2
+     - Every memory request that does not take the lookup bypass spends one
+       more cycle in the tracker, and every queued one one more in the
+       port. In the isolation test the flood keeps the queue busy, so a
+       protected read lives about a cycle longer than in the solo run.
+     - minor, budget
+     - The isolation and throughput runs were measured again in both
+       builds after the change, and the Budgets section gives the figures.
+     - ``partition_flood``, ``throughput_one_class`` and
+       ``throughput_four_class`` in both builds
+   * - TM3
+     - The proposal did not say that the tracker's memory register is reset.
+       A valid bit left set by a reset in mid-traffic would put a stale
+       request before the memory port in the first cycle after reset.
+     - minor, missing detail
+     - The valid bit is control state with a synchronous reset to zero, so
+       the port sees no request after a reset until the tracker loads one.
+     - ``reset_mid_traffic`` in both builds

@@ -57,6 +57,10 @@ module ahn_tracker
     output rsp_flit_t o_rsp,
     input  logic      i_rsp_ready,
 
+    // RXRSP flit at the input of its link buffer, and the buffer head one
+    // cycle later
+    input logic      i_rxrsp_port_valid,
+    input rsp_flit_t i_rxrsp_port,
     input logic      i_rxrsp_valid,
     input rsp_flit_t i_rxrsp,
     input logic      i_rxdat_valid,
@@ -108,6 +112,10 @@ module ahn_tracker
   logic [ENTRIES-1:0] snooped_hit;
   logic [ENTRIES-1:0] mem_done_hit;
   logic [ENTRIES-1:0] ack_hit;
+  logic [ENTRIES-1:0] ack_match;
+  id_t ack_id;
+  part_t ack_part;
+  class_t ack_class;
   logic [ENTRIES-1:0] beat_hit;
   logic [ENTRIES-1:0] sent_hit;
   trk_todo_t taken[ENTRIES];
@@ -129,6 +137,13 @@ module ahn_tracker
   trk_flags_t alloc_flags;
   trk_view_t [GROUPS-1:0] start_view;
   trk_step_t [GROUPS-1:0] start_step;
+  trk_step_t [GROUPS-1:0] entry_start_step;
+  logic first_mem;
+  id_t first_id;
+  trk_req_t first_req;
+  mem_op_e first_op;
+  resp_e first_resp;
+  logic mem_bypass_open;
   logic excl_pass;
   logic excl_fail;
   trk_snooped_t [GROUPS-1:0] snooped_info;
@@ -193,8 +208,22 @@ module ahn_tracker
       .o_view        (start_view),
       .o_step        (start_step),
       .o_excl_pass   (excl_pass),
-      .o_excl_fail   (excl_fail)
+      .o_excl_fail   (excl_fail),
+      .o_first_mem   (first_mem),
+      .o_first_id    (first_id),
+      .o_first_req   (first_req),
+      .o_first_op    (first_op),
+      .o_first_resp  (first_resp)
   );
+
+  // A first memory request that the issue stage takes straight from the
+  // lookup never sets its entry's to-do bit
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      entry_start_step[g] = start_step[g];
+      entry_start_step[g].todo.mem = start_step[g].todo.mem && !mem_bypass_open;
+    end
+  end
 
   // Snoop summaries
   ahn_trk_snooped #(
@@ -238,26 +267,32 @@ module ahn_tracker
   ahn_trk_rx #(
       .ENTRIES(ENTRIES)
   ) u_rx (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rxrsp_valid    (i_rxrsp_valid),
-      .i_rxrsp          (i_rxrsp),
-      .i_rxdat_valid    (i_rxdat_valid),
-      .i_rxdat          (i_rxdat),
-      .i_active         (entry_active),
-      .i_req            (entry_req),
-      .i_flags          (entry_flags),
-      .i_owed           (entry_owed),
-      .i_beats          (entry_beats),
-      .o_ack            (ack_hit),
-      .o_beat           (beat_hit),
-      .o_beat_index     (beat_index),
-      .o_beat_dirty     (beat_dirty),
-      .o_beat_full      (beat_full),
-      .o_beat_err       (beat_err),
-      .o_expect_req_data(o_expect_req_data),
-      .o_expect_operand (o_expect_operand),
-      .o_err            (o_err)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rxrsp_port_valid(i_rxrsp_port_valid),
+      .i_rxrsp_port      (i_rxrsp_port),
+      .i_rxrsp_valid     (i_rxrsp_valid),
+      .i_rxrsp           (i_rxrsp),
+      .i_rxdat_valid     (i_rxdat_valid),
+      .i_rxdat           (i_rxdat),
+      .i_active          (entry_active),
+      .i_req             (entry_req),
+      .i_flags           (entry_flags),
+      .i_owed            (entry_owed),
+      .i_beats           (entry_beats),
+      .o_ack             (ack_hit),
+      .o_ack_match       (ack_match),
+      .o_ack_id          (ack_id),
+      .o_ack_part        (ack_part),
+      .o_ack_class       (ack_class),
+      .o_beat            (beat_hit),
+      .o_beat_index      (beat_index),
+      .o_beat_dirty      (beat_dirty),
+      .o_beat_full       (beat_full),
+      .o_beat_err        (beat_err),
+      .o_expect_req_data (o_expect_req_data),
+      .o_expect_operand  (o_expect_operand),
+      .o_err             (o_err)
   );
 
   // Entries
@@ -279,7 +314,7 @@ module ahn_tracker
         .i_alloc_flags   (alloc_flags),
         .i_start         (start_hit[n]),
         .i_start_view    (start_view[n/TRK_GROUP]),
-        .i_start_step    (start_step[n/TRK_GROUP]),
+        .i_start_step    (entry_start_step[n/TRK_GROUP]),
         .i_decide        (decide_hit[n]),
         .i_decide_step   (decide_step[n/TRK_GROUP]),
         .i_snooped       (snooped_hit[n]),
@@ -370,33 +405,39 @@ module ahn_tracker
   ahn_trk_issue #(
       .ENTRIES(ENTRIES)
   ) u_issue (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_home_nid      (i_home_nid),
-      .i_todo          (entry_todo),
-      .i_req           (entry_req),
-      .i_view          (entry_view),
-      .i_action        (entry_action),
-      .o_rsp_taken     (rsp_taken),
-      .o_dat_taken     (dat_taken),
-      .o_snp_taken     (snp_taken),
-      .o_mem_taken     (mem_taken),
-      .o_upd_taken     (upd_taken),
-      .o_rsp_valid     (o_rsp_valid),
-      .o_rsp           (o_rsp),
-      .i_rsp_ready     (i_rsp_ready),
-      .o_dat_send_valid(o_dat_send_valid),
-      .o_dat_send      (o_dat_send),
-      .i_dat_send_ready(i_dat_send_ready),
-      .o_snp_job_valid (o_snp_job_valid),
-      .o_snp_job       (o_snp_job),
-      .i_snp_job_ready (i_snp_job_ready),
-      .o_mem_req_valid (o_mem_req_valid),
-      .o_mem_req       (o_mem_req),
-      .i_mem_req_ready (i_mem_req_ready),
-      .o_update_valid  (o_update_valid),
-      .o_update        (o_update),
-      .i_update_ready  (i_update_ready)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_home_nid       (i_home_nid),
+      .i_todo           (entry_todo),
+      .i_req            (entry_req),
+      .i_view           (entry_view),
+      .i_action         (entry_action),
+      .o_rsp_taken      (rsp_taken),
+      .o_dat_taken      (dat_taken),
+      .o_snp_taken      (snp_taken),
+      .o_mem_taken      (mem_taken),
+      .o_upd_taken      (upd_taken),
+      .o_rsp_valid      (o_rsp_valid),
+      .o_rsp            (o_rsp),
+      .i_rsp_ready      (i_rsp_ready),
+      .o_dat_send_valid (o_dat_send_valid),
+      .o_dat_send       (o_dat_send),
+      .i_dat_send_ready (i_dat_send_ready),
+      .o_snp_job_valid  (o_snp_job_valid),
+      .o_snp_job        (o_snp_job),
+      .i_snp_job_ready  (i_snp_job_ready),
+      .o_mem_req_valid  (o_mem_req_valid),
+      .o_mem_req        (o_mem_req),
+      .i_mem_req_ready  (i_mem_req_ready),
+      .i_first_mem      (first_mem),
+      .i_first_id       (first_id),
+      .i_first_req      (first_req),
+      .i_first_op       (first_op),
+      .i_first_resp     (first_resp),
+      .o_mem_bypass_open(mem_bypass_open),
+      .o_update_valid   (o_update_valid),
+      .o_update         (o_update),
+      .i_update_ready   (i_update_ready)
   );
 
   // Retire
@@ -408,7 +449,10 @@ module ahn_tracker
       .i_idle        (entry_idle),
       .i_ack_last    (entry_ack_last),
       .i_ack         (ack_hit),
-      .i_ack_id      (i_rxrsp.txn_id[ID_W-1:0]),
+      .i_ack_match   (ack_match),
+      .i_ack_id      (ack_id),
+      .i_ack_part    (ack_part),
+      .i_ack_class   (ack_class),
       .i_req         (entry_req),
       .o_grant       (retire_grant),
       .o_retire_valid(o_retire_valid),
@@ -446,6 +490,11 @@ module ahn_tracker
   a_lookup_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (start_hit != '0) |-> ((start_hit & entry_active) != '0));
+  // Memory has not seen a request that still waits in the issue register, so
+  // its ID has nothing answered yet and cannot retire
+  a_mem_req_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_req_valid && o_retire_valid |-> (o_retire.id != o_mem_req.id));
   a_no_double_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_retire_valid |-> ((retire_grant & retired_r) == '0));

@@ -61,6 +61,8 @@ module tb_ingress;
   logic rxreq_lcrdv;
   logic head_valid;
   req_flit_t head;
+  logic next_load;
+  req_flit_t next_head;
   logic head_pop;
   logic alloc_valid;
   alloc_t alloc;
@@ -90,6 +92,8 @@ module tb_ingress;
       .o_lcrdv        (rxreq_lcrdv),
       .o_head_valid   (head_valid),
       .o_head         (head),
+      .o_next_load    (next_load),
+      .o_next         (next_head),
       .i_pop          (head_pop)
   );
 
@@ -101,6 +105,8 @@ module tb_ingress;
       .i_rn_base       (RN_BASE),
       .i_req_valid     (head_valid),
       .i_req           (head),
+      .i_req_next_load (next_load),
+      .i_req_next      (next_head),
       .o_req_pop       (head_pop),
       .o_alloc_valid   (alloc_valid),
       .o_alloc         (alloc),
@@ -220,6 +226,9 @@ module tb_ingress;
   int failed;
   bit enforce_wait_limit;
   bit order_check;
+  int accept_cycle[NUM_RN];
+  int same_key_spends;
+  bit same_key_watch;
 
   function automatic int urange(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -487,6 +496,8 @@ module tb_ingress;
     end
     e = model.head(r.flit);
     want_alloc = e.outcome == OUT_ACCEPT || e.outcome == OUT_CREDIT_ACCEPT;
+    if (want_alloc && int'(r.flit.src_id - RN_BASE) < NUM_RN)
+      accept_cycle[int'(r.flit.src_id-RN_BASE)] = r.cycle;
     if (r.alloc_valid != want_alloc)
       fail($sformatf(
            "txn %0d from node %0h: alloc %0d, expected %0d (outcome %s)",
@@ -646,6 +657,24 @@ module tb_ingress;
       end
     end
   endtask
+
+  // Credits spent in the cycle after a grant of the same requester, class and
+  // partition, read from the ingress as a measure of the case, not as a result
+  logic last_grant;
+  rn_t last_grant_rn;
+  class_t last_grant_class;
+  part_t last_grant_part;
+
+  always @(posedge clk) begin
+    if (same_key_watch && last_grant && u_dut.accept_credit && (u_dut.head_rn_r == last_grant_rn) &&
+        (u_dut.head_class_r == last_grant_class) && (u_dut.head_part_r == last_grant_part)) begin
+      same_key_spends++;
+    end
+    last_grant <= u_dut.grant;
+    last_grant_rn <= u_dut.grant_rn;
+    last_grant_class <= u_dut.grant_class;
+    last_grant_part <= u_dut.grant_part;
+  end
 
   // Inputs are driven at the falling edge and outputs sampled shortly after
   always @(negedge clk) begin : driver
@@ -943,6 +972,9 @@ module tb_ingress;
         "ingress_rare_partition_oldest",
         "ingress_debt_first_in_order",
         "ingress_new_request_after_retire",
+        "ingress_credit_same_key",
+        "ingress_pool_race",
+        "ingress_max_lowered",
         "ingress_pcrd_return",
         "ingress_malformed",
         "ingress_random"
