@@ -131,7 +131,7 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Starvation, worst wait of a retried request in counted grants of its class (Starvation section of the Interface chapter) | at most 64 | 31 | 31 | `fairness_saturate` |
 | The same, one requester with 8 retries of class 0 waiting beside 31 with one each | at most 64 | 31 | 31 | `retry_rr_eight_vs_one` |
 | The same, a declined stash while retries of all four classes wait | at most 64 | 29, 29, 29, 28 (classes 0 to 3) | 29, 29, 29, 23 | `stash_decline_all_classes_retrying` |
-| The same, partitions 0 and 1 capped at their maximum quota beside retries of partitions 2 and 3, four classes, 10% of credits returned | at most 64 | 16, 24, 17 in partitions 2 and 3 (class 3 had none there); 28, 32, 29, 33 in the capped ones | 26, 23, 22, 12; 42, 34, 38, 32 | `retry_flood` (the run fails its sharing check, see known issues) |
+| The same, partitions 0 and 1 capped at their maximum quota beside retries of partitions 2 and 3, four classes, 10% of credits returned | at most 64 | 16, 24, 17 in partitions 2 and 3 (class 3 had none there); 28, 32, 29, 33 in the capped ones | 26, 23, 22, 12; 42, 34, 38, 32 | `retry_flood` |
 | The same, retries of classes 0 and 1 into one capped partition beside 30 requesters retrying into an open one | at most 64, and at most 3 IDs of the capped partition to the other class between two grants to a waiting class | 24, and 1 | 24, and 1 | `retry_held_two_classes` |
 | The same, a requester whose oldest retry waits in a rare capped partition while its younger retries are admissible, beside requesters that wait only in the rare one | at most 64, one younger grant ahead of the oldest | 5 grants of the rare partition to others, 1 younger grant, 28 for every retry | 5, 1, 28 | `retry_rare_partition_older` |
 | The same, retries and a reset of the home in mid-traffic | at most 64 | 31, 31, 30, 16 | 31, 29, 31, 13 | `reset_mid_traffic` |
@@ -251,8 +251,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | --- | --- |
 | 450 MHz is not met by the whole design | the linked design fails by 470 ps (MESH) and 444 ps (AXI) after the pre-placement repair, on the path from the tracker's memory pick through the memory port's send on arrival to the regulator's own-partition flags (the tracker puts its memory request out about 1,120 ps into the cycle). The snoop engine fails by 152 ps and the ingress by 98 ps in both builds. The reset now goes through registered stages and meets the period. Each path had two attempts or more (the ingress: the link head register and the counts formed beforehand; the memory port: the registered lenders and payer, and registered token flags, which cost the unit its own slack and were not kept). As units, the tracker fails by 118 ps on its RXRSP-to-retire path, which cannot take a register within the two-cycle CompAck budget, admission by 29 ps and the linked ingress by 502 ps (earlier runs). The AXI output `o_axi_rready` met the period by 60 ps in the last run, and failed by 142 ps in the run before the link head register |
 | The unit rows of the synthesis table were timed before the pre-placement repair | they come from earlier runs whose repair only resized drivers, while the linked rows buffer every net past a fanout of 20, which on some paths costs more than it saves (the memory port went from -152 ps to -423 ps linked when the repair began buffering). The SDC and the timing script are part of each unit's cache key, so the next `make synth` synthesizes every unit again, which takes several hours |
-| `retry_flood` fails in both builds | every starvation segment is within 64 grants, but the run's sharing check allows other classes at most 3 IDs of a capped partition between two grants to a waiting class, while the Admission section gives that bound only while the waiting class offers. A turn moves on after 16 cycles without an offer (for example when the class's waiting requesters are held by their own older retry in another capped partition), and other classes took 9 (MESH) and 12 (AXI) IDs in such a gap. That every excess comes from such lapses was not traced |
-| `retry_class_regs_mid_flood` fails in both builds | the test replays every grant through the class weights, but its one flood partition is capped, and a capped partition hands each freed ID to its waiting classes in turn whatever the weights. The replay does not model that turn yet |
+| `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,192 grants, 598 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 476), so most grants have more than one reading and the test's guard against an unchecked replay fails. The MESH run passes |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
 | The bound of 3 IDs to other classes is not given for a partition held back only by a full shared pool, nor after a turn has moved on for lack of an offer | the shared pool has no turn of its own |
 | A requester whose oldest retry of a class waits in a held partition gets no other grant of that class | after its one grant of a younger retry it offers only the oldest until that is granted, which is the price of bounding the oldest retry's wait (review rows C7 and C13 to C19). Its other retries are checked under the held rule of the oldest one's partition. It costs that requester throughput, which no test measures |
@@ -261,14 +260,16 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | The per-retry wait is not bounded by 64 grants | a PCrdGrant is a credit for a requester, class and partition, and the requester spends it on its oldest retry of that class and partition, so a retry behind its requester's own older retries waits for them (up to 309 grants in `retry_flood`). When N retries of one class wait at once the last one served waits at least N - 1 grants in any order |
 | The protocol model keeps only the requester granted last, not the whole order | the full least-recently-granted order ran past the model's time limit (stopped at 3.6 million states); the reduced model allows every order the RTL can produce and more (see `doc/models.rst`) |
 | A throttled tenant's memory lines exceed its maximum rate times the window plus its bucket depth | a request that a back-invalidation waits on is sent without tokens and charged as debt, as the Bandwidth regulation section gives it, so the tenant of `binv_throttle` read 38 lines against 23.5 tokens; the test's bound adds the lines the partition owes. A partition whose minimum rate is above its maximum can also send beyond its maximum at the minimum-bucket levels |
-| The memory-rate check of `partition_flood` cannot fail on its rate | every maximum rate is at its reset value and memory serves 0.3 lines per cycle; only its checks that each line is charged to exactly one partition can fail there |
-| No top-level test sends on a lender's tokens | a send on lent tokens needs a request of one partition waiting on the line of another partition's request that has no tokens of its own; the memory port unit test covers it (`regulator_lent_charge`, `regulator_lent_class`) |
-| The hold and release cycles of the memory debt are not measured by a test | the Bandwidth regulation section states them (admission held from the third cycle after the send that causes the debt, resumed one cycle after a refill, grants one cycle later); `debt_hold_same_line` infers the debt from the monitors with a 16-cycle margin |
+| `partition_flood_max_rate` fails in AXI | the flood of `partition_flood` with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3. Every flood partition stays within its maximum rate times the window plus its depth (157 lines against 158.8 tokens), but the protected partition keeps 90.0% of its solo throughput against the target of at least 90% (MESH 90.2%, passes). The measured value rounds to the target and falls short of it |
+| The debt cycles are checked only at the MESH memory port | the case `regulator_debt_cycles` of the memory port unit test checks the debt from the third cycle after the send that causes it and its end one cycle after a refill brings the bucket to zero. The AXI port's unit testbench ties off the waiter inputs, and no test checks the grant cycles at the ingress |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
-| Some snoop errors are reached only by directed tests | `random` injects errors on every snoop, but it never poisons a set, so broadcast snoops and a full-line answer to a read are reached only by `broadcast_read_dataless` and `broadcast_snoop_error`. Copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` and `lost_dirty_write_error` only |
-| The reference model stops on a few broadcast cases | a broadcast lookup that hits the line's own entry (the poisoned-way table overflowed), and a broadcast of WriteUnique or WriteNoSnp, are not predicted; no test reaches them. A broadcast read that writes memory before R's CompData is matched to the oldest request waiting for the line, which would be wrong behind an older retried request whose RetryAck has not been seen (no directed test has retries there) |
-| A requester model keeps a line that it received with DERR | it may later upgrade and write it back, while after a lost dirty line the reference model expects memory's value, so such a run would fail in the testbench rather than the design; found by reasoning, seeds 1 to 11 of `random` never reach it |
+| Some snoop errors are reached only by directed tests | `random` injects errors on every snoop but never poisons a set, and `poison_clear_random`, which poisons sets under traffic, injects no snoop error, so broadcast snoops with errors are reached only by `broadcast_read_dataless`, `broadcast_snoop_error` and `broadcast_write_unique`. Copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` and `lost_dirty_write_error` only |
+| The reference model stops on one broadcast case and binds some snoops to the oldest request of the line | it stops on a CleanShared whose broadcast lookup hits an entry owned by another requester, because the Interface chapter does not say whether that update keeps the requester's presence bit (no test reaches it). The snoops of dataless, write, atomic and stash requests and an atomic's early home read are bound to the oldest waiting request of the line, which is wrong behind a retried request whose RetryAck waits for a TXRSP credit; only the broadcast read's early memory write is bound correctly (`broadcast_write_behind_retry`). Found by reading the model, no test reaches the others |
+| The classes that send an update after a broadcast lookup hits the line's entry are not given by the Interface chapter | the reference model's rule (Verification section of `doc/architecture.rst`) was settled after seeing the design's filter entries, so `broadcast_overflow_hit` checks agreement with the design there rather than an independent expectation. The chapter also does not say whether a WriteNoSnp lookup finds a double error in its set; the model assumes it does, and the tests avoid the question |
+| The Interface chapter gives a requester no rule for a line received with DERR | the requester models drop a clean line (SC or UC) received with DERR on either beat and keep a UD line, which is the only copy of its dirty data. `random` reaches a read of a lost dirty line by the requester that was sent it (6 to 13 times per run on seeds 1 to 3) |
 | Later steps of a flow take one more cycle since the rules moved to shared decision units | one unit per group of 11 entries picks one entry per cycle; the budgeted read and CompAck paths do not use these steps and keep their figures, and no test measures the extra cycle on writebacks and snooping reads |
+| A retire that is not caused by a CompAck, and a memory request from a later step of a flow, each leave one cycle later than before the timing change | the scheduled retire pick and the memory pick now leave the tracker from registers. A queued memory request leaves at least two cycles after it reaches the memory port, because the regulator grades only queued requests, from registers. No budget covers these steps, and no test checks the two cycles of a queued request |
+| The tracker matches a CompAck on the RXRSP flit at the port, one cycle before the link's head register shows it | the retire then starts from flops within the two-cycle CompAck budget. This relies on RXRSP being popped in every cycle, which an assertion checks in every simulation |
 | The gate-level run covers reset, one register read and two reads of a line | it sends no write, retry, snoop data or error, so a register that is X after reset and first read on those paths is not seen. Many data registers are X after reset by design, and they were not traced one by one to show that none reaches a control output on other traffic. A snapshot two cycles after reset also shows X in registers where Yosys merged a reset with an enable (the snoop issue stage's `issue_fwd_r`, `issue_left_r` and `issue_stash_r`, the filter's `s2_op_r`, `s4_old_r` and `o_rsp`, the memory port's `o_txreq` fields, the hazard CAM's `o_found`, the snoop engine's `summary_r` and `beat_full_r`); whether each is data that is written before it is read was not traced |
 | The whole design is not laid out, and `make pnr` passes only for the back-invalidation unit and the snoop filter | at the reduced sizes the design is 241,535 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. `make pnr PNR_DESIGN=ahn_binv` and `PNR_DESIGN=ahn_sf` pass. The other units, the paths between units and the AXI build have no layout, and the filter's detailed routing alone needs 9.7 GB |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
@@ -276,18 +277,19 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | Mutant rows M12, M13, M16, M18, M25, M27, M28, M44, M59 and M60 are retired | The lines of M12, M13, M25, M59 and M60 are gone with their logic (`dv/mutants/retired.tsv`). M16, M18, M27 and M28 lost their lines when S3 of the filter moved to its own module, and rows M71 to M74 put the same faults on the lines that now do their job. The filter unit test kills M72 to M74. The line of M44 is gone since the S3 bypass takes a one-hot select. No row is waived or left as a known survivor |
 | Mutants M02, M23, M37, M41, M61, M62 and M71 have no test that catches them | M23, M41 and M61 each make a loop run one step past its array, which SystemVerilog ignores, so no test can catch them, and their tests failed only through Verilator's handling of the out-of-range access. eqy proves them equivalent, as it does M42, M45 and M70 (`dv/mutants/proved.tsv`, `bash dv/mutants/prove.sh <id>`, outside CI). M02, M62 and M71 leave a difference at their own module's ports that no reader takes, and M37 changes a reset value that is rewritten before it is read. Each is proved by a miter from reset, with k-induction and asserted invariants, at the ports of its module or where the difference is read. M62 and M71 are proved at reduced sizes (two requesters, and for M71 a filter of 4 sets by 2 ways). The M62 miter is a cut of the retry queues and the credit arbiter, and the M02 miter compares the payload only while it is valid, so both rest on readers that were read, not proved, to use the payload or part_id only with valid. The miters of M02, M37 and M71 set the undefined result of a case without a match to zero in both copies rather than giving each copy a free value. `make mutants` counts a proved row as proved and does not build or run its test |
 | Testbenches are not linted | `make lint` covers the shipped builds only. The AXI memory port unit testbench left two inputs of the port unconnected, which Verilator gives a random constant from random state, and this was found only through a regulator assertion once runs started from random state (the inputs are tied now, and the regulator checks that the top-class waiter mask lies inside the partition mask). Its `ahn_databuf` instance still leaves the output `o_alu_read_grant` unconnected |
-| The AXI memory port unit is slower after the age matrix rewrite | synthesized again with the current timing script (`make synth UNITS=ahn_memport_axi VARIANT=AXI`), it failed by 213 ps after repair (88 ps raw), against 86 ps for the earlier netlist under the same script. The worst path runs from the tracker request input through the scheduler and the regulator's level pick to its own-partition flags, not through the age matrix, whose pick is 8 ps faster than before. The regulator, whose RTL did not change, mapped to 1,215 more cells; the cause was not found. The MESH memory port was not synthesized again |
 | The smoke test measures CompAck to ID reusable at the tracker's retire output | the ID's release cannot be seen at the ports, so the test probes the retire output, as the earlier separate testbench did, and also bounds the port-level path from CompAck to the PCrdGrant that the freed ID carries (5 cycles). The AXI build has no figure for a filter-missing read, because the 9-cycle budget is the one to TXREQ and the Interface chapter gives none to AR |
-| A stray snoop data beat can still be merged into the data buffer | the snoop engine no longer counts a data beat with DataID 2 or 3, or a second answer from a target, and logs it, but the buffer takes snoop data by TxnID and DataID without a source check, so while the job expects snoop data such a beat is merged. Found by reading `ahn_databuf_merge.sv`, no test |
+| A stray of an earlier snoop round on a reused home ID can count as an answer | once the new round's snoop to the same node has left, the snoop engine cannot tell such a stray from the answer (Snoop answers section of the Interface chapter). Requesters never send one |
+| Three snoop engine errors within two cycles log only two | the second error of a cycle waits one cycle, and a third in that next cycle is not logged (Where requests meet table) |
+| The reference model stops the run on a stray snoop response | the Snoop answers section makes a second SnpResp from a target, or one from a node that was not snooped, a dropped and logged stray, but the model fails the run on it and no test sends one. `snoop_stray_beat` sends stray data beats of two kinds (from a requester that was not snooped, and a repeated DataID 0 from the owner) in three flows; a beat before its snoop was sent and DataID 2 or 3 are covered by the snoop engine's unit test and proofs only |
 | A memory burst cut short by RLAST leaves the second half of its line stale | the read is answered with DERR, as the AXI4 memory port section gives it, so a requester that ignores DERR would see old data |
 | Simulation is two-state, so no run sees an X | every run starts from random state instead, with `+verilator+rand+reset+2` and a `+verilator+seed` that `dv/regress.sh` draws from the run's name and writes at the top of its log. Each run sees one draw, so a register without a reset is caught only when that draw reaches a port or an assertion during the run. A read past an array is not seen either, because Verilator wraps the index of an array of power-of-two size (M69 reads requester 0 a second time) and gives the read of M21 one value per run drawn from `+verilator+seed` (the ingress test failed on M21 with `+verilator+seed+2`, `3` and `4`, and passed with the seed of 1). Such reads are caught only in the credit arbiter and admission, by the X checks of `make formal`, which kill M21 and M69 (`make mutants ROWS="M21 M69"`) |
 | The filter proof is bounded at 8 cycles from reset, and the admission proof carries traffic on 2 of 16 partitions | k-induction on the filter timed out after 15 minutes; 8 cycles reach the S4 and write-queue bypasses but not a drained write (9) nor a read of the macro after a write (11) |
 | The cover point `clean_shared_o` is never hit | CleanShared leaves its line in O only when the recorded SD owner sends it, and a requester sends CleanShared only without a dirty copy (Request rules of the Interface chapter), so no legal traffic reaches it. It stays a bin, listed in `dv/coverage/known_misses.txt` |
-| `poison_clear_read_copy` fails in both builds | a ReadShared of another line in a set with a poisoned way looks up before the poisoned-way clear, broadcasts and records nothing, and its SC copy arrives after the clear has ended the set's broadcasts, so the filter no longer includes the copy and a later ReadShared of that line is answered UC without a snoop. The Where requests meet table calls the meeting order-free because software flushes first, but a flush does not cover a read in flight at the clear. The specification or the clear must close this gap, which is open |
+| A broadcast request's filter update can be retried without a proven bound | an update that must allocate while every back-invalidation slot is busy and the park table is full is answered retry and sent again (design review row P2). With a free park entry it waits oldest first like a parked lookup. Only the filter unit test reaches this path |
+| `poison_clear_random` keeps new requests away from the set it clears until the clear has taken effect | whether a lookup near the clear broadcasts depends on the cycle it enters the filter pipeline, which the reference model cannot see, so lookups that meet the clear inside the pipeline are not reached at the top level (the filter unit test has them). Double errors are injected with traffic stopped, WriteUnique and WriteNoSnp stay off its lines, and it injects no snoop or write-data errors. Reads of the set are in flight at every clear (13 to 26 per run on seeds 1 to 10) |
 | A fifth poisoned way is under-specified | the specification does not say whether the fifth uncorrectable error also logs ERR_SF_UNCORRECTABLE or which code the log keeps, so `poison_table_overflow` accepts either (the design logs ERR_SF_POISON_FULL) and requires only that the uncorrectable count is at least 5 (it read 6 for five injected errors) |
 | Reset reaches the logic two cycles after `i_rst_n`, through stages without a reset of their own | the stages take their value from `i_rst_n`, so a power-up state runs for two cycles before reset arrives, which the Reset and initialization section allows for. The filter, data and register wrappers share one reset copy among their units. In those two cycles the slice's own assertions check the power-up state and fail on it (`a_tx_credit_held`, `f_credits_held` and `a_owed_bound` at the first edge), so the top-level testbench holds assertions off until reset has reached the logic. The ports are not checked in those cycles either. The gate-level run of `make gates` starts from X and sees the outputs X in those cycles, as the section allows |
 | The start of a top-level run moves with the power-up value of the testbench's clock | `tb_if` takes its clock by a continuous assignment and has no initial value, so a draw of 1 makes the clock fall at time 0. The reset sequence then starts one cycle earlier and the whole run moves by one cycle (`read_miss` releases reset in testbench cycle 12 instead of 13). A run is still repeatable, but two draws of one test do not send their traffic in the same cycles |
-| The snoop engine's ID range checks fail at a power-of-two ID count | `ahn_snoop` compares an ID with `id_t'(NUM_ID)`, which is 0 when NUM_ID is 64 or 128, so its count of each target's answer would never open or close a job. An assertion of `ahn_databuf_send` has the same cast. The product has 96 IDs and the reduced build 15, so neither is affected. Found by reasoning, not run |
 | Twelve rows of the Where requests meet table have no cover point of their own | nine turn on state that only the RTL holds (a head that has looked up, memory debt, marks, parked lookups, a freed ID in the same cycle as an arrival), two errors of the memory port fall under the overflow bin, a late message for a retired ID under the unexpected-message error bins, and one TxnID on two requests is forbidden to requesters; `dv/coverage/cover_points.txt` lists them |
 | Three meeting cover points are approximations at the ports | an atomic and the UD holder's request are counted on consecutive RXREQ cycles, a quota write within four cycles of an arrival, and two errors in one cycle as any overflow of the error log |
 | A run that stops leaves no coverage counts | Verilator writes the counts only at a normal finish, so the known failures add nothing to the figures; the report names the runs without counts |
