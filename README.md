@@ -260,7 +260,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | The per-retry wait is not bounded by 64 grants | a PCrdGrant is a credit for a requester, class and partition, and the requester spends it on its oldest retry of that class and partition, so a retry behind its requester's own older retries waits for them (up to 309 grants in `retry_flood`). When N retries of one class wait at once the last one served waits at least N - 1 grants in any order |
 | The protocol model keeps only the requester granted last, not the whole order | the full least-recently-granted order ran past the model's time limit (stopped at 3.6 million states); the reduced model allows every order the RTL can produce and more (see `doc/models.rst`) |
 | A throttled tenant's memory lines exceed its maximum rate times the window plus its bucket depth | a request that a back-invalidation waits on is sent without tokens and charged as debt, as the Bandwidth regulation section gives it, so the tenant of `binv_throttle` read 38 lines against 23.5 tokens; the test's bound adds the lines the partition owes. A partition whose minimum rate is above its maximum can also send beyond its maximum at the minimum-bucket levels |
-| `partition_flood_max_rate` fails in AXI | the flood of `partition_flood` with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3. Every flood partition stays within its maximum rate times the window plus its depth (157 lines against 158.8 tokens), but the protected partition keeps 90.0% of its solo throughput against the target of at least 90% (MESH 90.2%, passes). The measured value rounds to the target and falls short of it |
+| `partition_flood_max_rate` fails in both builds | the flood of `partition_flood` with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3. Every flood partition stays within its maximum rate times the window plus its depth, but the protected partition keeps 89.5% of its solo throughput in both builds against the target of at least 90%. It kept 90.2% (MESH) and 90.0% (AXI) before the regulator began grading only queued requests, which sends a queued memory request one cycle later. The ordinary flood of `partition_flood` keeps 96% |
 | The debt cycles are checked only at the MESH memory port | the case `regulator_debt_cycles` of the memory port unit test checks the debt from the third cycle after the send that causes it and its end one cycle after a refill brings the bucket to zero. The AXI port's unit testbench ties off the waiter inputs, and no test checks the grant cycles at the ingress |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | Some snoop errors are reached only by directed tests | `random` injects errors on every snoop but never poisons a set, and `poison_clear_random`, which poisons sets under traffic, injects no snoop error, so broadcast snoops with errors are reached only by `broadcast_read_dataless`, `broadcast_snoop_error` and `broadcast_write_unique`. Copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` and `lost_dirty_write_error` only |
