@@ -1160,24 +1160,24 @@ module tb_databuf;
     // line, as the follow-up after a lost dirty line does. Only the second
     // round's bytes count as written.
     phase = "second_snoop_round";
-    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA, 0, '1, fill(8'hB1)));
-    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA, 1, '1, fill(8'hB1)));
+    push_beat(make_beat(17, DAT_SNP_RESP_DATA, 0, '1, fill(8'hB1)));
+    push_beat(make_beat(17, DAT_SNP_RESP_DATA, 1, '1, fill(8'hB1)));
     wait_cycles(6);
-    model_expect_snp[16] = 1'b0;
+    model_expect_snp[17] = 1'b0;
     wait_cycles(2);
-    model_expect_snp[16] = 1'b1;
-    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA_PTL, 0, 32'hff00_0f0f, fill(8'hC2)));
-    beat_queue.push_back(make_beat(16, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_00ff, fill(8'hC2)));
+    model_expect_snp[17] = 1'b1;
+    push_beat(make_beat(17, DAT_SNP_RESP_DATA_PTL, 0, 32'hff00_0f0f, fill(8'hC2)));
+    push_beat(make_beat(17, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_00ff, fill(8'hC2)));
     wait_cycles(6);
     for (int index = 0; index < LINE_BYTES; index++) begin
       want_valid[index] = ((64'h0000_00ff_ff00_0f0f >> index) & 64'h1) != 0;
       want[index] = 8'hC2;
     end
-    check_line(16, want, want_valid);
-    check_line_be(16, DAT_BE_NO_MEMORY, 64'h0000_00ff_ff00_0f0f);
-    check_line_be(16, DAT_BE_WRITTEN, 64'h0000_00ff_ff00_0f0f);
-    client_queue[1].push_back(line_send(16, DAT_BE_NO_MEMORY));
-    client_queue[2].push_back(line_send(16, DAT_BE_ALL));
+    check_line(17, want, want_valid);
+    check_line_be(17, DAT_BE_NO_MEMORY, 64'h0000_00ff_ff00_0f0f);
+    check_line_be(17, DAT_BE_WRITTEN, 64'h0000_00ff_ff00_0f0f);
+    client_queue[1].push_back(line_send(17, DAT_BE_NO_MEMORY));
+    client_queue[2].push_back(line_send(17, DAT_BE_ALL));
     drain();
   endtask
 
