@@ -46,6 +46,12 @@ module ahn_filter_side
     output logic          [NUM_REQ_ID-1:0][NUM_PART-1:0] o_waiter_top
 );
 
+  logic                          update_queue_empty;
+  logic                          update_queue_full;
+  logic                          update_pop;
+  logic           [         1:0] update_queue_count;
+  sf_req_t                       update_head;
+  logic                          sf_update_ready;
   logic                          lookup_valid;
   sf_req_t                       lookup;
   sf_req_t                       sf_lookup;
@@ -86,6 +92,32 @@ module ahn_filter_side
     sf_lookup.excl = i_lookup_excl[lookup.id];
   end
 
+  // Tracker updates
+  // An update enters the filter from this queue rather than straight from
+  // the tracker's pick, which settles late in the cycle, because the filter
+  // turns its S1 choice into the macro enables in the same cycle. The queue
+  // holds two so that updates still pass at one per cycle.
+  ahn_fifo #(
+      .WIDTH($bits(sf_req_t)),
+      .DEPTH(2)
+  ) u_update_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_update_valid && o_update_ready),
+      .i_data (i_update),
+      .i_pop  (update_pop),
+      .o_data (update_head),
+      .o_empty(update_queue_empty),
+      .o_full (update_queue_full),
+      .o_count(update_queue_count)
+  );
+
+  assign o_update_ready = !update_queue_full;
+  assign update_pop = !update_queue_empty && sf_update_ready;
+
+  logic unused_update_count;
+  assign unused_update_count = ^update_queue_count;
+
   // Snoop filter
   ahn_sf u_sf (
       .i_clk         (i_clk),
@@ -93,9 +125,9 @@ module ahn_filter_side
       .i_lookup_valid(lookup_valid),
       .i_lookup      (sf_lookup),
       .o_lookup_ready(lookup_ready),
-      .i_update_valid(i_update_valid),
-      .i_update      (i_update),
-      .o_update_ready(o_update_ready),
+      .i_update_valid(!update_queue_empty),
+      .i_update      (update_head),
+      .o_update_ready(sf_update_ready),
       .o_rsp_valid   (o_sf_rsp_valid),
       .o_rsp         (o_sf_rsp),
       .o_victim_valid(victim_valid),
