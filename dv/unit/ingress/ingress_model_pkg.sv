@@ -123,7 +123,10 @@ package ingress_model_pkg;
     int grants;
     int hits[string];
 
-    function new();
+    function new(int slice_id, int rn_base_id, int home_id);
+      slice = slice_id;
+      rn_base = rn_base_id;
+      home = home_id;
       reset_state();
     endfunction
 
