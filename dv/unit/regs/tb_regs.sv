@@ -427,20 +427,21 @@ module tb_regs;
           | (sf_stat.poison_overflow ? SF_STATUS_POISON_OVERFLOW : 0);
       R_SF_POISON:
       return (sf_stat.poison[index].valid ? SF_POISON_VALID : 0)
-          | (int'(sf_stat.poison[index].set) << SF_POISON_SET_SHIFT)
-          | (int'(sf_stat.poison[index].way) << SF_POISON_WAY_SHIFT);
+          | ((int'(sf_stat.poison[index].set) & SF_POISON_SET_MASK) << SF_POISON_SET_SHIFT)
+          | ((int'(sf_stat.poison[index].way) & SF_POISON_WAY_MASK) << SF_POISON_WAY_SHIFT);
       R_ERR_STATUS: return err_status;
       R_ERR_ENABLE: return err_enable;
       R_ERR_LOG_INFO:
       return (log_valid ? LOG_VALID : 0) | (log_overflow ? LOG_OVERFLOW : 0)
-          | (log_code << LOG_CODE_SHIFT) | (log_unit << LOG_UNIT_SHIFT)
-          | (log_src_id << LOG_SRC_ID_SHIFT);
+          | ((log_code & LOG_CODE_MASK) << LOG_CODE_SHIFT)
+          | ((log_unit & LOG_UNIT_MASK) << LOG_UNIT_SHIFT)
+          | ((log_src_id & LOG_SRC_ID_MASK) << LOG_SRC_ID_SHIFT);
       R_ERR_LOG_ADDR_LO: return log_addr[31:0];
       R_ERR_LOG_ADDR_HI: return int'(log_addr >> 32) & LOG_ADDR_HI_MASK;
-      R_ERR_LOG_TXN: return log_txn;
+      R_ERR_LOG_TXN: return log_txn & LOG_TXN_MASK;
       R_MON_TRACKERS:
-      return (int'(mon_trackers[index]) << MON_CURRENT_SHIFT)
-          | (int'(mon_trackers_peak[index]) << MON_PEAK_SHIFT);
+      return ((int'(mon_trackers[index]) & MON_TRACKERS_MASK) << MON_CURRENT_SHIFT)
+          | ((int'(mon_trackers_peak[index]) & MON_TRACKERS_MASK) << MON_PEAK_SHIFT);
       R_MON_READS: return mon_reads[index];
       R_MON_WRITES: return mon_writes[index];
       default: return 0;
