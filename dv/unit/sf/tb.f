@@ -1,3 +1,4 @@
+--timescale 1ns/1ps
 -F rtl/common.f
 -F rtl/filter.f
 +incdir+dv/unit/sf

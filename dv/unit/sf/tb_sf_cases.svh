@@ -145,7 +145,6 @@ task automatic case_victim_choice();
     for (int index = 0; index < SF_WAYS; index++) begin
       int count;
       rn_mask_t presence = 0;
-      int found;
       line_t line;
       count = (round % 3 == 0) ? 1 + $urandom_range(0, 2) : 1 + $urandom_range(0, 20);
       for (int bit_index = 0; bit_index < count; bit_index++)
