@@ -33,16 +33,36 @@ endif
 
 all: lint elab test
 
-lint: $(foreach v,MESH AXI,lint-verilator-$(v) lint-slang-$(v))
+# Testbenches linted beside the shipped builds, by their folder in dv/unit
+LINT_UNITS := atomic binv hazard ingress part_mon regs sf
+
+lint: $(foreach v,MESH AXI,lint-verilator-$(v) lint-slang-$(v)) \
+      $(addprefix lint-tb-,$(LINT_UNITS))
 
 lint-verilator-%:
 	@echo "lint: verilator MEM_PORT=MEM_PORT_$*"
 	@verilator --lint-only -Wall -F rtl/ahn.f --top-module ahn_top \
 	  -GMEM_PORT=$(if $(filter AXI,$*),1,0) -Mdir $(BUILD)/lint_$*
 
+# Slang exits with success after warnings, so -Werror makes each one fail the target
 lint-slang-%:
 	@echo "lint: slang MEM_PORT=MEM_PORT_$*"
-	@slang -q -F rtl/ahn.f --top ahn_top -G MEM_PORT=ahn_pkg::MEM_PORT_$*
+	@slang -q -Werror -F rtl/ahn.f --top ahn_top -G MEM_PORT=ahn_pkg::MEM_PORT_$*
+
+# Testbenches, each on its own file list and top. Waivers for testbench code
+# are in dv/tb_lint.vlt and name testbench files only. Slang cannot read the
+# C sources and Verilator control files of a list, so those lines are dropped
+# from the copy that slang reads.
+LINT_SLANG_SKIP := -e '\.c$$' -e '\.cpp$$' -e '\.vlt$$'
+
+lint-tb-%:
+	@echo "lint: verilator tb_$*"
+	@verilator --lint-only -Wall --timing dv/tb_lint.vlt -f dv/unit/$*/tb.f --top-module tb_$* \
+	  -Mdir $(BUILD)/lint_tb_$*
+	@echo "lint: slang tb_$*"
+	@mkdir -p $(BUILD)/lint_tb_$*
+	@grep -v $(LINT_SLANG_SKIP) dv/unit/$*/tb.f >$(BUILD)/lint_tb_$*/slang.f
+	@slang -q -Werror -f $(BUILD)/lint_tb_$*/slang.f --top tb_$*
 
 elab:
 	@mkdir -p $(BUILD)/elab
