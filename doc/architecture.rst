@@ -73,18 +73,20 @@ Units
    * - Link layer
      - ``ahn_link`` with ``ahn_link_rx``, ``ahn_link_tx``
      - Credited flit channels. An RX buffer returns link credits as it
-       drains and holds its head flit in a register. A TX port holds a credit counter and arbitrates round robin
-       among its sources, with a registered output.
+       drains and holds its head flit in a register, and also puts out the
+       flit that register takes next. A TX port holds a credit counter and
+       arbitrates round robin among its sources, with a registered output.
    * - Ingress and retry
      - ``ahn_ingress``
-     - The 16-entry RXREQ queue. Checks the head request, accepts or
-       retries it in one cycle, answers malformed requests, keeps the retry
-       queues and runs the credit arbiter.
+     - The 16-entry RXREQ queue. Checks a request as it enters the head
+       register, accepts or retries it in one cycle at the head, answers
+       malformed requests, keeps the retry queues and runs the credit
+       arbiter.
    * - Partition admission
      - ``ahn_admission``
      - Charges IDs to partitions and kinds, answers the ingress head and
-       the arbiter in the same cycle, holds the free-ID bitmap. Sits inside
-       the ingress.
+       the arbiter in the same cycle from compares made a cycle ahead, holds
+       the free-ID bitmap. Sits inside the ingress.
    * - Hazard and serialization
      - ``ahn_hazard``
      - 96-entry line CAM with per-line wait chains. Sends chain heads to
@@ -401,6 +403,46 @@ union mask, and once the write's Comp is back it sends its Comp, which
 leaves nothing owed, so it retires. Each cycle the schedulers pick at most
 one entry for each output.
 
+An ID retires in one of two ways, and at most one retire leaves the tracker
+per cycle. A CompAck that is the last thing owed retires its entry in the
+cycle after the flit reaches the RXRSP port. We match the CompAck to its
+entry (the whole 12-bit TxnID) and to the node it must come from in the
+cycle it arrives, on the flit as it enters the link's receive buffer. RXRSP
+is popped every cycle, so the buffer's head in the next cycle is exactly
+that flit, and an assertion checks that the two views agree. In the head
+cycle the retire then needs only the registered match, each entry's flag
+that it owes nothing but its CompAck (a few gates on its own registers),
+and the ID, partition and class of the matched entry, registered with the
+match. Any other retire (writes, atomics, copybacks, a DCT read whose
+forwarder answers after the CompAck) comes from a round-robin pick over the
+idle entries into a held register, so it leaves one cycle after its entry
+goes idle. A CompAck retire goes first, and the held pick then waits for
+the next cycle without one. The retire output is thus formed from flops,
+with the flag, an 88-input OR and a 2-to-1 select behind them, because
+admission, the hazard CAM and the memory port turn it into decisions in the
+same cycle.
+
+The checks of what the entry owes stay in the head cycle, so a CompAck is
+accepted exactly when it was before. An entry allocated in the cycle of the
+match still owes its lookup in the head cycle, and an entry allocated in
+the head cycle is not yet active, so matching the node fields a cycle
+early never accepts a CompAck that the head would refuse. A CompAck that is
+refused is logged from the head, as any unexpected response.
+
+The memory request leaves the tracker from a register in the issue stage,
+because the memory port decides a send from it in the same cycle. The
+register loads the memory scheduler's pick, so a memory request from a
+later step leaves one cycle after its pick. When no entry waits for the
+register and it is empty or taken in this cycle, it loads the first step's
+memory request straight from the lookup result instead, and that entry's
+to-do bit is never set. A filter-missing read thus goes from its lookup
+result into the register in one cycle, as it went into its to-do bit
+before, and keeps its 9-cycle budget. The bypass condition comes from the
+to-do flops and the port's ready, which the port forms from registers, so
+only the valid flop waits for the first step. The pick and the lookup load
+registers of their own, and a flop selects the one that leaves, so the
+request reaches the port through one 2:1 select after the flops.
+
 The 32 exclusive monitors live here too. They are read and changed when a
 lookup result returns, in the cycle the first step is chosen, so an
 exclusive passes or fails at the line's serialization point. The filter
@@ -415,6 +457,36 @@ sends one snoop flit per cycle, and collects the responses into one
 ``snp_done_t`` per job: the holders that remain, a dirty owner, whether
 data came back and whether it was full and dirty, and the forward outcome.
 Jobs from the tracker and the back-invalidation unit share it.
+
+A job taken in cycle T goes into the sender's two-entry queue and into an
+open register, and the collector opens its ID from that register in T+1.
+The first snoop leaves in T+2, so no answer can be missed, and the done
+pick sees nothing of the job port in the cycle the tracker drives it. A job
+with no target only opens its ID and is reported in T+3. It never enters
+the queue, because it could be done and its ID reused while still queued.
+
+The collector decides whether a response or data beat is an answer in the
+cycle it reaches the RX head (``ahn_snoop_match``) and registers the verdict
+with the flit. It reads the ID's open flag, the targets still owing an
+answer, the targets owing a second beat and the DataID each of those still
+owes, and corrects them for the answers in the capture registers, which
+reach that state only at the end of the cycle. An answer counts only once
+the snoop to its source has left. Every target of a queued job is unsent,
+and so are the targets left in the job being sent, which the sender shows
+beside its queue. The fold, the completion tests and the done pick then run
+on the registered verdicts in the next cycle. A response that comes in
+cycle A completes its job in A+1, and the job is reported in A+3.
+
+For example, R3 answers a SnpUnique on ID 20 with beat 0 in cycle A and
+repeats beat 0 in A+1. In A+1 the first beat is still in the capture
+register, so the collector sees that R3 owes beat 1 only and drops the
+repeat, which is logged. R3's beat 1 in A+5 then ends the job. The registered
+verdict of every snoop data beat goes to the data buffer
+(``o_snp_beat_counted``), which merges the beat only if it counts.
+
+A response and a data beat can each raise an error in one cycle. The
+data beat's error then waits a cycle behind the response's, so both reach
+the log.
 
 A stash runs on the same entry. Its lookup is made as a read by the target
 would make it: the ingress checks the target once and passes it on as
@@ -462,6 +534,14 @@ requester mask and a snoop mask, and a write that touches only part of a
 line already holding data goes through a read-modify-write merge. Atomic
 operands are kept in a separate operand store, one 32-byte entry per
 request ID, so they never mask the value they operate on.
+
+Snoop data may come from several holders of a line, so the buffer leaves
+the check of its source to the snoop engine. A snoop beat that passes the
+buffer's own head check enters write stage 1, and there the engine's
+verdict, registered in the cycle the beat arrived, decides whether it
+writes the bank in stage 2 and sets snoop mask bits. A stray thus touches
+neither the line nor its masks, and a memory beat for the same word that
+follows it in the next cycle fills the bytes the stray would have taken.
 
 Far atomic unit
 ===============
@@ -651,12 +731,18 @@ Bandwidth regulation
 
 The regulator keeps a minimum and a maximum bucket per partition as signed
 fixed-point counts (10 integer and 16 fraction bits). Every cycle it sorts
-the waiting IDs into five levels (back-invalidation work, then class 3 and
+the queued IDs into five levels (back-invalidation work, then class 3 and
 the rest of partitions holding minimum tokens, then the same for maximum
 tokens) and registers the first level that is not empty as the eligible
 mask. The queue then takes the oldest eligible ID. Registering the mask
-keeps the bucket compare and the level select off the pick path, at the
-price of one cycle before a queued request can go.
+keeps the bucket compare and the level select off the pick path. The sort
+reads only registers (the pending bits, each ID's partition and class, the
+buckets and the charge in flight, and the hazard unit's waiter masks), so
+neither the request that arrives in a cycle nor that cycle's send reaches
+the levels or the charged partitions before the next cycle. The price is
+that a request queued on arrival is sorted in the next cycle and can leave
+in the one after, two cycles after it arrived. A request that is sent on
+arrival does not pay it.
 
 Each CAM entry of the hazard unit keeps two masks of the partitions waiting
 behind it on its line, one of all of them and one of those with a class 3
@@ -671,10 +757,13 @@ charged partition from that register, so the pick path is unchanged.
 
 A charge reaches the buckets a cycle after the issue, so the refill adder,
 the depth cap and the charge run from flops. The token test subtracts the
-charge still in flight, and the mask registered in the issue cycle is
-corrected in the next by holding back every ID whose registered payer has
-just spent its last whole token of that level's bucket. No bucket is
-overdrawn except by the debt of level 1, which the -256 line floor bounds.
+charge still in flight. The mask registered in the issue cycle does not
+know of that issue, so in the next cycle the pick is held back when its
+registered payer has just spent its last whole token of that level's
+bucket, and that cycle sends nothing. The test runs beside the pick rather
+than as a mask in front of it, which would put each partition's flag on all
+96 IDs of the pick path. No bucket is overdrawn except by the debt of level
+1, which the -256 line floor bounds.
 
 With the reset values every partition has maximum tokens and none has
 minimum tokens, so the order is oldest first with class 3 ahead, as before
@@ -742,13 +831,21 @@ Latency
        1, TX register 1
    * - CompAck on RXRSP to its ID free for reuse
      - 2 cycles
-     - RX 1, retire 1
+     - RX 1 (matched beside the head register), retire 1
    * - ID freed to PCrdGrant on TXRSP, with an admissible retry waiting
      - 2 cycles
      - arbiter search 2, including the TX register
 
+In the first row the tracker's cycle ends in its memory request register,
+which the lookup result loads directly when no other entry waits for it,
+and the memory port's cycle is its send on arrival from that register into
+its TXREQ register. A memory request that queues in the port, or that comes
+from a later step of a flow, takes longer and is outside this budget.
+
 The ``smoke`` test measures these budgets at the ports in both builds. The
-first row needs a TXREQ read, so it is measured in MESH only. The free ID of
+first row needs a TXREQ read, so it is measured in MESH only. The
+``read_miss_back_to_back`` test measures the first row for eight reads from
+different requesters that arrive on consecutive cycles. The free ID of
 the second row cannot be seen at the ports, so we measure from the CompAck
 on RXRSP to the PCrdGrant that the freed ID carries. The test fills
 partition 0 to its maximum and leaves one retry waiting, and the retire then
@@ -783,7 +880,35 @@ its credit and resend. The throughput test uses H = 4, so an ID lives about
      - 84 / 187 = 0.449
 
 The target is 0.45, so the one-class case has no margin and the internal
-latencies above must hold. One lookup and one update per request fit in
+latencies above must hold. The memory request register of the tracker and
+the sort from registers add a cycle only to memory requests that do not
+take the lookup bypass or that queue in the port. In the throughput runs
+every read takes the bypass and is sent on arrival, and the home latency
+stays at 9.0 cycles on average under load. The runs below were measured
+after that change with ``make test TEST=<run> VARIANT=<build>`` at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Run
+     - MESH
+     - AXI
+   * - ``throughput_four_class``, lines per cycle
+     - 0.470
+     - 0.448
+   * - ``throughput_one_class``, lines per cycle
+     - 0.451
+     - 0.438
+   * - ``partition_flood``, protected partition's share of its solo
+       throughput
+     - 96.4%
+     - 96.2%
+
+The throughput figures are those of the design before the change. The
+protected partition of the isolation test lost 0.6 and 0.5 points (from
+97.0% and 96.7%), because its reads queue behind the flood and so pay the
+added cycle, while its solo run mostly sends on arrival. One lookup and one update per request fit in
 the two filter banks at 0.45 reads and 0.45 writes per cycle. Under a flood
 every request can be retried once, so RXREQ and TXRSP each carry up to 0.9
 flits per cycle. DMT reads ask for no receipt, which keeps RXRSP to one
@@ -899,8 +1024,8 @@ chain over them, and every per-ID write of the collector saw the shared match
 and fold select its own bits under a rare ID decode. The pick is now a
 one-hot register loaded with the lowest set bit of the next flags, so it
 equals the lowest set bit of the current flags, and the completion tests
-(``ahn_snoop_done``) and the reads of the response's ID (``ahn_snoop_fold``)
-are kept modules. The filter's S3 had the same pattern twice: the set match
+(``ahn_snoop_done``) and the reads by the response's ID (``ahn_snoop_match``
+for the answer check, ``ahn_snoop_fold`` for the summary) are kept modules. The filter's S3 had the same pattern twice: the set match
 of every write in flight chose whole entries, and the tag compares chose the
 hit entry and the outcome. The set matching and the tag and slot compares are
 now the kept modules ``ahn_sf_s3_match`` and ``ahn_sf_s3_compare``. The
@@ -924,15 +1049,13 @@ the next pending bits. With that, the scheduler maps in a few minutes.
 The regulator also sat on the worst path of both ports. The request input
 went through the intake choice, the per-ID attributes and the 96-bit ORs of
 each level before the level pick, and the chosen level then selected a
-payer for every ID. We now grade the queued requests and the arriving one
-apart, so the request joins the level pick only at its last OR. The
-arriving request counts as waiting even when it is sent at once, which is
-harmless because a send on arrival needs an empty queue and the queue masks
-the eligible mask with its own pending bits. Both lenders of every ID are
-registered, the level sets one flag per ID that says whether the own
-partition pays, and the payer is formed in the next cycle from flops. The
-charged partition of an issue is read from the queue's one-hot pick by OR,
-without the ID encoder.
+payer for every ID. The level sets one flag per ID that says whether the
+own partition pays, and the lender of the chosen level's bucket is
+registered beside it, so the payer is formed in the next cycle from flops by
+a 2:1 select. The charged partition of an issue is read from the queue's
+one-hot pick by OR, without the ID encoder. The arriving request is no
+longer sorted at all (see Bandwidth regulation), so the request input now
+reaches only the send on arrival and the registers that store the request.
 
 The ingress has no such cone. It was slow because one Yosys process mapped
 admission, the credit arbiter and the 128 retry queues one after another,
@@ -962,97 +1085,96 @@ design was not run in either build, because the tracker, the data buffer
 and the memory ports have no complete run yet. The unit figures are in the
 README.
 
+The ingress decides the head request from registers of its own. The RXREQ
+buffer puts out the flit that its head register takes at the end of the
+cycle, and the ingress checks and decodes that flit in the same cycle
+(source, opcode, size, slice, class, partition, requester, response shape
+and the error code the flit would get) into registers that load with the
+same enable as the head register. When the flit is at the head in the next
+cycle, the accept or retry decision starts from those registers, and the
+request input feeds only the decode, the response flits and the allocation
+record. The decode takes no cycle of its own, because it runs in the cycle
+in which the flit enters the head register, so the latency table is
+unchanged. Before this change the partition input of the request drove 141
+loads across the three units of the linked ingress without a buffer
+(380 ps).
+
+Admission answers from registers in the same way. It keeps, per partition,
+the usage less the minimum quota and the usage less the maximum quota, and
+the shared pool less the shared entries in use. Each is formed for every
+step of the cycle's events like the usage count (see below), and the late
+head and grant decisions select one. The quota, pool and top-class tests of
+a cycle are then sign tests and compares with small constants a few gates
+from the registers, where they were compares of two registers. The gap to
+the maximum is formed from the maximum of the cycle before, which is why a
+written maximum now applies from the second cycle after the access phase of
+its write, the same cycle as a written minimum (see Admission in the
+Interface chapter). Debt stays a direct input of the masks, so its cycles
+do not move.
+
+The credit lookup of the next head is made a cycle ahead as well. The
+ingress passes the key of the flit that enters the head register (its node,
+its class, or the PCrdType of a PCrdReturn, and its partition), and
+admission compares it with the 88 held credits and registers the matches.
+In the next cycle the matches lack only the credit granted in the cycle
+before, whose ID was still free when the compares ran. The grant's key is
+compared with the same key in the grant's cycle and the result registered,
+so it adds that credit in the next cycle, and credits spent in the cycle
+before drop out with their held bits. Every held credit carries a flag that
+marks the lowest ID among the held credits of its node, class and
+partition. The lookup takes the flagged match, or the late grant when it
+has the key and no flagged match lies below it, and reads the ID and the
+below-minimum flag out of the one-hot result by OR. When a credit is spent,
+the lowest remaining match takes over the flag, a prefix OR that ends in a
+register. Both the registered matches and the lookup are checked against a
+direct compare in every simulation and in the admission proof.
+
 The credit arbiter keeps the admission masks off its requester search. The
-masks depend on the accept decision of the ingress head in the same cycle
-(its checks, its credit lookup and its partition), and the search over 32
-requesters would otherwise start only after it. The retry queues therefore
-offer retries whose partition passes the quota, pool and debt rules, but
-not the free-ID check, the arbiter searches registered offers, and only the
-winner's partition is checked against the masks of the cycle. When a head
-allocation has just made that partition inadmissible, nothing is granted in
-that cycle and the queue offers by the new masks in the next. Because the
-free-ID check stays out of the queues, a retry is still granted two cycles
+retry queues offer retries whose partition passes the quota, pool and debt
+rules, but not the free-ID check. The arbiter searches every class in the
+cycle in which the queues make their offers and registers each class's
+winner with its requester, retry index and partition, a pre-selection per
+class. In the next cycle it picks the class by weighted round robin from
+registers, takes that class's winner and checks the winner's partition
+against the masks of the cycle. When a head allocation has just made that
+partition inadmissible, nothing is granted in that cycle and the queue
+offers by the new masks in the next. The old arbiter registered the offers
+in that same cycle and searched them in the next, so an offer reaches a
+grant in the same cycle as before, and a retry is still granted two cycles
 after the retire that frees an ID, as in the latency table.
 
-The register between the queues and the arbiter sits in the arbiter, so that
-the arbiter's whole cycle starts from its own flops and the queues compute
-their offers in the cycle before. Each queue offers two retries, the one to
-grant next and the one to grant after it, and the arbiter registers both, as
-offered and as patched for a grant of that queue. The patch in the next
-cycle is then a select on the queue's grant flag, which keeps back-to-back
-grants to a lone requester with two admissible retries. The arbiter also
-registers, per class, whether any queue offers in the next cycle. It forms
-that flag both with and without the patch of the winner of every class, and
-the late grant only selects one, so the class pick of the next cycle starts
-from flops and does not wait for the patch and a 32-way OR. The class
-weights and age limit are registered too, so a new weight takes effect one
-cycle later than a new quota.
+A grant changes the next offers of its class, so every class is searched
+twice side by side, on the offers as the queues make them and on the offers
+as a grant of the class leaves them. After a grant the winner offers its
+patched candidate (its second offer, or its first if that survives the
+skip) and goes behind every other requester, so it wins only when no other
+requester offers, while the others keep their order. The late grant selects
+one of the two winners. The arbiter still registers both candidates of
+every queue, as offered and as patched, because each queue takes the index
+it removes on a grant from its own registered candidate. The granted index
+would come out of the class pick on one net with 640 loads in the queues.
+The arbiter also registers, per class, whether any queue offers in the next
+cycle, formed with and without the patch, and the class weights and age
+limit. A simulation assertion and the arbiter's proof check in every cycle
+that the registered winner of each class is the first requester in its
+order with an offer.
 
-The requester search runs for all four classes at once, beside the class
-pick, and the pick then selects one of four winners. Each class keeps its
-order as a precedence matrix of 496 bits, one for each pair of requesters,
-and a requester wins when no other requester with an offer precedes it. That
-is one AND of 31 terms per requester, much shallower than the two chained
-round-robin searches it replaces, and a grant rewrites only the 31 bits of
-the winner's row and column. The winner's requester and partition are read
-out of the one-hot result by OR. The turn of a capped partition lives in
-admission and reaches the arbiter only through the quota and admission
-masks. It is a register per partition, so it adds one gate to those masks,
-and the head decision only selects its next value.
+Each class keeps its order as a precedence matrix of 496 bits, one for each
+pair of requesters, and a requester wins when no other requester with an
+offer precedes it. That is one AND of 31 terms per requester, and a grant
+rewrites only the 31 bits of the winner's row and column. The turn of a
+capped partition lives in admission and reaches the arbiter only through
+the quota and admission masks. It is a register per partition, so it adds
+one gate to those masks, and the head decision only selects its next value.
 
 Admission finds the lowest free ID and the highest free ID with a prefix OR
 of log depth and reads the ID out of the one-hot result by OR. Written as
 loops over the IDs, these were 88-step priority chains.
 
-The credit lookup needs no search on its way to the outputs. Every held
-credit carries a flag that marks the lowest ID among the held credits of
-its node, class and partition. The 88 compares with the head's key, masked
-by the flags, leave at most one bit set, and the ID and the below-minimum
-flag are read out of it by OR. When a credit is spent, the lowest remaining
-match takes over the flag, a prefix OR that ends in a register. A grant
-moves the flags one cycle later, from registers, because the grant is
-decided late in its cycle. In that cycle the flags are corrected before the
-lookup by a second set of compares with the granted key. Each key bit fans
-out to the 88 compares, which synthesis buffers as a single chain (nine
-buffers, 575 ps, before this change), so the key is gated per group of
-eight IDs by whether the group holds a credit. On the worst path the chain
-is now six buffers long.
-
-Every queue compares its two offers with its own candidate in the cycle
-they are registered, because a grant to that queue removes exactly that
-candidate. For the same reason each queue takes the index to remove from
-its own registered candidate. The granted index would come out of the class
-pick on one net with 640 loads in the queues, which nothing in the flow
-buffers. The winner's partition, read out of the one-hot result, selects
-one bit of each of two admission masks, the masks of the cycle and the masks
-after an allocation by the head, and the head decision picks between the
-two bits as the last step before the grant. As a unit (``make synth
-UNITS=ahn_credit_arb``), the arbiter meets the period with 434 ps of slack,
-with 20,218 cells and 4,226 flops, of which 1,984 hold the four precedence
-matrices. Its worst path runs from the after-allocation masks at the input
-through the partition select and the class pick to the grant at the output,
-so it carries both port budgets. With the head's choice of masks made
-before the arbiter and every candidate checked beside the search, it met
-the period with 228 ps and 21,947 cells, and the two-level round robin
-before it with 49 ps and 49,631 cells.
-
-Admission still fails as a unit (``make synth UNITS=ahn_admission``), by
-29 ps with 23,644 cells and 2,098 flops, now with the turn of a capped
-partition and the accounting described below. Its worst path is the credit
-lookup from the head's node through the buffer chain, a compare and the OR
-of the 88 matches to the hit output. It runs from input to output, so it
-carries both port budgets, and 330 ps of it is the chain of six buffers.
-Synthesis drops the group gates because the held bit of every compare
-implies them. We tried gates driven by registered group flags instead, and
-synthesis moved each gate behind its compares, so the chain grew to nine
-buffers and the unit failed by 161 ps. Before the turn and the accounting
-change, the unit failed by 79 ps on the same lookup, to the credit ID
-output. The figures are in the README.
-
 Linked with admission and the arbiter (``make synth UNITS=ahn_ingress``),
 the ingress is one netlist whose long paths cross all three. The head
-decision comes late, because the request is an input of the ingress, and
-every step after it used to be arithmetic. The accept flag chose one of two
+decision and the grant come late in the cycle, and every step after them
+used to be arithmetic. The accept flag chose one of two
 sets of admission masks before the arbiter's check, the grant followed the
 check, and admission then added the grant to the usage counts, the free
 count and the shared count behind the head's increments. We now form every
@@ -1065,20 +1187,33 @@ remove and after none, and the waiting counts after a push and after a
 grant. Nothing changes at the ports and no cycle is added, so the latency
 table and the starvation bounds stand.
 
-The linked ingress still fails, by 502 ps after repair (611 ps raw) with
-151,051 cells and 12,154 flops. Its worst path runs from the request's
-partition input through the after-allocation masks, the arbiter's check and
-the grant into the retry queues, where a grant removes an entry. The
-partition input spans the three units and drives 141 loads without a buffer
-(380 ps), and synthesis spreads the grant to the remove gates of the 128
-queues as a chain of five buffers (250 ps). In these runs the resizer's
-repair only resized gates and inserted no buffer. Paths that end in
-admission fail as well, the same one at the usage counts, and one from the
-configured maximum quota through the quota masks, every queue's offer and
-the offered flags to the turn of a capped partition. With the late selects but before the per-queue index, the
-linked ingress failed by 650 ps after repair (2,498 ps raw) on the granted
-index, whose single net had 640 loads in the queues. The design before both
-changes was not linked with this arbiter.
+``make synth UNITS=ahn_ingress`` synthesizes admission and the arbiter as
+units and then times the ingress linked with both, with the pre-placement
+repair and the fanout limit described above. Admission meets the period as
+a unit with 364 ps of slack after repair (334 ps raw), with 24,609 cells and
+2,637 flops. Its worst path runs from the head's partition input through
+the after-allocation masks to their output, so it carries both port
+budgets. The arbiter meets it with 348 ps (384 ps raw), with 23,035 cells
+and 3,122 flops, on the path from the admission mask input through the
+winner's partition select and the class pick to the grant output. The
+linked ingress meets it with 85 ps after repair (220 ps short before
+repair), with 155,820 cells, 11,616 flops and no failing end. Its worst path
+starts at the memory debt input with the 30% input budget and runs through
+admission's masks, the head's admission, the arbiter's check and the grant
+into a retry queue's partition register, depth 40. The grant leaves the
+arbiter about 1,500 ps into the cycle, and its buffer tree to the 128 queues
+takes most of the 600 ps that follow.
+
+Before these changes admission failed as a unit by 29 ps, on the credit
+lookup from the head's node input through a chain of six buffers, the 88
+compares and the OR to the hit output. The arbiter met the period with
+434 ps. The linked ingress failed by 502 ps after repair (611 ps raw), from
+the request's partition input, which drove 141 loads without a buffer,
+through the after-allocation masks, the arbiter's check and the grant to a
+retry queue's partition register. Those runs used a repair that only
+resized drivers, so they are not measured exactly as the figures above. The whole design has not been linked and
+timed again since this change, so the ingress figure of the linked design
+below (-98 ps) is that of the design before it.
 
 The tracker and the data buffer each went through ABC as one large
 mapping, and neither finished within 30 minutes. Both are now split into
@@ -1176,10 +1311,37 @@ its own, where one gate of the summary drove 264 entry pins (836 ps) and
 the first step reached all 88 entries through three such nets. As a unit
 (``make synth UNITS=ahn_tracker``), the tracker with the summary change
 alone failed by 277 ps (870 ps raw) on the first step, and with both
-changes it fails by 118 ps with 6 failing ends. Its worst path now runs
+changes it fails by 118 ps with 6 failing ends. Its worst path then ran
 from the RXRSP input through the CompAck checks and the retire pick to the
-retire output, so it carries both port budgets. That path cannot take a
-register, because CompAck to a reusable ID is budgeted at two cycles.
+retire output, so it carried both port budgets.
+
+That path now starts at flops, inside the two-cycle CompAck budget. The
+CompAck is matched in the cycle it reaches the RXRSP port, beside the
+link's head register, and a scheduled retire leaves from a held register
+(see Tracker and snoop engine). With the current timing script, whose
+repair buffers every net past a fanout of 20, ``make synth
+UNITS=ahn_tracker`` gives -6 ps after repair (+148 ps raw) with 1,298
+failing ends. The worst path runs from the filter response input through
+the first step (``ahn_trk_lookup``) to an entry's action register, depth
+39. We also queried the same netlist after the same repair with
+``report_checks``, which ``make synth`` does not run. Every failing end is
+an entry's action, view or todo register. The retire output leaves 654 ps
+into the cycle, from an entry's todo register through its CompAck flag,
+the 88-input OR and the select, depth 14, and the CompAck match takes the
+RXRSP input into its registers by 1,223 ps.
+
+On the RTL before this change, the same ``make synth UNITS=ahn_tracker``
+gives -204 ps after repair (-118 ps raw) with 6 failing ends, on the path
+from the RXRSP input to the retire output, depth 26, and the same query
+found its first-step
+path to an entry's action register at +35 ps. Neither the lookup nor the
+entries changed, so the 41 ps that this path lost comes from the repair's
+buffering of the new netlist, which we have not traced.
+
+An earlier version of the change also registered each entry's CompAck flag
+from its next state. That put four more levels behind the first step, and
+the unit failed by 112 ps at those flag registers, so the flag is formed
+from the entry's registers as before.
 
 We also tried to take the memory port's path apart in the regulator, by
 registering each ID's token flags and forming the own-partition flag in the
@@ -1275,6 +1437,138 @@ buffers' delay to some paths, so the figures differ from the ones above:
 
 Every other unit meets the period in both builds.
 
+The snoop engine's path was then taken apart inside the snoop engine (see
+Tracker and snoop engine). The tracker's job now ends at the send queue and
+the open register, and the answer check runs in the cycle a flit reaches
+the RX head, where it starts at the link's head register. A unit run
+(``make synth UNITS=ahn_snoop``) gives these figures after repair, against
+the run before the change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, flops
+     - 152,902, 17,520
+     - 174,355, 20,856
+   * - Worst slack of the unit
+     - +435 ps
+     - +484 ps (+490 ps raw)
+   * - Worst path of the unit
+     - data capture register through the fold and the completion tests
+       to the done pick, depth 40
+     - strap input ``i_rn_base`` to the snoop's target ID, depth 8, which
+       carries both port budgets
+   * - Worst path to the done pick
+     - the same path, +435 ps
+     - data capture register through the fold and the completion tests,
+       +866 ps. No path from the job ports reaches it
+   * - Tracker's job to a flop
+     - reaches the done pick
+     - +742 ps from the valid, +903 ps from the job, both to the send
+       queue
+   * - RX heads to a flop
+     - not timed
+     - +663 ps, through the answer check to the capture register
+   * - Tracker's valid to its ready
+     - not timed
+     - +712 ps, that is 177 ps inside the unit
+   * - Counted flag to the data buffer
+     - none
+     - leaves the unit 337 ps into the cycle, from a flop
+
+The extra flops are mostly the DataID still owed by each target of each ID
+(96 by 32). The port budgets are 30% of the period on each side, so a path
+from an input port into a flop shows about 667 ps less than it has in the
+linked design when its source is a flop. The first run of the change left the
+tracker's ready at the end of the buffer tree of the job mux select, 563 ps
+behind the valid and the worst path of the unit at +326 ps, and the readies
+are now formed apart from that select. The linked design has not been timed
+again, and the data buffer, whose write stage 1 now also takes the counted
+flag, has not been synthesized again.
+
+Memory path
+~~~~~~~~~~~
+
+Resizing, buffering and local registers did not take the memory port path
+apart, so the path was split by a change of structure. The tracker's memory
+request now leaves from a register in its issue stage, which the lookup
+result can load directly while nothing else waits (see Tracker), so the port
+decides its send on arrival from flops. The regulator sorts only queued
+requests, from registers, so the arriving request no longer fans out into
+the five levels and the own-partition flags of all 96 IDs. A filter-missing
+read keeps its 9 cycles.
+
+Unit synthesis then showed two more nets of the same kind. Synthesis
+buffers a net with about a hundred loads as a chain of buffer pairs, about
+70 ps a pair, and puts the loads it takes to be late at the end of the
+chain. It cannot see paths that continue into another kept module, so the
+send on arrival and the pick both sat at the end of such chains. Each token
+flag fed the sort of every ID and the send on arrival. The send now takes
+its flags from a kept copy of the compare (``ahn_bwreg_token``). The
+registered level selected between the two registered lenders of all 96
+IDs, 384 select loads on the pick path. The sort now registers the lender of
+the chosen level's bucket, and the pick reads the payer through a 2:1 select
+per ID. The spent test of the pick (see Bandwidth regulation) no longer
+masks the eligible IDs in front of the age matrix, for the same reason. The
+choice between the arriving request and the pick for the monitors is made
+at the scheduler's output, so the late send on arrival only selects there.
+
+The AXI memory port lost 127 ps when the age matrix was rewritten, with 1,215
+more cells in the regulator, although the regulator's RTL had not changed.
+The logic did not change either. After Yosys's automatic names (such as
+``$procmux$19581``) are renumbered in order of appearance, the regulator's
+canonical netlist before and after the rewrite is identical. The old matrix,
+with one always block per pair, made Yosys number about 86,000 more such
+objects before the regulator, and ABC maps the same logic differently when
+the order of its input changes. The slack lost was that of the request
+input's cone through the levels to the own-partition flags, which is gone
+now. We checked this by synthesizing the AXI memory port again at the
+commit of the earlier figures (43,348 cells in the regulator against
+44,563).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - Unit (``make synth UNITS=...``)
+     - Before
+     - After
+     - Worst path after
+   * - ``ahn_memport_mesh``
+     - not run with this script
+     - +183 ps (+206 ps raw), 147,831 cells, 18,896 flops
+     - tracker request input through the send on arrival to the issue
+       valid output, depth 20, a path that carries both port budgets
+   * - ``ahn_memport_axi`` (AXI build)
+     - -213 ps (-88 ps raw), 148 failing ends
+     - +173 ps (+230 ps raw), 149,362 cells, 18,953 flops
+     - request input of back-invalidation through the send on arrival to
+       the issue valid output, depth 17
+   * - ``ahn_tracker``
+     - -118 ps, 6 failing ends, with the earlier repair that only resized
+       drivers
+     - -200 ps (-154 ps raw), 8 failing ends, 166,713 cells, 21,544 flops
+     - RXRSP input through the CompAck checks and the retire pick to the
+       retire output, depth 25, as before. The memory request registers
+       meet the period with 270 ps (from the lookup result input) and 957
+       ps (from the pick), and the request leaves 346 ps into the cycle
+       (``report_checks`` on the same netlist after the same repair)
+
+The before column of the memory ports comes from the same timing script on
+the RTL before this change. In the AXI build the regulator now maps to
+40,720 cells. A first version of the tracker loaded one register through a
+select between the pick and the lookup, and synthesis folded that select
+into the pick's 88-way OR with the late first step at its far end, which
+failed by 206 ps from the lookup result input. The pick and the lookup now
+load registers of their own. The tracker's remaining failure is the RXRSP
+path, which this change does not touch. The whole design was not
+synthesized and linked again for this change, so the linked slack of the
+memory path is not measured.
+
 Unit interfaces
 ===============
 
@@ -1292,12 +1586,16 @@ every cycle it is valid.
      - Flow control
    * - link_rx RXREQ
      - ingress
-     - ``req_flit_t`` (queue head)
+     - ``req_flit_t`` (queue head, and the flit the head takes next)
      - ingress pops one per cycle
    * - link_rx RXRSP, RXDAT
      - tracker, snoop, memory port, data buffer
      - ``rsp_flit_t``, ``dat_flit_t`` (head)
      - none, popped every cycle
+   * - RXRSP port, beside link_rx
+     - tracker
+     - ``rsp_flit_t`` entering the receive buffer, for the CompAck match
+     - none
    * - ingress
      - tracker, hazard, data buffer
      - ``alloc_t``
@@ -1386,6 +1684,11 @@ every cycle it is valid.
      - data buffer
      - expect vectors (``id_mask_t``) for requester, snoop and memory data
      - levels
+   * - snoop
+     - data buffer
+     - snoop beat counted (``o_snp_beat_counted``), for the beat that
+       arrived in the previous cycle
+     - level, from a flop
    * - tracker
      - link_tx TXRSP
      - ``rsp_flit_t``
@@ -1413,9 +1716,11 @@ that rank and the beat passes its checks. Write data must come from the
 line's requester and memory CompData from the subordinate, and neither may
 repeat a beat. The memory port counts only the subordinate's beats toward a
 home read. A beat that fails, or data for an ID that expects nothing of
-that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. The tracker logs dropped requester data,
-the snoop engine logs dropped snoop data, and the data buffer logs the
-rest.
+that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. A snoop beat
+must also be counted by the snoop engine, which checks its source, its
+DataID and earlier answers (see Tracker and snoop engine). The tracker logs
+dropped requester data, the snoop engine logs dropped snoop data, and the
+data buffer logs the rest.
 
 Verification
 ============
@@ -1533,7 +1838,7 @@ make target that produced it.
 Formal proofs
 -------------
 
-``make formal`` runs ten SymbiYosys checks side by side, each at a size
+``make formal`` runs eleven SymbiYosys checks side by side, each at a size
 where it takes a few minutes or less. The properties of the hazard CAM, the
 link and the snoop engine are written as clocked assertions of one
 expression at the end of their modules, beside a few registers that follow
@@ -1557,7 +1862,9 @@ parameter whose default is the product value.
      - Method
    * - Credit arbiter
      - While a requester offers, no other requester of its class is
-       granted twice before it (see Isolation and starvation).
+       granted twice before it (see Isolation and starvation). The winner
+       registered for each class is the first requester in its order with
+       an offer.
      - 4 requesters, 2 partitions, 2 classes
      - k-induction, depth 6
    * - Admission
@@ -1565,7 +1872,9 @@ parameter whose default is the product value.
        each partition's usage counts the IDs charged to it. Classes 0 to 2
        take an entry above a partition's minimum only while the shared
        entries in use are below the pool, so the four entries above the pool
-       go to class 3 alone.
+       go to class 3 alone. The credit matches registered a cycle ahead,
+       with the late grant added, are exactly the held credits of the
+       head's key.
      - 8 IDs (``NUM_REQ_ID``), so the pool is at most 4; traffic in
        partitions 0 and 15 with quotas from 0 to 8, rewritten in any cycle
      - k-induction
@@ -1593,12 +1902,14 @@ parameter whose default is the product value.
      - bounded, 8 cycles
    * - Snoop engine
      - A snoop goes only to a target of an open job, and only once. A job
-       is reported done only when each target has answered once, with a
-       response or with two data beats, and the holders in the report are
-       those of the answers counted, so a stray never counts. Once every
-       target has answered, ``o_done`` is idle for at most two cycles
-       before the job is reported.
-     - 3 IDs, 3 requesters
+       is reported done only when each target has answered once, after its
+       snoop has left, with a response or with two data beats of DataID 0
+       and 1, and the holders in the report are those of the answers
+       counted, so a stray never counts. Once every target has answered,
+       ``o_done`` is idle for at most two cycles before the job is
+       reported.
+     - 3 IDs and 3 requesters, and again at 8 IDs and 2 requesters,
+       which fill their fields
      - k-induction, depth 2
    * - Credit arbiter, undefined values
      - The grant (valid, class, requester, index and partition) never
@@ -1640,8 +1951,11 @@ testbench covers those paths.
 
 The arbiter and admission proofs close by k-induction (``smtbmc``), so
 they hold at every depth. Admission needs helper invariants for that (the
-free count, the first-credit flags and the pipelined shared count), which
-sit in its ``ifdef FORMAL`` block. The filter proof is bounded. It checks
+free count, the first-credit flags before and after the late grant, the
+late grant's record, the quota gaps and the pipelined shared count), which
+sit in its ``ifdef FORMAL`` block and its accounting checks. The admission
+wrapper drives the key of the next head and keeps the head's partition as
+admission registers it, as the ingress does. The filter proof is bounded. It checks
 every trace of 8 cycles from reset, which is one cycle of reset, two rows of
 array initialization and five cycles of operations. That reaches the bypass
 from S4 and from the write queue, but not a drained write (9 cycles) or a
@@ -1663,21 +1977,21 @@ The wrappers assume the following of the traffic:
   out.
 - Snoop engine: jobs on free IDs, with targets in range and a stash target
   among the targets, as the engine's own assertions require. Responses and
-  data beats may come from any node with any TxnID, including second
-  answers and strays, with three exceptions. A target of a job does not answer from the
-  cycle the job is taken until its snoop has left, a data beat carries
-  DataID 0 or 1, and one target does not send a response and a data beat
-  for one job in the same cycle.
+  data beats may come from any node with any TxnID and any DataID, in any
+  cycle, including answers before the snoop has left, second answers,
+  repeated DataIDs and strays. The task at 8 IDs leaves out DataID 2 and 3
+  and a response and a data beat from one target in one cycle.
 
-The first exception is a limit of the design. The engine does not record
-which snoops have left, so it cannot tell an early answer from a real one.
-For example, a late response for the previous use of an ID counts for the
-new job if it arrives after that job is taken. The Interface chapter rules
-this out, because an ID is reused only when nothing is owed on it.
+The engine knows which snoops have left, because every target of a queued
+job is unsent and the sender shows the targets left in the job it is
+sending. An answer that comes before its snoop has left is therefore a
+stray. What the engine cannot tell apart is a stray of an earlier use of
+the ID that arrives after the new job's snoop to the same node has left,
+which the Snoop answers section of the Interface chapter states as a limit.
 
-The other two are rules the engine enforces. Two more tasks of the snoop
-proof each lift one of them and search ten cycles from reset. They are
-bounded searches, not proofs, and both pass:
+Two bounded tasks of the snoop proof search ten cycles from reset without
+the proof's invariants. They were written when the proof still assumed
+DataID 0 or 1 and one answer per target per cycle, and both pass:
 
 - ``any_data_id``: a snoop data beat with DataID 2 or 3 never counts
   toward its target's two beats. The data buffer drops such a beat, and the
@@ -1685,8 +1999,7 @@ bounded searches, not proofs, and both pass:
 - ``two_answers``: when a SnpResp and a data beat from one target for one
   job arrive in the same cycle, the response is the target's answer. The
   beat is a second answer, which is not counted and is logged as
-  ERR_UNEXPECTED_DAT. A second answer in any later cycle is handled the same
-  way (read from the RTL, not proved).
+  ERR_UNEXPECTED_DAT.
 
 The following times were measured by ``make formal`` on a shared 8-core
 machine at a load average of about 18.
@@ -1709,18 +2022,27 @@ machine at a load average of about 18.
      - 1 s (1 s)
    * - ``ahn_snoop_count``
      - PASS
-     - 7 s (7 s)
+     - 29 s (15 s)
+   * - ``ahn_snoop_count_8_ids``
+     - PASS
+     - 28 s (21 s)
    * - ``ahn_snoop_any_data_id``
      - PASS
-     - 108 s (108 s)
+     - 27 s (24 s)
    * - ``ahn_snoop_two_answers``
      - PASS
-     - 113 s (113 s)
+     - 39 s (26 s)
 
-The two snoop searches were timed in a later ``make formal`` run at a load
-average of about 9. A search that passes covers all ten cycles, so it takes
-longer than the failing search it replaced, which stopped in cycle 9. An
-earlier run at a load average of about 22 took up to five times as long as
-the run of the other figures. Each log is in
+The four snoop rows were timed after the change that opens jobs from a
+register, in a run of the snoop proofs alone (``make formal
+FORMAL_PROOFS="ahn_snoop:count ahn_snoop:count_8_ids ahn_snoop:any_data_id
+ahn_snoop:two_answers" FORMAL_JOBS=1``) at a load average of about 12. At 8
+IDs and 3 requesters the count proof did not finish within the 300 s limit
+at a similar load, which is why its 8-ID task has 2 requesters.
+
+A search that passes covers all ten cycles, so it takes longer than the
+failing search it replaced, which stopped in cycle 9. An earlier run at a
+load average of about 22 took up to five times as long as the run of the
+other figures. Each log is in
 ``build/formal/<proof>.log`` and each run folder beside it.
 

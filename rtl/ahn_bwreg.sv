@@ -2,7 +2,9 @@
 // bucket, refilled every cycle by its rate up to its depth and charged one
 // line per memory request. Every cycle we sort the waiting requests into five
 // priority levels and register the first non-empty level as the eligible mask,
-// together with the partition each request would be charged to. A request
+// together with the partition each request would be charged to. Only queued
+// requests are sorted, from registered state, so nothing that arrives or is
+// sent in a cycle reaches the levels before the next one. A request
 // that requests of other partitions wait behind on its line can be sent on
 // their tokens, and is then charged to the waiter whose token it used.
 module ahn_bwreg
@@ -39,7 +41,8 @@ module ahn_bwreg
     input  logic                i_issue,
     input  logic                i_issue_direct,
     input  id_mask_t            i_pick,
-    output part_t               o_issue_charge_part,
+    output part_t               o_pick_charge_part,
+    output logic                o_pick_spent,
 
     // Partitions waiting behind each request ID
     input logic [NUM_REQ_ID-1:0][NUM_PART-1:0] i_waiter_part,
@@ -141,7 +144,9 @@ module ahn_bwreg
   // Back-invalidation writes are charged to no partition. A request sent in
   // the cycle it arrives is sent on its own tokens and has no attributes
   // stored yet. The queue's pick is one-hot, and reading it out by OR saves
-  // the ID encoder on the way to the monitor output.
+  // the ID encoder on the way to the monitor output. The scheduler makes the
+  // choice between the arriving request and the pick for the monitors
+  // itself, so that the late send on arrival only selects at the output.
   part_t [NUM_ID-1:0] payer;
   part_t              pick_payer;
   logic               pick_bypass;
@@ -160,7 +165,7 @@ module ahn_bwreg
   assign issue_part = i_issue_direct ? i_push.part_id : pick_payer;
   assign issue_bypass = i_issue_direct ? i_push.bypass_tokens : pick_bypass;
   assign issue_charged = i_issue && !issue_bypass;
-  assign o_issue_charge_part = issue_part;
+  assign o_pick_charge_part = pick_payer;
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
@@ -186,12 +191,38 @@ module ahn_bwreg
     end
   end
 
+  // Token flags, one copy for the sort and one for the send on arrival
+  logic [NUM_PART-1:0][INT_W-1:0] min_whole;
+  logic [NUM_PART-1:0][INT_W-1:0] max_whole;
+  logic [NUM_PART-1:0]            arrival_min_token;
+  logic [NUM_PART-1:0]            arrival_max_token;
+
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      min_token[p] = has_tokens(min_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1);
-      max_token[p] = has_tokens(max_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1);
+      min_whole[p] = min_bucket_r[p][BUCKET_W-1-:INT_W];
+      max_whole[p] = max_bucket_r[p][BUCKET_W-1-:INT_W];
     end
   end
+
+  ahn_bwreg_token #(
+      .WHOLE_W(INT_W)
+  ) u_token (
+      .i_min_whole(min_whole),
+      .i_max_whole(max_whole),
+      .i_charge   (charge_r),
+      .o_min_token(min_token),
+      .o_max_token(max_token)
+  );
+
+  ahn_bwreg_token #(
+      .WHOLE_W(INT_W)
+  ) u_arrival_token (
+      .i_min_whole(min_whole),
+      .i_max_whole(max_whole),
+      .i_charge   (charge_r),
+      .o_min_token(arrival_min_token),
+      .o_max_token(arrival_max_token)
+  );
 
   // Partitions down to their last whole token, for the correction below
   always_ff @(posedge i_clk) begin
@@ -228,15 +259,8 @@ module ahn_bwreg
   // Priority levels
   // ------------------------------------------------------------------
 
-  id_mask_t                              waiting;
-  id_mask_t                              held_min_ok;
-  id_mask_t                              held_max_ok;
-  logic                                  push_min_ok;
-  logic                                  push_max_ok;
-  logic                                  push_top;
   id_mask_t                              min_ok;
   id_mask_t                              max_ok;
-  id_mask_t                              top;
   id_mask_t                              skip;
   logic     [  NUM_ID-1:0][NUM_PART-1:0] lend_min_set;
   logic     [  NUM_ID-1:0][NUM_PART-1:0] lend_max_set;
@@ -244,15 +268,13 @@ module ahn_bwreg
   id_mask_t                              lend_max;
   id_mask_t                              lend_top_min;
   id_mask_t                              lend_top_max;
-  part_t    [  NUM_ID-1:0]               own_part;
   part_t    [  NUM_ID-1:0]               lender_min;
   part_t    [  NUM_ID-1:0]               lender_max;
   id_mask_t                              own_pays;
   id_mask_t                              own_pays_r;
-  part_t    [  NUM_ID-1:0]               lender_min_r;
-  part_t    [  NUM_ID-1:0]               lender_max_r;
+  logic                                  lend_max_level;
+  part_t    [  NUM_ID-1:0]               lender_r;
   id_mask_t [  LEVELS-1:0]               held_level;
-  logic     [  LEVELS-1:0]               push_level;
   id_mask_t                              eligible_nxt;
   id_mask_t                              eligible_r;
   logic     [         2:0]               level_nxt;
@@ -269,23 +291,15 @@ module ahn_bwreg
     end
   endfunction
 
-  // A request sent in the cycle it arrives counts as waiting too, which keeps
-  // the late send decision off the level pick. A send on arrival needs an
-  // empty queue, and the queue masks the eligible mask with its own pending
-  // bits, so that entry never issues.
+  // Own tokens
+  // A request that arrives in this cycle is not sorted yet. If it is not
+  // sent at once it is pending from the next cycle, and part_r then holds
+  // its partition.
   always_comb begin
-    push_min_ok = min_token[i_push.part_id];
-    push_max_ok = max_token[i_push.part_id];
-    push_top = i_push.qos[QOS_W-1-:CLASS_W] == CLASS_W'(TOP_CLASS);
     for (int id = 0; id < NUM_ID; id++) begin
-      held_min_ok[id] = min_token[part_r[id]];
-      held_max_ok[id] = max_token[part_r[id]];
-      own_part[id] = push_hit[id] ? i_push.part_id : part_r[id];
-      waiting[id] = i_pending[id] || push_hit[id];
-      min_ok[id] = push_hit[id] ? push_min_ok : held_min_ok[id];
-      max_ok[id] = push_hit[id] ? push_max_ok : held_max_ok[id];
-      top[id] = push_hit[id] ? push_top : top_r[id];
-      skip[id] = binv_head_r[id] || (push_hit[id] ? i_push.bypass_tokens : bypass_r[id]);
+      min_ok[id] = min_token[part_r[id]];
+      max_ok[id] = max_token[part_r[id]];
+      skip[id]   = binv_head_r[id] || bypass_r[id];
     end
 
     // Tokens lent by the waiters behind a request
@@ -319,47 +333,38 @@ module ahn_bwreg
     end
 
     // A request lent a level also sits in every later one, which does no
-    // harm, because only the first level that is not empty counts. The
-    // queued requests and the arriving one are graded apart, so the request
-    // input reaches the level pick only at its last OR. An arriving ID is
-    // never pending.
-    held_level[0] = i_pending & (binv_head_r | bypass_r);
-    held_level[1] = i_pending & ((held_min_ok & top_r) | lend_top_min);
-    held_level[2] = i_pending & ((held_min_ok & ~top_r) | lend_min);
-    held_level[3] = i_pending & ((held_max_ok & top_r) | lend_top_max);
-    held_level[4] = i_pending & ((held_max_ok & ~top_r) | lend_max);
-
-    push_level[0] = i_push.bypass_tokens || binv_head_r[i_push.id];
-    push_level[1] = (push_min_ok && push_top) || lend_top_min[i_push.id];
-    push_level[2] = (push_min_ok && !push_top) || lend_min[i_push.id];
-    push_level[3] = (push_max_ok && push_top) || lend_top_max[i_push.id];
-    push_level[4] = (push_max_ok && !push_top) || lend_max[i_push.id];
+    // harm, because only the first level that is not empty counts.
+    held_level[0] = i_pending & skip;
+    held_level[1] = i_pending & ((min_ok & top_r) | lend_top_min);
+    held_level[2] = i_pending & ((min_ok & ~top_r) | lend_min);
+    held_level[3] = i_pending & ((max_ok & top_r) | lend_top_max);
+    held_level[4] = i_pending & ((max_ok & ~top_r) | lend_max);
   end
 
   ahn_bwreg_level #(
       .LEVELS(LEVELS)
   ) u_level (
-      .i_held      (held_level),
-      .i_push_valid(i_push_valid),
-      .i_push_hit  (push_hit),
-      .i_push_level(push_level),
-      .o_eligible  (eligible_nxt),
-      .o_level     (level_nxt)
+      .i_held    (held_level),
+      .o_eligible(eligible_nxt),
+      .o_level   (level_nxt)
   );
 
   // Partition charged
   // The own partition pays whenever its own tokens place the request in the
   // chosen level. When level[2] or level[4] is chosen, no waiting request has
   // a class 3 lender, so the lender sets above are the right ones there too.
-  // Both lenders are registered, and the late level sets only one flag per
-  // ID. The payer is put together in the next cycle, where part_r already
-  // holds the own partition of a request that has just arrived.
+  // The lender of the chosen level's bucket is registered with the flag, so
+  // the pick reads the payer through a 2:1 select per ID and the registered
+  // level reaches only the 16 spent flags below. A select by the level there
+  // fed all 384 payer bits, which synthesis buffered as one long chain.
+  assign lend_max_level = (level_nxt >= 3'd3);
+
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
       unique case (level_nxt)
-        3'd1: own_pays[id] = min_ok[id] && top[id];
+        3'd1: own_pays[id] = min_ok[id] && top_r[id];
         3'd2: own_pays[id] = min_ok[id];
-        3'd3: own_pays[id] = max_ok[id] && top[id];
+        3'd3: own_pays[id] = max_ok[id] && top_r[id];
         3'd4: own_pays[id] = max_ok[id];
         default: own_pays[id] = 1'b1;
       endcase
@@ -371,32 +376,28 @@ module ahn_bwreg
       eligible_r <= '0;
       level_r <= '0;
       own_pays_r <= '0;
-      lender_min_r <= '0;
-      lender_max_r <= '0;
+      lender_r <= '0;
     end else begin
       eligible_r <= eligible_nxt;
       level_r <= level_nxt;
       own_pays_r <= own_pays;
-      lender_min_r <= lender_min;
-      lender_max_r <= lender_max;
+      for (int id = 0; id < NUM_ID; id++) begin
+        lender_r[id] <= lend_max_level ? lender_max[id] : lender_min[id];
+      end
     end
   end
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
-      if (own_pays_r[id]) begin
-        payer[id] = part_r[id];
-      end else if (level_r >= 3'd3) begin
-        payer[id] = lender_max_r[id];
-      end else begin
-        payer[id] = lender_min_r[id];
-      end
+      payer[id] = own_pays_r[id] ? part_r[id] : lender_r[id];
     end
   end
 
   // The registered mask does not know of the issue in the cycle it was built.
-  // A request whose payer spent its last whole token of the mask's bucket then
-  // is held back for this cycle, so no bucket is overdrawn.
+  // A pick whose payer spent its last whole token of the mask's bucket then is
+  // held back for this cycle, so no bucket is overdrawn. The test runs beside
+  // the pick and is read out through it, because as a mask in front of the
+  // pick each partition's flag fed all 96 IDs on the pick path.
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
       unique case (level_r)
@@ -410,34 +411,53 @@ module ahn_bwreg
     end
   end
 
-  assign o_eligible = eligible_r & ~spent_id;
+  assign o_eligible   = eligible_r;
+  assign o_pick_spent = (i_pick & spent_id) != '0;
 
   // Token test of a request that arrives while nothing waits
-  assign o_part_token = min_token | max_token;
+  assign o_part_token = arrival_min_token | arrival_max_token;
   assign o_binv_head  = binv_head_r;
 
 `ifndef SYNTHESIS
+  a_token_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (arrival_min_token == min_token) && (arrival_max_token == max_token));
+  a_token_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_part_token == (min_token | max_token));
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_token_checks
+    a_min_token :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      min_token[p] == has_tokens(min_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1));
+    a_max_token :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      max_token[p] == has_tokens(max_bucket_r[p][BUCKET_W-1-:INT_W], charge_r[p], 1));
+  end
   a_charge_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charge));
   a_eligible_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (eligible_nxt & ~waiting) == '0);
+    (eligible_nxt & ~i_pending) == '0);
   a_eligible_has_tokens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (eligible_nxt & ~skip & ~min_ok & ~max_ok & ~lend_min & ~lend_max) == '0);
+  a_spent_not_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_spent |-> !i_issue || i_issue_direct);
   a_payer_has_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_charged && !i_issue_direct && (level_r != 3'd0) |->
       ((level_r <= 3'd2) ? min_token[issue_part] : max_token[issue_part]));
-  // Payer in its direct form, chosen in the cycle of the level
+  // Payer in its direct form, chosen in the cycle of the level. The own
+  // partition is the one part_r holds in the next cycle.
+  part_t [NUM_ID-1:0] own_part;
   part_t [NUM_ID-1:0] payer_nxt;
 
   always_comb begin
     for (int id = 0; id < NUM_ID; id++) begin
+      own_part[id] = push_hit[id] ? i_push.part_id : part_r[id];
       unique case (level_nxt)
-        3'd1: payer_nxt[id] = (min_ok[id] && top[id]) ? own_part[id] : lender_min[id];
+        3'd1: payer_nxt[id] = (min_ok[id] && top_r[id]) ? own_part[id] : lender_min[id];
         3'd2: payer_nxt[id] = min_ok[id] ? own_part[id] : lender_min[id];
-        3'd3: payer_nxt[id] = (max_ok[id] && top[id]) ? own_part[id] : lender_max[id];
+        3'd3: payer_nxt[id] = (max_ok[id] && top_r[id]) ? own_part[id] : lender_max[id];
         3'd4: payer_nxt[id] = max_ok[id] ? own_part[id] : lender_max[id];
         default: payer_nxt[id] = own_part[id];
       endcase
@@ -459,7 +479,7 @@ module ahn_bwreg
     a_top_level_payer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eligible_nxt[id] && ((level_nxt == 3'd1) || (level_nxt == 3'd3)) |->
-        ((payer_nxt[id] == own_part[id]) && top[id]) || i_waiter_top[id][payer_nxt[id]]);
+        ((payer_nxt[id] == own_part[id]) && top_r[id]) || i_waiter_top[id][payer_nxt[id]]);
   end
   for (genvar p = 0; p < NUM_PART; p++) begin : g_bucket_checks
     a_min_floor :

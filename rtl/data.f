@@ -1,4 +1,5 @@
 ahn_snoop_pkg.sv
+ahn_snoop_match.sv
 ahn_snoop_fold.sv
 ahn_snoop_done.sv
 ahn_snoop_issue.sv
@@ -11,6 +12,7 @@ ahn_mem_err.sv
 ahn_mem_age.sv
 ahn_mem_queue.sv
 ahn_bwreg_level.sv
+ahn_bwreg_token.sv
 ahn_bwreg.sv
 ahn_mem_sched.sv
 ahn_memport_mesh.sv
