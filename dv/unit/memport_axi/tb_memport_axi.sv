@@ -76,12 +76,19 @@ module tb_memport_axi;
   logic       send_valid [DB_CLIENTS];
   dat_send_t  send       [DB_CLIENTS];
   logic       send_ready [DB_CLIENTS];
-  logic       sent_valid;
-  dat_sent_t  sent;
   logic       dat_valid;
   dat_flit_t  dat;
   logic       dat_ready;
   err_event_t db_err;
+  logic       alu_read_grant;
+  logic       alu_write_grant;
+  logic       old_read;
+
+  // Regulator inputs of back-invalidation, idle here. They are held low from
+  // the initial block rather than tied, because constants let Verilator drop
+  // the regulator's head loop and report it as unused.
+  logic       retire_valid;
+  logic       found_valid;
 
   ahn_memport_axi dut (
       .i_clk           (clk),
@@ -95,9 +102,9 @@ module tb_memport_axi;
       .o_binv_req_ready(),
       .o_done_valid    (done_valid),
       .o_done          (done),
-      .i_retire_valid  (1'b0),
+      .i_retire_valid  (retire_valid),
       .i_retire        ('0),
-      .i_found_valid   (1'b0),
+      .i_found_valid   (found_valid),
       .i_found         ('0),
       .i_waiter_part   ('0),
       .i_waiter_top    ('0),
@@ -171,8 +178,8 @@ module tb_memport_axi;
       .i_send_valid      (send_valid),
       .i_send            (send),
       .o_send_ready      (send_ready),
-      .o_sent_valid      (sent_valid),
-      .o_sent            (sent),
+      .o_sent_valid      (),
+      .o_sent            (),
       .o_dat_valid       (dat_valid),
       .o_dat             (dat),
       .i_dat_ready       (dat_ready),
@@ -181,8 +188,17 @@ module tb_memport_axi;
       .o_w_strb          (wstrb),
       .o_w_last          (wlast),
       .i_w_ready         (wready),
+      .o_alu_read_grant  (alu_read_grant),
+      .o_alu_read_data   (),
+      .o_alu_write_grant (alu_write_grant),
+      .o_old_id          (),
+      .o_old_read        (old_read),
       .o_err             (db_err)
   );
+
+  // No atomic path is attached, so the buffer grants it nothing
+  a_no_atomic_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !alu_read_grant && !alu_write_grant && !old_read);
 
   initial begin
     clk = 1'b0;
@@ -323,6 +339,17 @@ module tb_memport_axi;
               awcache == 4'b0011 && awprot == 3'b000, "AW attributes");
         burst.line = awaddr[PA_W-1:LINE_OFFSET_W];
         burst.id = int'(awid);
+        begin
+          bit found;
+          found = 1'b0;
+          for (int id = 0; id < NUM_ID; id++) begin
+            if (id % 32 == int'(awid) && issued_line[id] == burst.line && issued_open[id]) begin
+              check(awqos == issued_qos[id], "AWQOS is the request QoS");
+              found = 1'b1;
+            end
+          end
+          if (!found) fail($sformatf("AW on ID %0d for line %h that was not issued", awid, burst.line));
+        end
         burst.err = ($urandom_range(0, 99) < error_percent);
         burst.due = 0;
         w_order.push_back(burst);
@@ -699,6 +726,8 @@ module tb_memport_axi;
     rst_n = 1'b0;
     trk_req_valid = 1'b0;
     trk_req = '0;
+    retire_valid = 1'b0;
+    found_valid = 1'b0;
     alloc_valid = 1'b0;
     alloc = '0;
     rxdat_valid = 1'b0;
