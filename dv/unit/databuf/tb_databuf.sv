@@ -80,11 +80,7 @@ module tb_databuf;
   dat_flit_t  dat;
   logic       dat_ready;
   err_event_t err;
-  logic       mem_ready;
   logic       w_valid;
-  data_t      w_data;
-  be_t        w_strb;
-  logic       w_last;
 
   // Atomic path
   req_id_mask_t  expect_operand;
@@ -128,7 +124,7 @@ module tb_databuf;
       .i_mem_id          ('0),
       .i_mem_beat        (1'b0),
       .i_mem_data        ('0),
-      .o_mem_ready       (mem_ready),
+      .o_mem_ready       (),
       .i_send_valid      (send_valid),
       .i_send            (send),
       .o_send_ready      (send_ready),
@@ -138,9 +134,9 @@ module tb_databuf;
       .o_dat             (dat),
       .i_dat_ready       (dat_ready),
       .o_w_valid         (w_valid),
-      .o_w_data          (w_data),
-      .o_w_strb          (w_strb),
-      .o_w_last          (w_last),
+      .o_w_data          (),
+      .o_w_strb          (),
+      .o_w_last          (),
       .i_w_ready         (1'b0),
       .i_alu_read_valid  (alu_read_valid),
       .i_alu_read_id     (alu_read_id),
@@ -159,6 +155,10 @@ module tb_databuf;
       .i_old_data        (old_data),
       .o_err             (err)
   );
+
+  // The MESH build sends nothing to AXI W
+  a_w_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !w_valid);
 
   ahn_atomic_path path (
       .i_clk           (clk),
