@@ -72,8 +72,6 @@ module tb_snoop;
   snoop_event_t snoop_log         [$];
   snp_done_t    done_log          [$];
   err_event_t   err_log           [$];
-  longint       trk_accept_cycle;
-  longint       binv_accept_cycle;
   longint       beat_cycles       [$];
   longint       counted_cycles    [$];
 
@@ -82,8 +80,6 @@ module tb_snoop;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog", phase);
     if (rst_n) begin
-      if (trk_job_valid && trk_job_ready) trk_accept_cycle = cycle;
-      if (binv_job_valid && binv_job_ready) binv_accept_cycle = cycle;
       if (snp_valid && snp_ready) snoop_log.push_back('{cycle: cycle, flit: snp});
       if (done_valid) done_log.push_back(done);
       if (rxdat_valid) beat_cycles.push_back(cycle);
