@@ -1,8 +1,5 @@
 // Memory-side tests: regulator, monitors and memory errors, on both builds
 
-  localparam logic [APB_ADDR_W-1:0] REG_BUCKET_MAX_RATE = 12'h140;
-  localparam logic [APB_ADDR_W-1:0] REG_BUCKET_DEPTH = 12'h180;
-
   // Thirty percent of the 0.3 lines per cycle that the memory models serve
   localparam int MIN_RATE_30_PERCENT = 5898;
 
