@@ -173,6 +173,7 @@ class tb_sb;
                            e_op, e_err, e_resp, e_dbid, e_home, e_be, e_data));
     `TB_CHECK({"TXDAT ", dat_str(f), ": opcode"}, e_op, f.opcode)
     `TB_CHECK({"TXDAT ", dat_str(f), ": byte enables"}, e_be, f.be)
+    `TB_CHECK({"TXDAT ", dat_str(f), ": DBID"}, e_dbid, f.dbid)
     if (f.opcode == DAT_COMP_DATA) begin
       `TB_CHECK({"TXDAT ", dat_str(f), ": RespErr"}, e_err, f.resp_err)
       `TB_CHECK({"TXDAT ", dat_str(f), ": Resp"}, e_resp, f.resp)
