@@ -8,12 +8,8 @@ class tb_axi_mem;
   int write_lat_min = 20;
   int write_lat_max = 60;
 
-  // Hold a ready or a response low for as long as a test wants
-  bit hold_ar;
-  bit hold_aw;
+  // Hold W ready low for as long as a test wants
   bit hold_w;
-  bit hold_r;
-  bit hold_b;
 
   // Percent of cycles in which each ready is held low
   int stall_percent = 10;
@@ -355,9 +351,9 @@ class tb_axi_mem;
 
     // Next cycle: beat 1 follows beat 0 of the same burst, and a shown beat stays until taken
     i = '0;
-    i.arready = !hold_ar && !tb_rng::chance(stall_percent);
+    i.arready = !tb_rng::chance(stall_percent);
     if (!aw_waiting) aw_wait_for_w = tb_rng::chance(aw_after_w_percent);
-    i.awready = !hold_aw && !tb_rng::chance(stall_percent) && !(aw_wait_for_w && w_q.size() == 0);
+    i.awready = !tb_rng::chance(stall_percent) && !(aw_wait_for_w && w_q.size() == 0);
     i.wready = !hold_w && !tb_rng::chance(stall_percent);
     // A shown beat stays until taken. Otherwise the oldest due burst of each ID may go, and a
     // burst halfway through usually finishes first but may let another burst's beat pass.
@@ -365,7 +361,7 @@ class tb_axi_mem;
       int pick = -1;
       if (drive.rvalid && !o.rready) begin
         pick = shown;
-      end else if (!hold_r) begin
+      end else begin
         bit seen[1 << AXI_RID_W];
         foreach (reads_q[j]) begin
           bit due_now = !seen[reads_q[j].id] && (reads_q[j].beat == 1 || reads_q[j].due <= tb_ctx::cycle);
@@ -391,7 +387,7 @@ class tb_axi_mem;
         i.rlast = beat == 1;
       end
     end
-    if (b_q.size() && ((drive.bvalid && !o.bready) || (!hold_b && b_q[0].due <= tb_ctx::cycle))) begin
+    if (b_q.size() && ((drive.bvalid && !o.bready) || (b_q[0].due <= tb_ctx::cycle))) begin
       i.bvalid = 1'b1;
       i.bid = b_q[0].id;
       i.bresp = b_q[0].resp;

@@ -20,7 +20,6 @@ class tb_env;
 
   // Reset behaviour seen at the ports
   longint first_rxreq_valid = -1;
-  bit checked_reset_quiet;
 
   function new(bit axi_build);
     this.axi_build = axi_build;

@@ -382,7 +382,6 @@
     int current[NUM_PART], peak_lo[NUM_PART], peak_hi[NUM_PART], held[NUM_PART];
     longint reads[NUM_PART], writes[NUM_PART], zero[NUM_PART];
     logic [31:0] value;
-    logic slverr;
     foreach (zero[p]) zero[p] = 0;
 
     // Read-only monitors refuse writes, and the control register reads as zero

@@ -203,7 +203,6 @@ module tb_top
   // ------------------------------------------------------------------
   // Filter RAM checkpoint
 
-  localparam int SF_COLUMNS = SF_MACRO_W / SF_COLUMN_W;
   localparam int SF_SETTLE_TRIES = 16;
   localparam int SF_SETTLE_GAP = 8;
 
@@ -495,7 +494,7 @@ module tb_top
 
   initial begin
     string name;
-    int unsigned seed = 1;
+    int unsigned seed;
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no +test=<name> given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_ctx::test = name;
