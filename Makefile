@@ -34,10 +34,10 @@ endif
 all: lint elab test
 
 # Testbenches linted beside the shipped builds, by their folder in dv/unit
-LINT_UNITS := atomic binv hazard ingress part_mon regs sf
+LINT_UNITS := atomic binv databuf hazard ingress memport memport_axi part_mon regs sf snoop
 
 lint: $(foreach v,MESH AXI,lint-verilator-$(v) lint-slang-$(v)) \
-      $(addprefix lint-tb-,$(LINT_UNITS))
+      $(addprefix lint-tb-,$(LINT_UNITS)) lint-tb-top-MESH lint-tb-top-AXI
 
 lint-verilator-%:
 	@echo "lint: verilator MEM_PORT=MEM_PORT_$*"
@@ -63,6 +63,15 @@ lint-tb-%:
 	@mkdir -p $(BUILD)/lint_tb_$*
 	@grep -v $(LINT_SLANG_SKIP) dv/unit/$*/tb.f >$(BUILD)/lint_tb_$*/slang.f
 	@slang -q -Werror -f $(BUILD)/lint_tb_$*/slang.f --top tb_$*
+
+lint-tb-top-%:
+	@echo "lint: verilator tb_top MEM_PORT_SEL=$(if $(filter AXI,$*),1,0)"
+	@verilator --lint-only -Wall --timing dv/tb_lint.vlt -f dv/tb/tb.f --top-module tb_top \
+	  -GMEM_PORT_SEL=$(if $(filter AXI,$*),1,0) -Mdir $(BUILD)/lint_tb_top_$*
+	@echo "lint: slang tb_top MEM_PORT_SEL=$(if $(filter AXI,$*),1,0)"
+	@mkdir -p $(BUILD)/lint_tb_top_$*
+	@grep -v $(LINT_SLANG_SKIP) dv/tb/tb.f >$(BUILD)/lint_tb_top_$*/slang.f
+	@slang -q -Werror -f $(BUILD)/lint_tb_top_$*/slang.f --top tb_top -G MEM_PORT_SEL=$(if $(filter AXI,$*),1,0)
 
 elab:
 	@mkdir -p $(BUILD)/elab
