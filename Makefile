@@ -33,8 +33,8 @@ endif
 
 all: lint elab test
 
-# Testbenches linted beside the shipped builds, by their folder in dv/unit
-LINT_UNITS := atomic binv databuf hazard ingress memport memport_axi part_mon regs sf snoop
+# Every unit testbench that the tests build, by its folder in dv/unit
+LINT_UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 
 lint: $(foreach v,MESH AXI,lint-verilator-$(v) lint-slang-$(v)) \
       $(addprefix lint-tb-,$(LINT_UNITS)) lint-tb-top-MESH lint-tb-top-AXI
