@@ -1,6 +1,8 @@
 `verilator_config
-// Waivers for testbench code. Every line names files under dv/, so a warning
-// in rtl/ that a testbench reaches is never waived here.
+// Waivers for testbench code. Every line names files under dv/, except the
+// backdoor writes below, which Verilator reports on the RTL line and which
+// match only where the other writer is the testbench line named. A warning in
+// rtl/ that a testbench reaches is otherwise never waived here.
 
 // Testbench arithmetic
 // Counters, cycle numbers, loop indices and random values are int or longint,
@@ -49,6 +51,7 @@ lint_off -rule DECLFILENAME -file "*dv/tb/tb_pkg.sv"
 // status of sf_code::decode counts.
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/sf/tb_sf*" -match "*Function variable is not used*"
 
+// Atomic write mask
 // The reference's write mask is not needed, because the line after an atomic
 // is compared whole.
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/databuf/tb_databuf.sv" -match "*'write_mask'*"
