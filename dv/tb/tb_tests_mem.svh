@@ -1,8 +1,5 @@
 // Memory-side tests: regulator, monitors and memory errors, on both builds
 
-  localparam logic [APB_ADDR_W-1:0] REG_BUCKET_MAX_RATE = 12'h140;
-  localparam logic [APB_ADDR_W-1:0] REG_BUCKET_DEPTH = 12'h180;
-
   // Thirty percent of the 0.3 lines per cycle that the memory models serve
   localparam int MIN_RATE_30_PERCENT = 5898;
 
@@ -385,7 +382,6 @@
     int current[NUM_PART], peak_lo[NUM_PART], peak_hi[NUM_PART], held[NUM_PART];
     longint reads[NUM_PART], writes[NUM_PART], zero[NUM_PART];
     logic [31:0] value;
-    logic slverr;
     foreach (zero[p]) zero[p] = 0;
 
     // Read-only monitors refuse writes, and the control register reads as zero
