@@ -1,7 +1,12 @@
 #!/usr/bin/env bash
 # Draw mutant lines with shuf and append rows to the mutant table
-# Usage: dv/mutants/draw.sh COUNT FILE[:FIRST-LAST]...   (half the rows come from control lines)
+# Usage: dv/mutants/draw.sh [-c] COUNT FILE[:FIRST-LAST]...   (half the rows come from control lines, all of them with -c)
 set -eu
+control_only=0
+if [ "$1" = -c ]; then
+  control_only=1
+  shift
+fi
 count=$1
 shift
 table=dv/mutants/table.tsv
@@ -56,6 +61,7 @@ candidates "$@" | while IFS=: read -r file line text; do
   fi
 done >"$all"
 half=$((count / 2))
+[ "$control_only" -eq 0 ] || half=$count
 # The class is taken from the text alone, since a file name such as ahn_credit_arb.sv matches too
 {
   grep -E "^[^:]*:[0-9]+:.*($control_re)" "$all" | shuf -n "$half"
