@@ -735,6 +735,59 @@ module tb_snoop;
     end
     check_quiet();
 
+    // Three jobs behind a held snoop fill the job queue, and each target of
+    // each job is snooped exactly once
+    phase = "job_queue";
+    begin
+      snp_job_t queued[3];
+      bit found;
+      bit done_seen[3];
+      queued[0] = make_job(40, SNP_CLEAN_INVALID, 32'h0000_0600);
+      queued[1] = make_job(93, SNP_CLEAN_INVALID, 32'h0001_8000);
+      queued[2] = make_job(41, SNP_CLEAN_INVALID, 32'h0060_0000);
+      snp_ready <= 1'b0;
+      send_job(1'b0, queued[0]);
+      send_job(1'b1, queued[1]);
+      send_job(1'b0, queued[2]);
+      step(3);
+      expect_true(snoop_log.size() == 0, "no snoop while not ready");
+      snp_ready <= 1'b1;
+      step(10);
+      expect_true(snoop_log.size() == 6, "two snoops for each of three jobs");
+      foreach (queued[index]) begin
+        for (int rn = 0; rn < NUM_RN; rn++) begin
+          if (queued[index].targets[rn]) begin
+            found = 1'b0;
+            for (int seen = 0; seen < snoop_log.size(); seen++) begin
+              if (!found && snoop_log[seen].flit == want_snoop(queued[index], rn, 1'b0)) begin
+                snoop_log.delete(seen);
+                found = 1'b1;
+              end
+            end
+            expect_true(found, $sformatf("snoop of ID %0d to requester %0d", queued[index].id, rn));
+            // Back-to-back calls from this loop left the response valid low
+            // in Verilator, so each response is followed by an idle cycle
+            snoop_rsp(int'(queued[index].id), rn, RSP_SNP_RESP, RESP_I, RESP_I, RESPERR_OK);
+            step();
+          end
+        end
+      end
+      step(6);
+      expect_true(done_log.size() == 3, "three jobs done");
+      done_seen = '{3{1'b0}};
+      foreach (done_log[seen]) begin
+        foreach (queued[index]) begin
+          if (done_log[seen] == empty_done(int'(queued[index].id))) begin
+            expect_true(!done_seen[index], $sformatf("one done for ID %0d", queued[index].id));
+            done_seen[index] = 1'b1;
+          end
+        end
+      end
+      expect_true(done_seen[0] && done_seen[1] && done_seen[2], "a done for every job");
+      done_log.delete();
+    end
+    check_quiet();
+
     $display("tb_snoop: %0d passed, 0 failed", passed);
     $finish;
   end
