@@ -11,6 +11,7 @@ localparam logic [APB_ADDR_W-1:0] REG_SF_UNCORRECTABLE = 12'h224;
 localparam logic [APB_ADDR_W-1:0] REG_COUNT_CLEAR = 12'h228;
 localparam logic [APB_ADDR_W-1:0] REG_EXCL_PASS_COUNT = 12'h240;
 localparam logic [APB_ADDR_W-1:0] REG_EXCL_FAIL_COUNT = 12'h244;
+localparam logic [APB_ADDR_W-1:0] REG_ATOMIC_COUNT = 12'h248;
 localparam logic [APB_ADDR_W-1:0] REG_SF_STATUS = 12'h300;
 localparam logic [APB_ADDR_W-1:0] REG_SF_POISON_CLEAR = 12'h308;
 localparam logic [APB_ADDR_W-1:0] REG_SF_POISON = 12'h310;

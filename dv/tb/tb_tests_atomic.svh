@@ -132,7 +132,8 @@
 
   // ------------------------------------------------------------------
   // Every core adds 1 to one counter M times. Each returned old value is distinct, and the
-  // counter ends at exactly N * M.
+  // counter ends at exactly N * M. Every atomic of the test has a good line and operand, so
+  // ATOMIC_COUNT grows by one for each atomic that completes.
 
   localparam int COUNTER_ADDS = 6;
 
@@ -142,8 +143,12 @@
     int total = NUM_RN * COUNTER_ADDS;
     bit seen[longint];
     logic [127:0] value;
+    logic [31:0] count_before, count_after;
+    longint done_before = 0, done_after = 0;
     atomics_on();
     mem_latency(20, 60);
+    apb_read(REG_ATOMIC_COUNT, count_before);
+    for (int r = 0; r < NUM_RN; r++) done_before += env.rn[r].atomics_done;
 
     // Start the counter at zero, with a sharer holding the line
     env.rn[3].cmd_req(REQ_READ_SHARED, k);
@@ -216,6 +221,14 @@
       $display("atomic_counter: mixed line, %0d 8-byte adds, %0d 4-byte adds, %0d compares", adds8, adds4,
                NUM_RN * COUNTER_ADDS - adds8 - adds4);
     end
+
+    // Atomics counted
+    apb_read(REG_ATOMIC_COUNT, count_after);
+    for (int r = 0; r < NUM_RN; r++) done_after += env.rn[r].atomics_done;
+    $display("atomic_counter: ATOMIC_COUNT grew by %0d, %0d atomics completed", count_after - count_before,
+             done_after - done_before);
+    `TB_CHECK("ATOMIC_COUNT against the atomics completed", done_after - done_before,
+              longint'(count_after - count_before))
   endtask
 
   // ------------------------------------------------------------------
