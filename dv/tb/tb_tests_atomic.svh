@@ -137,14 +137,26 @@
 
   localparam int COUNTER_ADDS = 6;
 
+  // ATOMIC_COUNT and the atomics completed at the requesters, both since the test began
+  task check_atomic_count(logic [31:0] count_before, longint done_before);
+    logic [31:0] count;
+    longint done;
+    done = 0;
+    apb_read(REG_ATOMIC_COUNT, count);
+    for (int r = 0; r < NUM_RN; r++) done += env.rn[r].atomics_done;
+    $display("atomic_counter: ATOMIC_COUNT grew by %0d, %0d atomics completed", count - count_before,
+             done - done_before);
+    `TB_CHECK("ATOMIC_COUNT against the atomics completed", done - done_before, longint'(count - count_before))
+  endtask
+
   task t_atomic_counter();
     longint unsigned k = 61000;
     int offset = 40;
     int total = NUM_RN * COUNTER_ADDS;
     bit seen[longint];
     logic [127:0] value;
-    logic [31:0] count_before, count_after;
-    longint done_before = 0, done_after = 0;
+    logic [31:0] count_before;
+    longint done_before = 0;
     atomics_on();
     mem_latency(20, 60);
     apb_read(REG_ATOMIC_COUNT, count_before);
@@ -181,6 +193,7 @@
     `TB_CHECK("counter after every add", total, value[63:0])
     check_line(k, 12);
     $display("atomic_counter: %0d cores, %0d adds each, counter %0d", NUM_RN, COUNTER_ADDS, value[63:0]);
+    check_atomic_count(count_before, done_before);
 
     // Two counters of different widths in one line, next to a byte that compares and swaps, with
     // AtomicStore and AtomicLoad adds mixed. No operation may disturb its neighbours' bytes.
@@ -221,14 +234,7 @@
       $display("atomic_counter: mixed line, %0d 8-byte adds, %0d 4-byte adds, %0d compares", adds8, adds4,
                NUM_RN * COUNTER_ADDS - adds8 - adds4);
     end
-
-    // Atomics counted
-    apb_read(REG_ATOMIC_COUNT, count_after);
-    for (int r = 0; r < NUM_RN; r++) done_after += env.rn[r].atomics_done;
-    $display("atomic_counter: ATOMIC_COUNT grew by %0d, %0d atomics completed", count_after - count_before,
-             done_after - done_before);
-    `TB_CHECK("ATOMIC_COUNT against the atomics completed", done_after - done_before,
-              longint'(count_after - count_before))
+    check_atomic_count(count_before, done_before);
   endtask
 
   // ------------------------------------------------------------------
