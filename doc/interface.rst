@@ -1149,7 +1149,8 @@ The testbench models must behave as follows, and the home relies on it.
 
 * A requester reuses a TxnID only after its transaction has completed,
   including its CompAck. The home does not check this.
-* A requester answers every snoop, even while it has requests outstanding.
+* A requester answers every snoop exactly once, even while it has requests
+  outstanding.
 * A requester with a copyback outstanding keeps the line until its
   CompDBIDResp arrives and answers every snoop in that time from its current
   copy, as it would without the copyback. Its CopyBackWrData then carries
@@ -1210,9 +1211,11 @@ that dropped a clean line silently, but never omits a holder.
 "Lookup write" is the entry the filter writes in the lookup pass. It is
 always safe whatever the snoop responses turn out to be. "Update" is a
 later operation from the tracker that replaces the entry if its tag still
-hits and is dropped otherwise. An update is sent only where a table gives
-one, and its done response is owed before the ID retires. An entry whose
-presence becomes empty becomes I.
+hits and is dropped otherwise. The update of a request whose lookup
+returned broadcast is the exception, because it also writes a line that
+has no entry (see Broadcast lookups). An update is sent only where a table
+gives one, and its done response is owed before the ID retires. An entry
+whose presence becomes empty becomes I.
 
 Common steps
 ------------
@@ -1717,18 +1720,78 @@ treats the line as possibly held dirty by every requester except R.
 * Other classes send their usual snoop to all 31 other requesters, and a
   class that sends no snoop still sends none.
 * The lookup writes nothing, whether it hits or misses and whatever its
-  class, so a requester that takes a copy is not recorded. The update
-  still carries the real holders from the responses. It writes them if the
-  line has an entry (a hit while the poisoned-way table has overflowed) and
-  is dropped otherwise.
+  class.
+* Every read, CleanUnique and MakeUnique sends an update with the real
+  holders from the responses. A ReadOnce records the responders that kept
+  a copy, in the state their responses leave (U for one holder, O with an
+  SD holder as owner, S otherwise). A ReadShared, ReadClean or
+  ReadNotSharedDirty records them together with R, as O with the SD holder
+  as owner, or S. A ReadUnique, CleanUnique or MakeUnique records U, owner
+  R, {R}. After a follow-up, the update of the follow-up table applies
+  instead. Other classes send no update after a broadcast and leave no
+  copy to record.
+* If the line has an entry (a hit while the poisoned-way table has
+  overflowed), the update writes it. If not, the update writes the line
+  into a way of its own as a lookup miss allocates, poisoned set or not,
+  taking a back-invalidation slot for a victim when the set has no free
+  way. An update of state I writes nothing. While the table has
+  overflowed an update of a line without an entry is dropped, because
+  every lookup broadcasts until the filter is reinitialized.
+* An update that needs a victim while every slot is busy waits in the
+  filter's park table with the parked lookups, oldest first, and its done
+  response comes when it has been written. If the park table is full, the
+  filter answers the update with retry and the tracker sends it again.
 
-This is safe because the line stays unrecorded only while its set holds a
-poisoned way or the table has overflowed, and every lookup of the line
-broadcasts again in that time. Software clears the way, or reinitializes
-the filter, only after flushing every cache (see Errors). For example, R0
-reads line L in a set with a poisoned way and keeps SC without being
-recorded. A later ReadUnique of L from R1 misses again, broadcasts, and
-snoops R0 with SnpUnique.
+A copy taken under a broadcast is therefore recorded before its request
+retires, and meanwhile requests of the same line wait in its chain. For
+example, R0 reads line L in a set with a poisoned way and the broadcast
+finds no other holder. R0's update writes S, {R0} into a free way. A later
+ReadUnique of L from R1 hits that entry and snoops R0 alone with
+SnpUnique, whether or not the poisoned way has been cleared in between.
+
+Snoop answers
+-------------
+
+Each snoop round of a home ID sends one snoop to each of its targets, and
+every target answers its snoop exactly once. The answer is either a
+SnpResp or SnpRespFwded, or two snoop data beats (SnpRespData,
+SnpRespDataPtl or SnpRespDataFwded), one with DataID 0 and one with
+DataID 1, in either order. The round ends when every target has answered.
+
+The home takes a message on a round's home ID as an answer only when its
+source is a target of the round whose snoop has been sent and that has
+not answered yet. A second data beat is taken only from a target that has
+sent exactly one beat of the round, and only with the other DataID. When a
+target's SnpResp and one of its data beats arrive in the same cycle, the
+SnpResp is the answer. Everything else on the round's home ID is a stray:
+
+* a response or data beat from a node that was not snooped in the round,
+* a response or data beat from a target before its snoop has been sent,
+* a second answer, for example a data beat after the target's SnpResp,
+* a data beat that repeats a DataID already taken from that target,
+* a data beat with DataID 2 or 3.
+
+A stray is dropped and does not count toward the round. A stray data beat
+is never merged into the buffer line, and its RespErr, Resp and BE are
+ignored, so the line's bytes and byte masks, and the outcome of the
+transaction, are what they would be without it. A stray is logged as
+ERR_UNEXPECTED_RSP (a response) or ERR_UNEXPECTED_DAT (a data beat), and
+the round keeps waiting for its real answers. For example, R3 answers
+SnpUnique with beat 0 carrying bytes A, then beat 0 again carrying bytes
+B, then beat 1. The second beat 0 makes one ERR_UNEXPECTED_DAT entry
+(SrcID R3, TxnID the home ID), the line holds A in beat 0 and R3's beat 1
+in beat 1, and the round ends with that beat 1.
+
+A round of SnpMakeInvalid, SnpMakeInvalidStash, SnpStashUnique or
+SnpStashShared without a forwarding snoop expects no data. A data beat
+that is otherwise an answer to such a round counts as the answer, but it
+is not merged and is logged as ERR_UNEXPECTED_DAT.
+
+The home tells an answer apart from a stray of an earlier round on the same
+home ID only until the new round's snoop to that source has been sent. A
+stray of the earlier round that arrives after that snoop appears on TXSNP
+is taken as the source's answer. Requesters never send one (see Requester
+and subordinate obligations).
 
 Data buffer merge rule
 ----------------------
@@ -1905,8 +1968,8 @@ current class is 0 with no grants counted, every age counter is 0 and every
 skip count is 0. The first grant after reset therefore goes to the lowest
 class with an offer, and within it to the lowest numbered requester with an
 offer. A class weight or age limit written over APB is first used by the
-class pick in the second cycle after
-the access phase of the write, one cycle later than a written quota.
+class pick in the second cycle after the access phase of the write, the
+same cycle as a written quota.
 Because the current class keeps the grant only while its run of grants is
 below its weight, lowering the weight of the current class hands the grant
 over at once.
@@ -2029,10 +2092,11 @@ of these hold:
 The four entries above the pool are therefore usable by class 3 alone.
 The arithmetic saturates, and since every admission needs a free ID, quotas
 rewritten under traffic never promise an ID that does not exist. Usage
-above a lowered quota drains as transactions retire. A new maximum applies
-from the cycle after its write. A new minimum applies from the cycle after
-its write, and admission through the shared pool pauses for the two cycles
-after a minimum changes while the shared count is recomputed.
+above a lowered quota drains as transactions retire. A written quota, minimum
+or maximum, applies from the second cycle after the access phase of its
+write, because admission compares the usage with both quotas a cycle ahead.
+Admission through the shared pool also pauses for the two cycles after a
+minimum changes while the shared count is recomputed.
 
 Rule 4 treats a partition in debt like a partition at its maximum quota
 once it holds its minimum. A new request of that partition with AllowRetry
@@ -2097,8 +2161,7 @@ matching held credits.
    * - a maximum below the minimum
      - refused
 
-A refused write leaves the register unchanged and answers PSLVERR. A
-written quota applies from the cycle after its access phase.
+A refused write leaves the register unchanged and answers PSLVERR.
 
 Memory slots
 ------------
@@ -2228,12 +2291,18 @@ queues). A requester whose eight waiting retries of a class belong to a
 partition in debt holds its further requests of that class, whatever their
 partition, until the debt is repaid.
 
-The scheduler sorts the waiting requests into levels one cycle ahead, so a
-request sent while others wait leaves at least one cycle after it arrived,
-and a level that has just emptied can leave one cycle without a send. A
-request that arrives while nothing waits and a slot is free is sent at
-once if its partition has a token. A bucket is tested after the charges of
-earlier cycles, so a partition never sends on a token it has already spent.
+A request that arrives while nothing waits and a slot is free is sent at
+once if its partition has a token or it skips the token test (level 1).
+Otherwise it joins the queue. The scheduler sorts the queued requests into
+levels one cycle ahead, from the state of the cycle before, so a queued
+request is sorted in the cycle after it arrived and leaves at least two
+cycles after it arrived. This holds also for a request that could go on
+lent tokens, because tokens are lent only to queued requests. A level that
+has just emptied can leave one cycle without a send. A bucket is tested
+after the charges of earlier cycles, so a partition never sends on a token
+it has already spent. When the oldest request of the chosen level would be
+charged to a partition whose send in the cycle before took the last whole
+token of that level's bucket, nothing is sent in that cycle.
 
 For example, a partition with a maximum rate of 0x1000 (1/16 line per
 cycle) and a maximum depth of 2, and no minimum rate, can send two requests
@@ -2440,15 +2509,41 @@ Where requests meet
    * - An exclusive and a write by another requester on one line
      - The write clears the monitor only if it is ordered before the
        exclusive.
-   * - A quota write and an admission in the same cycle
+   * - A quota write and an admission in its access phase or the cycle after
      - The admission uses the old value.
    * - A poisoned-way clear and a lookup of that set
-     - Order is free, because software has flushed the caches first.
+     - A lookup that enters the filter pipeline before the clear, or in the
+       cycle after it, sees the way poisoned and broadcasts on a miss. A
+       later one sees the way free and may allocate it. Both keep the
+       filter inclusive (see Errors for the cycles).
+   * - A poisoned-way clear and a request of that set in flight after a
+       broadcast lookup
+     - The request's update writes the holders it found whether it comes
+       before or after the clear, so a copy that arrives after the clear is
+       recorded. For example, a ReadShared waiting for memory across the
+       clear records R, and a later ReadShared of the line by another
+       requester hits and snoops R.
+   * - The update of a broadcast request in a full set with every
+       back-invalidation slot busy
+     - It waits in the park table with the parked lookups, oldest first,
+       and the request retires after it is written. With the park table
+       full it is answered retry and sent again.
+   * - A second uncorrectable error in a set whose poisoned way is being
+       cleared
+     - It takes another table entry. Misses in the set broadcast until that
+       entry is cleared too, and updates of broadcast requests still write
+       their holders.
    * - Two errors in one cycle
      - The one from the lower-numbered source (ingress, tracker, snoop,
        memory port, filter, data buffer) is logged and the other sets the
        overflow flag. An error in the cycle software clears the log is
        logged.
+   * - Two errors of the snoop engine in one cycle (one from a snoop
+       response, one from a snoop data beat)
+     - They reach the log on successive cycles, the response's first, so
+       the second sets the overflow flag. While one waits, an error of the
+       next cycle waits in its place, the response's ahead of the data
+       beat's, and the other error of that cycle is not logged.
    * - Two errors of the memory port in one cycle
      - They reach the log on successive cycles, so the second sets the
        overflow flag. An error that meets a held error of the same kind
@@ -2525,12 +2620,13 @@ Errors
        (see AXI4 memory port)
      - ERR_UNEXPECTED_DAT once per burst, and ERR_MEM_READ for a burst cut
        short
-   * - A second answer from a snoop target to one snoop, for example a
-       snoop data beat from a target whose SnpResp arrives in the same
-       cycle or earlier (the SnpResp is then the answer)
-     - not counted toward the snoop. The data buffer takes snoop data by
-       TxnID and DataID only, so such a beat is still merged while the
-       job expects snoop data
+   * - A snoop response or snoop data beat that is a stray (see Snoop
+       answers): from a node that was not snooped, from a target before its
+       snoop was sent, a second answer from a target, a data beat that
+       repeats a DataID of its target, or a data beat with DataID 2 or 3
+     - dropped before the merge and not counted toward the snoop. Its
+       RespErr, Resp and BE are ignored, and the buffer line keeps its
+       bytes and byte masks
      - ERR_UNEXPECTED_RSP (a response) or ERR_UNEXPECTED_DAT (a data beat)
    * - Anything on TxnID 0xFFF
      - dropped
@@ -2648,11 +2744,28 @@ writes S, {R1}.
 
 Software clears a poisoned way in two steps. It first flushes every
 requester cache (every requester writes back and invalidates all its lines)
-while the way is still in the table, and then clears the table entry, which
-writes an encoded Invalid entry into the way. Clearing without the flush can
-lose a line that the way recorded, and leaving the bad codeword in place
-would poison the way again at the next lookup. After an overflow, software
-stops traffic, flushes, and reinitializes the filter.
+while the way is still in the table, and then writes the entry's index to
+SF_POISON_CLEAR. Clearing without the flush can lose a line that the way
+recorded, and leaving the bad codeword in place would poison the way again
+at the next lookup. Traffic may run during and after the flush, because a
+copy taken under a broadcast is recorded by its own request's update (see
+Broadcast lookups), so the flush only has to remove the copies that the
+poisoned way recorded.
+
+The clear is one filter operation. It enters the filter pipeline in the
+second cycle after the access phase of the write, ahead of any lookup,
+replay or update waiting in that cycle, or later while the write queue is
+full and waits for the same bank. Four cycles later the encoded Invalid
+entry has been written and the table entry is gone, and a read of
+SF_POISON(i) whose setup phase is in that cycle or later returns VALID 0. A
+lookup that enters the pipeline in the second cycle after the clear or
+later sees the way as a free way, and misses in the set no longer broadcast
+unless another poisoned way of the set is still in the table or the table
+has overflowed. A lookup that entered earlier still sees the way poisoned.
+Every request accepted on RXREQ after software has read VALID 0 therefore
+looks up after the clear. A write to SF_POISON_CLEAR for an entry that is
+not valid does nothing. After an overflow, software stops traffic, flushes,
+and reinitializes the filter.
 
 The error log keeps the first error's code, unit, source node, address and
 TxnID, and an overflow flag that is set by any later error while the log is

@@ -127,6 +127,8 @@ module ahn_top
   // Link channels
   logic                          rxreq_head_valid;
   req_flit_t                     rxreq_head;
+  logic                          rxreq_next_load;
+  req_flit_t                     rxreq_next;
   logic                          rxreq_pop;
   logic                          rxrsp_valid;
   rsp_flit_t                     rxrsp;
@@ -209,6 +211,7 @@ module ahn_top
   id_t                           db_clear_id;
   id_mask_t                      expect_req_data;
   id_mask_t                      expect_snp_data;
+  logic                          snp_beat_counted;
   id_mask_t                      expect_mem_data;
   logic                          db_mem_valid;
   id_t                           db_mem_id;
@@ -271,6 +274,8 @@ module ahn_top
       .o_rxreq_lcrdv        (o_rxreq_lcrdv),
       .o_rxreq_head_valid   (rxreq_head_valid),
       .o_rxreq_head         (rxreq_head),
+      .o_rxreq_next_load    (rxreq_next_load),
+      .o_rxreq_next         (rxreq_next),
       .i_rxreq_pop          (rxreq_pop),
       .i_rxrsp_valid        (i_rxrsp_valid),
       .i_rxrsp_flit         (i_rxrsp_flit),
@@ -317,6 +322,8 @@ module ahn_top
       .i_rn_base       (i_rn_base),
       .i_req_valid     (rxreq_head_valid),
       .i_req           (rxreq_head),
+      .i_req_next_load (rxreq_next_load),
+      .i_req_next      (rxreq_next),
       .o_req_pop       (rxreq_pop),
       .o_alloc_valid   (alloc_valid),
       .o_alloc         (alloc),
@@ -403,6 +410,8 @@ module ahn_top
       .o_rsp_valid      (tracker_rsp_valid),
       .o_rsp            (tracker_rsp),
       .i_rsp_ready      (tracker_rsp_ready),
+      .i_rxrsp_port_valid(i_rxrsp_valid),
+      .i_rxrsp_port     (i_rxrsp_flit),
       .i_rxrsp_valid    (rxrsp_valid),
       .i_rxrsp          (rxrsp),
       .i_rxdat_valid    (rxdat_valid),
@@ -421,27 +430,28 @@ module ahn_top
 
   // Snoop engine
   ahn_snoop u_snoop (
-      .i_clk            (i_clk),
-      .i_rst_n          (unit_rst_n[RESET_SNOOP]),
-      .i_home_nid       (i_home_nid),
-      .i_rn_base        (i_rn_base),
-      .i_trk_job_valid  (trk_snp_job_valid),
-      .i_trk_job        (trk_snp_job),
-      .o_trk_job_ready  (trk_snp_job_ready),
-      .i_binv_job_valid (binv_snp_job_valid),
-      .i_binv_job       (binv_snp_job),
-      .o_binv_job_ready (binv_snp_job_ready),
-      .o_done_valid     (snp_done_valid),
-      .o_done           (snp_done),
-      .o_snp_valid      (txsnp_src_valid[0]),
-      .o_snp            (txsnp_src_flit[0]),
-      .i_snp_ready      (txsnp_src_ready[0]),
-      .i_rxrsp_valid    (rxrsp_valid),
-      .i_rxrsp          (rxrsp),
-      .i_rxdat_valid    (rxdat_valid),
-      .i_rxdat          (rxdat),
-      .o_expect_snp_data(expect_snp_data),
-      .o_err            (err[ERR_SRC_SNOOP])
+      .i_clk             (i_clk),
+      .i_rst_n           (unit_rst_n[RESET_SNOOP]),
+      .i_home_nid        (i_home_nid),
+      .i_rn_base         (i_rn_base),
+      .i_trk_job_valid   (trk_snp_job_valid),
+      .i_trk_job         (trk_snp_job),
+      .o_trk_job_ready   (trk_snp_job_ready),
+      .i_binv_job_valid  (binv_snp_job_valid),
+      .i_binv_job        (binv_snp_job),
+      .o_binv_job_ready  (binv_snp_job_ready),
+      .o_done_valid      (snp_done_valid),
+      .o_done            (snp_done),
+      .o_snp_valid       (txsnp_src_valid[0]),
+      .o_snp             (txsnp_src_flit[0]),
+      .i_snp_ready       (txsnp_src_ready[0]),
+      .i_rxrsp_valid     (rxrsp_valid),
+      .i_rxrsp           (rxrsp),
+      .i_rxdat_valid     (rxdat_valid),
+      .i_rxdat           (rxdat),
+      .o_expect_snp_data (expect_snp_data),
+      .o_snp_beat_counted(snp_beat_counted),
+      .o_err             (err[ERR_SRC_SNOOP])
   );
 
   // Data buffer and far atomics
@@ -461,6 +471,7 @@ module ahn_top
       .i_expect_req_data  (expect_req_data),
       .i_expect_snp_data  (expect_snp_data),
       .i_expect_mem_data  (expect_mem_data),
+      .i_snp_beat_counted (snp_beat_counted),
       .i_expect_operand   (expect_operand),
       .i_mem_valid        (db_mem_valid),
       .i_mem_id           (db_mem_id),

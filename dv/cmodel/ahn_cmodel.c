@@ -74,6 +74,7 @@ typedef struct line_rec {
   int unrecorded;         /* its entry was in a poisoned way, so its holders may be unknown */
   int axi_arid;           /* AXI build: ARID of a read seen before its transaction, -1 if none */
   int axi_beats, axi_err;
+  int lost_keeper;        /* requester + 1 that the home left a copy with DERR after a lost dirty line */
   struct line_rec *next;
 } line_rec;
 
@@ -182,6 +183,7 @@ typedef struct txn_rec {
   uint32_t pull_mask;     /* DataPull of each snoop response */
   int stash_err;          /* the target's answer carried an error */
   int bcast;              /* the lookup returned broadcast */
+  int bcast_hit;          /* ... and the line has an entry, which only the update can change */
   int followup;           /* lost dirty line: 1 while its SnpCleanInvalid round runs, 2 once done */
   int fu_err;             /* the follow-up round carried an error */
   int fu_keep;            /* a read's R keeps the copy the home sent it with DERR */
@@ -242,6 +244,11 @@ static long g_excl_count[2];
 
 /* Follow-up rounds after a lost dirty line */
 static long g_followups;
+
+/* Broadcast lookups that hit the line's entry, and reads of a lost dirty line by the requester
+   that the home had left a copy with DERR */
+static long g_bcast_hits;
+static long g_lost_rereads;
 
 /* Cover events, drained by the testbench's cover points every cycle. The kinds and meeting
    numbers match tb_cover. */
@@ -501,6 +508,8 @@ void cm_reset(void) {
   memset(g_errs, 0, sizeof(g_errs));
   memset(g_excl_count, 0, sizeof(g_excl_count));
   g_followups = 0;
+  g_bcast_hits = 0;
+  g_lost_rereads = 0;
   g_seq = 0;
   cm_log_clear();
 }
@@ -779,8 +788,12 @@ static void serialize(txn_rec *t) {
   t->e_owner = L->sf_owner;
   t->e_pres = L->sf_pres;
   t->q = -1;
-  if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r) t->q = L->sf_owner;
+  if ((L->sf_state == SF_O || L->sf_state == SF_U) && L->sf_owner != r && !t->bcast) t->q = L->sf_owner;
   t->r_beat_err[0] = t->r_beat_err[1] = RESPERR_OK;
+  if (is_read(op) && L->lost_keeper == r + 1) {
+    g_lost_rereads++;
+    L->lost_keeper = 0;
+  }
   if (is_stash(op)) {
     monitor_event(t);
     stash_serialize(t);
@@ -907,13 +920,63 @@ static void serialize(txn_rec *t) {
   g_checks++;
 }
 
+/* The update of a broadcast request that missed writes the holders it found into a way of its own,
+   poisoned set or not, and is dropped only while the poisoned-way table has overflowed. Reads and
+   CleanUnique and MakeUnique send one, after a follow-up too; other classes leave no copy to
+   record. A ReadOnce records the holders as the responses left them, a shared read records them
+   with R, and a unique one R alone. */
+static void record_broadcast(txn_rec *t) {
+  line_rec *L = t->L;
+  int op = t->req.opcode;
+  int r = t->req.rn;
+  uint32_t kept = 0;
+  int dirty_owner = -1, count = 0;
+  if (g_sf_overflow) return;
+  for (int i = 0; i < NUM_RN; i++) {
+    if (!((t->snp_targets >> i) & 1) || (t->resp_state[i] & 3) == RESP_I) continue;
+    kept |= 1u << i;
+    count++;
+    if ((t->resp_state[i] & 3) == RESP_SD) dirty_owner = i;
+  }
+  if (t->followup == 2 && (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE)) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (t->followup == 2) {
+    if (!t->fu_keep) return;
+    L->sf_state = SF_S; L->sf_pres = 1u << r;
+  } else if (op == REQ_READ_UNIQUE || t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE) {
+    L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+  } else if (op == REQ_READ_ONCE) {
+    if (!kept) return;
+    L->sf_pres = kept;
+    if (count == 1) {
+      L->sf_state = SF_U;
+      for (int i = 0; i < NUM_RN; i++)
+        if ((kept >> i) & 1) L->sf_owner = i;
+    } else if (dirty_owner >= 0) {
+      L->sf_state = SF_O; L->sf_owner = dirty_owner;
+    } else {
+      L->sf_state = SF_S;
+    }
+  } else if (is_shared_read(op)) {
+    L->sf_pres = kept | (1u << r);
+    L->sf_state = dirty_owner >= 0 ? SF_O : SF_S;
+    L->sf_owner = dirty_owner >= 0 ? dirty_owner : r;
+  } else {
+    return;
+  }
+  L->unrecorded = 0;
+}
+
 /* Filter update after the snoop responses */
 static void final_update(txn_rec *t) {
   line_rec *L = t->L;
   int op = t->req.opcode;
   int r = t->req.rn;
   if (t->binv || !t->bound) return;
-  if (t->bcast && L->sf_state == SF_I) return;
+  if (t->bcast && L->sf_state == SF_I) {
+    record_broadcast(t);
+    return;
+  }
   if (t->followup == 2 && (t->flow == FLOW_CLEAN_UNIQUE || t->flow == FLOW_MAKE_UNIQUE)) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
   } else if (t->followup == 2 && t->fu_keep) {
@@ -928,6 +991,23 @@ static void final_update(txn_rec *t) {
   } else if (t->flow == FLOW_STASH_WRITE) {
     if (t->stash_pull) { L->sf_state = SF_U; L->sf_owner = t->stash_t; L->sf_pres = 1u << t->stash_t; }
     else L->sf_state = SF_I;
+  } else if (t->bcast && is_read(op)) {
+    /* A hit's update writes what the lookup would have written, and the update of the class's
+       row, with the holders the responses show. No holder keeps more than SC. ReadOnce has no
+       lookup write, so it updates only when the recorded owner is now I. */
+    int q = (t->e_state == SF_O || t->e_state == SF_U) && t->e_owner != r ? t->e_owner : -1;
+    uint32_t held = 0;
+    for (int i = 0; i < NUM_RN; i++)
+      if (((t->snp_targets >> i) & 1) && (t->resp_state[i] & 3) != RESP_I) held |= 1u << i;
+    if (op == REQ_READ_UNIQUE) {
+      L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
+    } else if (op == REQ_READ_ONCE && q >= 0 && (t->resp_state[q] & 3) == RESP_I) {
+      L->sf_state = held ? SF_S : SF_I;
+      L->sf_pres = held;
+    } else if (is_shared_read(op)) {
+      L->sf_state = SF_S;
+      L->sf_pres = held | (t->r_resp != RESP_I ? 1u << r : 0);
+    }
   } else if (op == REQ_READ_UNIQUE && t->snp_targets) {
     L->sf_state = SF_U; L->sf_owner = r; L->sf_pres = 1u << r;
   } else if (is_shared_read(op) && t->q >= 0) {
@@ -990,6 +1070,18 @@ static void cover_retire(txn_rec *t) {
   if (t->snp_mask && t->snp_mask != FULL_MASK && t->hread_beats) cover(COV_MEET, MEET_SNOOP_AND_MEMORY_DATA, 0, 0);
 }
 
+/* Once a broadcast request's update is in, every copy of its line is recorded, unless the
+   poisoned-way table has overflowed */
+static int check_broadcast_recorded(txn_rec *t) {
+  line_rec *L = t->L;
+  if (!t->bcast || t->binv || g_sf_overflow || L->unrecorded) return 0;
+  for (int i = 0; i < NUM_RN; i++)
+    if (L->rn_state[i] != ST_I && !((L->sf_pres >> i) & 1))
+      return fail("%s from requester %d on line 0x%llx broadcast and left requester %d unrecorded",
+                  op_name(t->req.opcode), t->req.rn, (unsigned long long)t->line, i);
+  return 0;
+}
+
 static int try_complete(txn_rec *t) {
   if (!t->active || !t->bound) return 0;
   if (t->nexp || t->owe_compack || t->owe_cbwd || t->owe_sub_dbid || t->owe_sub_comp || t->owe_hread ||
@@ -1005,6 +1097,8 @@ static int try_complete(txn_rec *t) {
       read_followup(t))
     return 0;
   final_update(t);
+  if (t->bcast_hit && !g_sf_overflow) t->L->unrecorded = 0;
+  if (check_broadcast_recorded(t)) return 1;
   cover_retire(t);
   t->L->active = -1;
   t->active = 0;
@@ -1111,9 +1205,13 @@ static int mem_write_done(txn_rec *t, int error) {
 /* The lookup returns broadcast when it finds a double error in its set, or misses in a set with
    a poisoned way. The model binds a read served by a home read only at its CompData, so a
    poisoned way cleared after the read's first snoop still counts, as the lookup came earlier.
-   A broadcast that misses leaves the line unrecorded, whoever takes a copy. The
-   model stops the run on a broadcast of the non-copyback writes, and on one that hits the
-   line's entry, where only the atomics and the classes without snoops are predicted. */
+   A broadcast that misses records its holders with its update (record_broadcast). One that hits the
+   line's entry (while the table has overflowed, or when the error is in another way) folds
+   what its lookup would have written into its update, which writes the holders the responses
+   show. A class that snoops nobody sends no update, and one whose row has neither a lookup
+   write nor an update leaves the entry as it was. The model stops on a CleanShared that
+   hits an entry with an owner other than R, because R is not snooped and the Interface chapter
+   does not say whether that update keeps R's bit. */
 static int lookup_broadcast(txn_rec *t) {
   int set = line_set(t->line);
   int op = t->req.opcode;
@@ -1136,13 +1234,15 @@ static int lookup_broadcast(txn_rec *t) {
     t->bcast = g_sf_overflow || ((g_set_poisoned[set] || t->start_poisoned) && t->L->sf_state == SF_I);
   }
   if (!t->bcast) return 0;
-  if (t->L->sf_state == SF_I) t->L->unrecorded = 1;
-  int quiet = is_atomic(op) || is_stash(op) || is_copyback(op) || op == REQ_EVICT || op == REQ_READ_NO_SNP;
-  int writes = op == REQ_WRITE_NO_SNP_FULL || op == REQ_WRITE_NO_SNP_PTL || op == REQ_WRITE_UNIQUE_FULL ||
-               op == REQ_WRITE_UNIQUE_PTL;
-  if (writes || (!quiet && t->L->sf_state != SF_I))
-    return fail("%s from requester %d on line 0x%llx got a broadcast lookup%s, which the model does not predict",
-                op_name(op), t->req.rn, (unsigned long long)t->line, writes ? "" : " that hits the line's entry");
+  if (t->L->sf_state != SF_I) {
+    t->bcast_hit = 1;
+    g_bcast_hits++;
+  }
+  t->L->unrecorded = 1;
+  if (t->bcast_hit && op == REQ_CLEAN_SHARED && (t->L->sf_state == SF_O || t->L->sf_state == SF_U) &&
+      t->L->sf_owner != t->req.rn)
+    return fail("CleanShared from requester %d on line 0x%llx got a broadcast lookup that hits the line's entry, "
+                "whose update the model does not predict", t->req.rn, (unsigned long long)t->line);
   return 0;
 }
 
@@ -1848,9 +1948,10 @@ static int handle_dat(txn_rec *t, int r, int opcode, int resp, int fwd_state, in
     memcpy(e->data, data, 32);
     return 0;
   }
-  if (!(t->snp_sent & rb) || (t->resp_beats[r] & (1 << data_id)))
-    return fail("snoop data beat %d from requester %d on ID %d, which has no snoop data outstanding from it",
-                data_id, r, t->id);
+  /* A beat from a node that was not snooped, one after the node's answer, or a second beat of
+     one DataID is a stray: dropped before the merge, not counted, and logged */
+  if (!(t->snp_sent & rb) || (t->snp_resp & rb) || (t->resp_beats[r] & (1 << data_id)))
+    return unexpected_dat(g_base + r, t->id, opcode);
   if (check_snoop_data(t, r, be, data_id, data)) return 1;
   t->resp_beats[r] |= 1 << data_id;
   t->resp_state[r] = resp;
@@ -1930,12 +2031,24 @@ int cm_txsnp(int tgt, int txn, int opcode, long long line, int fwd_nid, int fwd_
 }
 
 /* A broadcast read writes the dirty data it snooped before R's CompData, which is the first
-   message that names R. The write goes to the oldest request waiting for the line. */
+   message that names R. Its snoops went to every requester but R, so the write goes to the oldest
+   request waiting for the line from a requester it did not snoop. The oldest request of all can
+   be an earlier one that was retried, whose RetryAck is still queued behind withheld TXRSP
+   credits. */
 static int bind_for_write(txn_rec *t) {
   if (t->bound || t->binv) return 0;
-  pend_req *p = oldest_pend(t->line);
-  if (!p) return fail("memory write on ID %d (line 0x%llx) with no request waiting for the line", t->id,
-                      (unsigned long long)t->line);
+  uint32_t snooped = 0;
+  for (int i = 0; i < t->nrec; i++)
+    if (t->rec[i].kind == EV_SNP) snooped |= 1u << t->rec[i].src;
+  pend_req *p = 0;
+  for (int i = 0; i < 4096; i++) {
+    pend_req *c = &g_pend[i];
+    if (c->used && !c->error && c->line == t->line && c->rn >= 0 && !((snooped >> c->rn) & 1) &&
+        (!p || c->seq < p->seq))
+      p = c;
+  }
+  if (!p) return fail("memory write on ID %d (line 0x%llx) with no request waiting for the line from a requester it did not snoop (snooped 0x%08x)",
+                      t->id, (unsigned long long)t->line, snooped);
   return bind_txn(t, p->src, p->txn);
 }
 
@@ -2240,6 +2353,8 @@ static int sub_data(txn_rec *t, int data_id, int resp_err) {
     int err = (t->hread_err || t->snp_err) ? RESPERR_DERR : RESPERR_OK;
     t->owe_hread = 0;
     t->r_beat_err[0] = t->r_beat_err[1] = err;
+    if (t->snp_err && t->snp_dirty && t->req.opcode != REQ_READ_UNIQUE && t->r_resp != RESP_I)
+      t->L->lost_keeper = rr + 1;
     add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, err, 0, 0);
     add_exp(t, X_CDATA, rr, DAT_COMP_DATA, t->r_resp, err, 1, 0);
     if (t->after_hread == 2) {
@@ -2423,8 +2538,11 @@ int cm_sf_poison_clear(int set) {
   for (int h = 0; h < (1 << 16); h++)
     for (line_rec *L = g_hash[h]; L; L = L->next) {
       if (line_set(L->line) != set) continue;
+      /* A copy taken under a broadcast whose request is still in flight is recorded by that
+         request's update, which checks it */
+      int recording = L->active >= 0 && g_txn[L->active].bcast && !g_txn[L->active].binv;
       for (int r = 0; r < NUM_RN; r++)
-        if (L->unrecorded && L->rn_state[r] != ST_I)
+        if (L->unrecorded && !recording && L->rn_state[r] != ST_I)
           return fail("poison clear of set %d while requester %d still holds unrecorded line 0x%llx", set, r,
                       (unsigned long long)L->line);
       L->unrecorded = 0;
@@ -2483,6 +2601,10 @@ long long cm_error_count(int kind, int op) {
 long long cm_excl_count(int failed) { return g_excl_count[failed != 0]; }
 
 long long cm_followups(void) { return g_followups; }
+
+long long cm_bcast_hits(void) { return g_bcast_hits; }
+
+long long cm_lost_rereads(void) { return g_lost_rereads; }
 
 /* Data beats dropped as unexpected so far */
 long long cm_unexpected_dat(void) { return g_unexpected_dat; }
@@ -2620,6 +2742,10 @@ int cm_rn_state(int r, long long line, int state, long long mask) {
   for (int i = 0; i < NUM_ID && !held; i++)
     if (g_txn[i].active && g_txn[i].binv && g_txn[i].line == (uint64_t)line && ((g_txn[i].snp_allowed >> r) & 1))
       held = 1;
+  /* A request that broadcast records every copy of its line with its update, before it
+     completes, and its completion checks that */
+  for (int i = 0; i < NUM_ID && !held; i++)
+    if (g_txn[i].active && !g_txn[i].binv && g_txn[i].bcast && g_txn[i].line == (uint64_t)line) held = 1;
   if (!held && !L->unrecorded)
     return fail("filter inclusion broken on line 0x%llx: requester %d entered %s but is not in the presence set 0x%08x (state %s)",
                 (unsigned long long)line, r, st_name[state], L->sf_pres, sf_name[L->sf_state]);
@@ -2749,6 +2875,11 @@ int cm_sf_line(int i, long long *line, int *holders, int *sf_state, int *sf_owne
   *sf_pres = (int)L->sf_pres;
   g_checks++;
   return 0;
+}
+
+/* A transaction of the line has sent its first message, so its lookup is done */
+int cm_line_active(long long line) {
+  return get_line((uint64_t)line)->active >= 0;
 }
 
 /* QoS and partition of the transaction on a home ID, -1 while unknown */

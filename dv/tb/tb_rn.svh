@@ -55,6 +55,7 @@ class tb_rn;
   localparam int CMD_RAW = 4;
   localparam int CMD_WAIT = 5;
   localparam int CMD_DELAY = 6;
+  localparam int CMD_FLUSH = 7;
 
   typedef struct packed {
     int kind;
@@ -95,6 +96,10 @@ class tb_rn;
   // A full-line store right after the next snoop answer of a line that leaves a UC copy
   bit store_after_snoop[line_t];
 
+  // The same for a copy left UC, which first gives up its data (UCE) and then stores the given
+  // bytes, so that it holds UDP
+  logic [63:0] partial_store_after_snoop[line_t];
+
   // Cycles that write data and snoop answers are held back, so either can reach the home first
   int wr_data_delay = 0;
   int snp_resp_delay = 0;
@@ -119,6 +124,17 @@ class tb_rn;
   int operand_extra = EXTRA_NONE;
   node_t operand_extra_src;
   resperr_e operand_extra_err = RESPERR_OK;
+
+  // A stray beat in the next snoop answer with data for a line, sent ahead of the answer's
+  // beat given by the slot: DataID 0 again from this requester, or DataID 0 from another node.
+  // It carries the inverted line and the given RespErr.
+  localparam int STRAY_SNP_REPEAT = 1;
+  localparam int STRAY_SNP_OTHER_NODE = 2;
+  int snoop_stray[line_t];
+  int snoop_stray_slot = 1;
+  node_t snoop_stray_src;
+  resperr_e snoop_stray_err = RESPERR_OK;
+  longint snoop_strays;
 
   // Random errors in snoop answers and in write data, where the reference model predicts them
   int snoop_err_percent = 0;
@@ -164,6 +180,9 @@ class tb_rn;
   longint issued[req_op_e];
   longint cu_from_i;
   longint copyback_crossed;
+
+  // Clean lines received with DERR and dropped
+  longint derr_dropped;
 
   // Stash target: pulls in flight by home ID, and the line each one fills
   typedef struct packed {
@@ -215,6 +234,7 @@ class tb_rn;
     second_snoop_err_beats.delete();
     fwd_pass_dirty.delete();
     store_after_snoop.delete();
+    partial_store_after_snoop.delete();
     held.delete();
     issued.delete();
     pulls.delete();
@@ -229,6 +249,7 @@ class tb_rn;
     operand_err_beats = '0;
     snoop_me_next = 0;
     operand_extra = EXTRA_NONE;
+    snoop_stray.delete();
     snoop_errs = 0;
     wr_errs = 0;
     atomic_old.delete();
@@ -685,6 +706,7 @@ class tb_rn;
         issue_raw(c.raw);
       end
       CMD_WAIT: if (ot.size() != 0) return;
+      CMD_FLUSH: if (!flush_step(c.line)) return;
       CMD_DELAY: begin
         if (delay_until == 0) begin
           delay_until = tb_ctx::cycle + c.cycles;
@@ -749,6 +771,34 @@ class tb_rn;
     c.mask = mask;
     c.cycles = cycles;
     cmds.push_back(c);
+  endfunction
+
+  // Cache flush: every line held now is written back or dropped, and the flush ends when the
+  // requests it sent have completed. Random traffic waits behind it.
+  function void cmd_flush_all();
+    cmd_t c;
+    c = '0;
+    c.kind = CMD_FLUSH;
+    foreach (cache[line]) begin
+      c.line = line;
+      cmds.push_back(c);
+    end
+    c.kind = CMD_WAIT;
+    cmds.push_back(c);
+  endfunction
+
+  // The line's state is taken when its turn comes, since snoops may have changed it
+  function bit flush_step(line_t line);
+    int st;
+    if (busy.exists(line) || pull_line.exists(line)) return 0;
+    st = state(line);
+    if (st inside {ST_UD, ST_SD, ST_UDP}) begin
+      if (out_per_class[0] >= tr.max_per_class || !retry_room(0)) return 0;
+      issue(st == ST_UDP ? REQ_WRITE_BACK_PTL : REQ_WRITE_BACK_FULL, {line, 6'b0}, 6, 0, 0);
+    end else if (st != ST_I) begin
+      set_state(line, ST_I, '0, '0);
+    end
+    return 1;
   endfunction
 
   function void cmd_raw(req_flit_t f);
@@ -1129,6 +1179,16 @@ class tb_rn;
     return pull;
   endfunction
 
+  // A clean line that arrives with DERR on either beat is dropped at once, because its data must
+  // not be used and the home may have let memory fall back to an older value. A dirty line is
+  // the only copy there is, so it is kept.
+  function bit drop_bad_line(int next, logic [1:0][1:0] beat_err);
+    if (!(next inside {ST_SC, ST_UC})) return 0;
+    if (beat_err[0] != RESPERR_DERR && beat_err[1] != RESPERR_DERR) return 0;
+    derr_dropped++;
+    return 1;
+  endfunction
+
   // CompData of a pulled stash; the target takes the line and acknowledges on the home ID
   function void stash_data(dat_flit_t f);
     int id = int'(f.txn_id);
@@ -1170,6 +1230,7 @@ class tb_rn;
       RESP_UD_PD: next = ST_UD;
       default: next = ST_I;
     endcase
+    if (drop_bad_line(next, p.beat_err)) next = ST_I;
     if (next != ST_I) set_state(p.line, next, p.data, '1);
     send_ack(p.qos, txn_t'(id));
     pulls.delete(id);
@@ -1240,6 +1301,7 @@ class tb_rn;
         RESP_SD_PD: next = ST_SD;
         default: next = ST_I;
       endcase
+      if (drop_bad_line(next, o.beat_err)) next = ST_I;
       if (next != ST_I) set_state(line, next, o.data, '1);
       if (o.req.excl) begin
         excl_line = line;
@@ -1257,6 +1319,20 @@ class tb_rn;
     if (hold_acks) acks_held.push_back(ack);
     else mesh.send_rsp(ack);
     finish(txn);
+  endfunction
+
+  function void send_snoop_stray(dat_flit_t d, line_t line, logic [255:0] first_beat);
+    d.src_id = snoop_stray[line] == STRAY_SNP_OTHER_NODE ? snoop_stray_src : nid;
+    d.data_id = '0;
+    d.data = ~first_beat;
+    d.be = '1;
+    d.resp_err = snoop_stray_err;
+    if (tb_ctx::trace)
+      $display("%0d requester %0d stray snoop beat from node 0x%02h on ID 0x%03h", tb_ctx::cycle, idx, d.src_id,
+               d.txn_id);
+    snoop_stray.delete(line);
+    snoop_strays++;
+    send_later(1, d, '0, snp_resp_delay);
   endfunction
 
   // Snoops are answered at once, even with our own request outstanding
@@ -1416,6 +1492,7 @@ class tb_rn;
         d.be = (kind == 3) ? mask[b*32+:32] : '1;
         d.data = data[b*256+:256];
         d.resp_err = bad[b] ? RESPERR_DERR : RESPERR_OK;
+        if (snoop_stray.exists(line) && snoop_stray_slot == b) send_snoop_stray(d, line, data[255:0]);
         send_later(1, d, '0, snp_resp_delay);
       end
     end
@@ -1424,6 +1501,12 @@ class tb_rn;
     if (store_after_snoop.exists(line) && state(line) == ST_UC) begin
       store_after_snoop.delete(line);
       store(line, '1);
+    end
+    if (partial_store_after_snoop.exists(line) && state(line) == ST_UC) begin
+      logic [63:0] partial = partial_store_after_snoop[line];
+      partial_store_after_snoop.delete(line);
+      set_state(line, ST_UCE, '0, '0);
+      store(line, partial);
     end
   endfunction
 endclass

@@ -20,15 +20,18 @@ class tb_sb;
   longint dmt_latency_min = -1;
   longint dmt_latency_sum;
   longint dmt_latency_last = -1;
+  longint dmt_latency_max = -1;
 
   // Latest flits of a few kinds, for directed tests that run one request at a time
   req_flit_t txreq_last;
   rsp_flit_t comp_last;
   longint snoops;
 
-  // Cycles of the latest CompAck on RXRSP and PCrdGrant on TXRSP
+  // Cycles of the latest CompAck on RXRSP and PCrdGrant on TXRSP, and of the
+  // latest CompAck on each TxnID
   longint ack_cycle = -1;
   txn_t ack_txn;
+  longint ack_cycle_of[int];
   longint grant_cycle = -1;
 
   // The model serves the request classes this release builds, as the package lists them
@@ -93,6 +96,7 @@ class tb_sb;
           if (dmt_latency_min < 0 || latency < dmt_latency_min) dmt_latency_min = latency;
           dmt_latency_sum += latency;
           dmt_latency_last = latency;
+          if (latency > dmt_latency_max) dmt_latency_max = latency;
           rxreq_cycle.delete(key);
         end
       end
@@ -196,6 +200,7 @@ class tb_sb;
     if (f.opcode == RSP_COMP_ACK) begin
       ack_cycle = tb_ctx::cycle;
       ack_txn = f.txn_id;
+      ack_cycle_of[int'(f.txn_id)] = tb_ctx::cycle;
     end
     cm_rxrsp_pull(int'(f.data_pull));
     tb_ctx::model(cm_rxrsp(int'(f.src_id), int'(f.txn_id), int'(f.opcode), int'(f.resp_err), int'(f.resp),
