@@ -1014,6 +1014,76 @@ module tb_snoop;
     end
     check_quiet();
 
+    // A response and a data beat in one cycle, first for two jobs and then
+    // for one. Each summary folds every answer of its own job and nothing
+    // of the other.
+    phase = "response_beside_data";
+    begin
+      snp_job_t  first_job;
+      snp_job_t  second_job;
+      snp_done_t want_first;
+      snp_done_t want_second;
+      bit        seen_first;
+      bit        seen_second;
+      first_job  = make_job(44, SNP_SHARED, 32'h0000_0288);
+      second_job = make_job(48, SNP_SHARED, 32'h0000_0800);
+      send_job(1'b0, first_job);
+      send_job(1'b0, second_job);
+      check_snoop(first_job, 3, 1'b0, first);
+      check_snoop(first_job, 7, 1'b0, seen_cycle);
+      check_snoop(first_job, 9, 1'b0, seen_cycle);
+      check_snoop(second_job, 11, 1'b0, seen_cycle);
+      fork
+        snoop_rsp(44, 3, RSP_SNP_RESP, RESP_SC, RESP_I, RESPERR_OK);
+        snoop_beat(48, 11, DAT_SNP_RESP_DATA, RESP_SD_PD, 0, '1, RESPERR_OK);
+      join
+      step();
+      fork
+        snoop_rsp(44, 7, RSP_SNP_RESP, RESP_SC, RESP_I, RESPERR_OK);
+        snoop_beat(44, 9, DAT_SNP_RESP_DATA, RESP_SD_PD, 0, '1, RESPERR_OK);
+      join
+      step();
+      snoop_beat(48, 11, DAT_SNP_RESP_DATA, RESP_SD_PD, 1, '1, RESPERR_OK);
+      step();
+      snoop_beat(44, 9, DAT_SNP_RESP_DATA, RESP_SD_PD, 1, '1, RESPERR_OK);
+      step(6);
+
+      want_first = empty_done(44);
+      want_first.holders = 32'h0000_0288;
+      want_first.dirty_owner_valid = 1'b1;
+      want_first.dirty_owner = 5'd9;
+      want_first.data_valid = 1'b1;
+      want_first.data_full = 1'b1;
+      want_first.data_dirty = 1'b1;
+      want_second = empty_done(48);
+      want_second.holders = 32'h0000_0800;
+      want_second.dirty_owner_valid = 1'b1;
+      want_second.dirty_owner = 5'd11;
+      want_second.data_valid = 1'b1;
+      want_second.data_full = 1'b1;
+      want_second.data_dirty = 1'b1;
+      expect_true(done_log.size() == 2, "two jobs done");
+      seen_first  = 1'b0;
+      seen_second = 1'b0;
+      foreach (done_log[index]) begin
+        if (done_log[index].id == id_t'(44)) begin
+          if (done_log[index] != want_first) begin
+            $fatal(1, "%s: done expected %p, seen %p", phase, want_first, done_log[index]);
+          end
+          seen_first = 1'b1;
+        end
+        if (done_log[index].id == id_t'(48)) begin
+          if (done_log[index] != want_second) begin
+            $fatal(1, "%s: done expected %p, seen %p", phase, want_second, done_log[index]);
+          end
+          seen_second = 1'b1;
+        end
+      end
+      expect_true(seen_first && seen_second, "a done for each job");
+      done_log.delete();
+    end
+    check_quiet();
+
     $display("tb_snoop: %0d passed, 0 failed", passed);
     $finish;
   end
