@@ -132,9 +132,22 @@
 
   // ------------------------------------------------------------------
   // Every core adds 1 to one counter M times. Each returned old value is distinct, and the
-  // counter ends at exactly N * M.
+  // counter ends at exactly N * M. Every atomic of the test has a good line and operand, so
+  // ATOMIC_COUNT grows by one for each atomic that completes.
 
   localparam int COUNTER_ADDS = 6;
+
+  // ATOMIC_COUNT and the atomics completed at the requesters, both since the test began
+  task check_atomic_count(logic [31:0] count_before, longint done_before);
+    logic [31:0] count;
+    longint done;
+    done = 0;
+    apb_read(REG_ATOMIC_COUNT, count);
+    for (int r = 0; r < NUM_RN; r++) done += env.rn[r].atomics_done;
+    $display("atomic_counter: ATOMIC_COUNT grew by %0d, %0d atomics completed", count - count_before,
+             done - done_before);
+    `TB_CHECK("ATOMIC_COUNT against the atomics completed", done - done_before, longint'(count - count_before))
+  endtask
 
   task t_atomic_counter();
     longint unsigned k = 61000;
@@ -142,8 +155,12 @@
     int total = NUM_RN * COUNTER_ADDS;
     bit seen[longint];
     logic [127:0] value;
+    logic [31:0] count_before;
+    longint done_before = 0;
     atomics_on();
     mem_latency(20, 60);
+    apb_read(REG_ATOMIC_COUNT, count_before);
+    for (int r = 0; r < NUM_RN; r++) done_before += env.rn[r].atomics_done;
 
     // Start the counter at zero, with a sharer holding the line
     env.rn[3].cmd_req(REQ_READ_SHARED, k);
@@ -176,6 +193,7 @@
     `TB_CHECK("counter after every add", total, value[63:0])
     check_line(k, 12);
     $display("atomic_counter: %0d cores, %0d adds each, counter %0d", NUM_RN, COUNTER_ADDS, value[63:0]);
+    check_atomic_count(count_before, done_before);
 
     // Two counters of different widths in one line, next to a byte that compares and swaps, with
     // AtomicStore and AtomicLoad adds mixed. No operation may disturb its neighbours' bytes.
@@ -216,6 +234,7 @@
       $display("atomic_counter: mixed line, %0d 8-byte adds, %0d 4-byte adds, %0d compares", adds8, adds4,
                NUM_RN * COUNTER_ADDS - adds8 - adds4);
     end
+    check_atomic_count(count_before, done_before);
   endtask
 
   // ------------------------------------------------------------------
