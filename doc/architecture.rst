@@ -1216,9 +1216,9 @@ compares and the OR to the hit output. The arbiter met the period with
 the request's partition input, which drove 141 loads without a buffer,
 through the after-allocation masks, the arbiter's check and the grant to a
 retry queue's partition register. Those runs used a repair that only
-resized drivers, so they are not measured exactly as the figures above. The whole design has not been linked and
-timed again since this change, so the ingress figure of the linked design
-below (-98 ps) is that of the design before it.
+resized drivers, so they are not measured exactly as the figures above. The
+linked design after all of these changes is described at the end of this
+section.
 
 The tracker and the data buffer each went through ABC as one large
 mapping, and neither finished within 30 minutes. Both are now split into
@@ -1491,9 +1491,7 @@ from an input port into a flop shows about 667 ps less than it has in the
 linked design when its source is a flop. The first run of the change left the
 tracker's ready at the end of the buffer tree of the job mux select, 563 ps
 behind the valid and the worst path of the unit at +326 ps, and the readies
-are now formed apart from that select. The linked design has not been timed
-again, and the data buffer, whose write stage 1 now also takes the counted
-flag, has not been synthesized again.
+are now formed apart from that select.
 
 Memory path
 ~~~~~~~~~~~
@@ -1553,7 +1551,7 @@ commit of the earlier figures (43,348 cells in the regulator against
      - +173 ps (+230 ps raw), 149,362 cells, 18,953 flops
      - request input of back-invalidation through the send on arrival to
        the issue valid output, depth 17
-   * - ``ahn_tracker``
+   * - ``ahn_tracker``, with the memory change alone
      - -118 ps, 6 failing ends, with the earlier repair that only resized
        drivers
      - -200 ps (-154 ps raw), 8 failing ends, 166,713 cells, 21,544 flops
@@ -1569,10 +1567,57 @@ the RTL before this change. In the AXI build the regulator now maps to
 select between the pick and the lookup, and synthesis folded that select
 into the pick's 88-way OR with the late first step at its far end, which
 failed by 206 ps from the lookup result input. The pick and the lookup now
-load registers of their own. The tracker's remaining failure is the RXRSP
-path, which this change does not touch. The whole design was not
-synthesized and linked again for this change, so the linked slack of the
-memory path is not measured.
+load registers of their own. The tracker's remaining failure in that run
+was the RXRSP path, which the retire change took apart (see Tracker and
+snoop engine).
+
+Linked design after the pipeline changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the memory path, the snoop engine's intake, the ingress and the
+tracker's retire in place, ``make synth`` in each build gave a linked design
+that failed by 17 ps at 24 path ends, every one from the tracker's update
+pick through the filter's S1 choice to a macro enable (depth 54). The
+tracker's update request settles late in the cycle, and the filter turns
+its S1 choice into the macro enables in the same cycle. Tracker updates now
+enter the filter from a two-entry queue in ``ahn_filter_side``, so S1 sees
+only flops, and an update reaches the filter one cycle later. No update
+lies on a budgeted path, because a filter-missing read sends none. The
+queue holds two entries so that updates still pass at one per cycle.
+
+``make synth`` with ``VARIANT=MESH`` and ``VARIANT=AXI`` then meets 450 MHz
+in both builds. Every unit was synthesized on that commit, or on an earlier
+one with an identical canonical netlist, and linked under the top SDC:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 14 14 38
+
+   * - Build
+     - Cells
+     - Flops
+     - Worst slack
+     - Worst path
+   * - MESH
+     - 1,025,815
+     - 129,455
+     - +98 ps (-246 ps raw), no failing end
+     - a parked lookup's wait flags through the replay pick, the S1 choice
+       and the write queue's drain to a macro enable, inside the filter,
+       depth 53
+   * - AXI
+     - 1,028,251
+     - 130,384
+     - +98 ps (-246 ps raw), no failing end
+     - the same path
+
+No path between two units is among the 2,000 worst ends in either build.
+The worst path ending in the snoop engine starts at a tracker entry and
+reaches the snoop job queue with 317 ps to spare, and the one ending in the
+hazard CAM starts at the filter's park flags (+435 ps). The ingress, whose
+grant path was the third failing path before, meets with 248 ps. The budgets of 9 cycles from RXREQ to TXREQ,
+2 from a CompAck to a reusable ID and 2 from a freed ID to a PCrdGrant are
+unchanged, and ``smoke`` measures all three.
 
 Unit interfaces
 ===============
