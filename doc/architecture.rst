@@ -256,7 +256,8 @@ Pipeline
    * - S1
      - Pick one operation (new or woken head, replayed lookup, tracker
        update, poison clear). Check its bank against the write drained this
-       cycle. Issue the read.
+       cycle. Issue the read. Tracker updates wait in a two-entry queue in
+       front of S1, so S1 decides from flops.
    * - S2
      - Macro data out. SECDED decode of 16 codewords, and in parallel a
        presence count per way from the raw data.
