@@ -150,28 +150,32 @@ Every top-level run with retries counts each retry's wait in segments, as the St
 
 Synthesis at 450 MHz (2,222 ps) in the ASAP7 flow, slow corner, before placement, from `make synth` with the flow's speed script. Every unit is synthesized as its own top, with 30% of the period outside each of its ports. The top is synthesized with the units as black boxes, and the netlists are then linked and timed together under the top SDC, where only the top ports carry budgets. Slack is taken after the resizer's design repair, with the unrepaired figure in parentheses where it differs. The time is the unit's wall time with timing, against the 30-minute limit.
 
-The unit rows come from earlier runs of `make synth` whose repair only resized drivers. Those of the link, the monitors and the tracker were taken on this RTL, the others on RTL that has not changed since. The linked rows come from the current timing script, whose repair runs in its pre-placement mode and buffers every net past a fanout of 20 (`set_max_fanout` in `syn/ahn.sdc`), and they time the reset from its input through the reset stages (see the Timing section of `doc/architecture.rst`). They were taken with `syn/synth.sh --one ahn_top` and `--one ahn_top_linked`, the steps of `make synth` for the top, on the unit netlists of the rows above.
+The figures below come from one `make synth VARIANT=MESH` and one `make synth VARIANT=AXI` on the current RTL. A unit whose canonical netlist, flow settings, SDC and timing script matched an earlier complete run kept that run's results, as the script does, so its time is that of the run that synthesized it. The linked rows time the reset from its input through the reset stages (see the Timing section of `doc/architecture.rst`), which meet the period with 1,120 ps in both builds.
 
 | Unit | Cells | Flops | Macros | Worst slack | Worst path | Time |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ahn_link` | 47,490 | 9,605 | 0 | +732 ps | TXDAT source valid input to its ready output | 103 s |
-| `ahn_ingress`, linked with its two units | 151,051 | 12,154 | 0 | -502 ps (-611 ps) | request input, unbuffered with 141 loads, through the after-allocation masks, the arbiter's check and the grant to a retry queue's partition register, depth 40 | 265 s |
-| `ahn_admission` | 23,644 | 2,098 | 0 | -29 ps | credited request's node input through a chain of six buffers and the 88 compares to the credit hit output | 193 s |
-| `ahn_credit_arb` | 20,218 | 4,226 | 0 | +434 ps | after-allocation mask input through the winner's partition select and the class pick to the grant output | 392 s |
-| `ahn_hazard` | 55,460 | 9,595 | 0 | +708 ps | allocation input to the lookup output register | 786 s |
-| `ahn_sf` | 59,086 | 5,164 | 64 | +327 ps (-155 ps) | a parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable | 402 s |
-| `ahn_binv` | 5,466 | 732 | 0 | +795 ps | presence register to the snoop job output | 87 s |
-| `ahn_tracker` | 164,093 | 21,370 | 0 | -118 ps, 6 failing ends | RXRSP input through the CompAck checks and the retire pick to the retire output, depth 20 | 1,597 s |
-| `ahn_snoop` | 152,902 | 17,520 | 0 | +435 ps | a data response register through the fold and the completion test to the done pick, depth 40 | 612 s |
-| `ahn_databuf` | 150,063 | 21,746 | 8 | +36 ps | RXDAT input to the memory-data ready output, depth 20 | 834 s |
-| `ahn_databuf`, AXI build | 151,980 | 22,618 | 8 | +36 ps | RXDAT input to the memory-data ready output, depth 20 | 722 s |
-| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +93 ps | send ID input to the CompData byte enables | 249 s |
-| `ahn_memport_mesh` | 150,786 | 19,248 | 0 | +28 ps | tracker request input through the send on arrival to the charged partition at the issue output | 710 s |
-| `ahn_memport_axi` (AXI build) | 152,035 | 19,305 | 0 | +16 ps | minimum bucket register through the token test, the eligible mask and the age matrix to the charged partition at the issue output | 651 s |
-| `ahn_regs` | 15,210 | 1,684 | 0 | +622 ps | reset input to PSLVERR | 170 s |
-| `ahn_part_mon` | 11,806 | 2,502 | 0 | +931 ps | retire input to the peak register | 64 s |
-| `ahn_top`, MESH, linked | 998,714 | 126,286 | 80 | -470 ps (-244 ps), 2,911 failing ends | tracker entry through the memory pick and the memory port's send on arrival to the regulator's own-partition flags, depth 65. Also failing: snoop engine -152 ps (tracker entry to the done pick), ingress -98 ps (admission's excess register through the grant to a retry queue). The reset stages meet the period with 1,120 ps | 1,547 s |
-| `ahn_top`, AXI, linked | 1,001,423 | 127,215 | 80 | -444 ps (-244 ps), 5,792 failing ends | the same memory port path. Also failing: snoop engine -152 ps, ingress -98 ps. Reset stages +1,120 ps | 1,575 s |
+| `ahn_link` | 48,059 | 9,605 | 0 | +584 ps (+590 ps) | RXREQ valid input to the next-flit load output, depth 8 | 139 s |
+| `ahn_ingress`, linked with its two units | 155,820 | 11,616 | 0 | +85 ps (-220 ps) | debt input through admission's masks, the head's admission, the arbiter's check and the grant to a retry queue's partition register, depth 40 | 68 s, linked 133 s |
+| `ahn_admission` | 24,609 | 2,637 | 0 | +364 ps (+334 ps) | head partition input to the after-allocation mask output, depth 14 | 238 s |
+| `ahn_credit_arb` | 23,035 | 3,122 | 0 | +348 ps (+384 ps) | admission mask input to the grant valid output, depth 15 | 239 s |
+| `ahn_hazard` | 55,461 | 9,595 | 0 | +569 ps (+708 ps) | retire input to the lookup output register, depth 24 | 681 s |
+| `ahn_sf` | 59,543 | 5,184 | 64 | +98 ps (-250 ps) | a parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable, depth 53 | 411 s |
+| `ahn_binv` | 5,466 | 732 | 0 | +763 ps (+795 ps) | presence register to the snoop job output, depth 15 | 50 s |
+| `ahn_tracker` | 167,487 | 21,747 | 0 | +5 ps (+181 ps) | filter response input through the first step to an entry's to-do register, depth 38 | 745 s |
+| `ahn_snoop` | 174,355 | 20,856 | 0 | +484 ps (+490 ps) | strap input `i_rn_base` to the snoop's target ID, depth 8 | 610 s |
+| `ahn_databuf` | 148,471 | 21,842 | 8 | +195 ps (+248 ps) | RXDAT input to the requester-written mask, depth 37 | 351 s |
+| `ahn_databuf`, AXI build | 149,833 | 22,714 | 8 | +195 ps (+248 ps) | the same path | 384 s |
+| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +10 ps (+93 ps) | send ID input to the CompData byte enables, depth 21 | 109 s |
+| `ahn_memport_mesh` | 147,831 | 18,896 | 0 | +183 ps (+206 ps) | tracker request input through the send on arrival to the issue valid output, depth 20 | 458 s |
+| `ahn_memport_axi` (AXI build) | 149,362 | 18,953 | 0 | +173 ps (+230 ps) | back-invalidation request input through the send on arrival to the issue valid output, depth 17 | 314 s |
+| `ahn_regs` | 15,210 | 1,684 | 0 | +583 ps (+622 ps) | reset input to PSLVERR, depth 8 | 68 s |
+| `ahn_part_mon` | 11,806 | 2,502 | 0 | +862 ps (+931 ps) | retire input to the peak register, depth 15 | 70 s |
+| `ahn_top`, MESH, linked | 1,025,815 | 129,455 | 80 | +98 ps (-246 ps), no failing end | the filter's path above, inside the filter, depth 53. No path between two units is among the 2,000 worst ends | 636 s |
+| `ahn_top`, AXI, linked | 1,028,251 | 130,384 | 80 | +98 ps (-246 ps), no failing end | the same path | 644 s |
+
+A unit on its own has 30% of the period outside each port, so its worst path usually starts or ends at a port and carries that budget, and the unit meets the period by less than the same logic does when linked. The tracker's worst path, for example, starts at the filter response, which leaves the filter's S4 register in the linked design, where the tracker's worst path meets with 464 ps.
+
+Before this round the linked design failed by 470 ps (MESH) and 444 ps (AXI), on the path from the tracker's memory pick through the memory port's send on arrival to the regulator's own-partition flags. The changes that closed it are described in the Timing section of `doc/architecture.rst`: the tracker's memory request and retire leave from registers, the regulator sorts only queued requests from registers, the snoop engine opens a job from a register, the ingress and admission decide from registers formed a cycle ahead, and tracker updates enter the filter from a two-entry queue.
 
 ### Layout
 
@@ -249,8 +253,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 
 | Issue | Reason |
 | --- | --- |
-| 450 MHz is not met by the whole design | the linked design fails by 470 ps (MESH) and 444 ps (AXI) after the pre-placement repair, on the path from the tracker's memory pick through the memory port's send on arrival to the regulator's own-partition flags (the tracker puts its memory request out about 1,120 ps into the cycle). The snoop engine fails by 152 ps and the ingress by 98 ps in both builds. The reset now goes through registered stages and meets the period. Each path had two attempts or more (the ingress: the link head register and the counts formed beforehand; the memory port: the registered lenders and payer, and registered token flags, which cost the unit its own slack and were not kept). As units, the tracker fails by 118 ps on its RXRSP-to-retire path, which cannot take a register within the two-cycle CompAck budget, admission by 29 ps and the linked ingress by 502 ps (earlier runs). The AXI output `o_axi_rready` met the period by 60 ps in the last run, and failed by 142 ps in the run before the link head register |
-| The unit rows of the synthesis table were timed before the pre-placement repair | they come from earlier runs whose repair only resized drivers, while the linked rows buffer every net past a fanout of 20, which on some paths costs more than it saves (the memory port went from -152 ps to -423 ps linked when the repair began buffering). The SDC and the timing script are part of each unit's cache key, so the next `make synth` synthesizes every unit again, which takes several hours |
+| The two-entry update queue in front of the filter was not reviewed before it was built | it was added after the review of the other timing changes, when the first linked run of them failed by 17 ps on the tracker's update pick into the filter's S1. It delays every filter update by one cycle and passes the top-level tests that were run on it, but no reviewer worked cases through it |
 | `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,192 grants, 598 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 476), so most grants have more than one reading and the test's guard against an unchecked replay fails. The MESH run passes |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
 | The bound of 3 IDs to other classes is not given for a partition held back only by a full shared pool, nor after a turn has moved on for lack of an offer | the shared pool has no turn of its own |
@@ -274,9 +277,10 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | The whole design is not laid out, and `make pnr` passes only for the back-invalidation unit and the snoop filter | at the reduced sizes the design is 241,535 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. `make pnr PNR_DESIGN=ahn_binv` and `PNR_DESIGN=ahn_sf` pass. The other units, the paths between units and the AXI build have no layout, and the filter's detailed routing alone needs 9.7 GB |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | No 8-core CI run was measured | the 6-core and 2-core runs were taken side by side on the one 8-core machine. The 6-core run took 1,585 s, within the aim of half an hour set for 8 cores |
-| Mutant rows M12, M13, M16, M18, M25, M27, M28, M44, M59 and M60 are retired | The lines of M12, M13, M25, M59 and M60 are gone with their logic (`dv/mutants/retired.tsv`). M16, M18, M27 and M28 lost their lines when S3 of the filter moved to its own module, and rows M71 to M74 put the same faults on the lines that now do their job. The filter unit test kills M72 to M74. The line of M44 is gone since the S3 bypass takes a one-hot select. No row is waived or left as a known survivor |
-| Mutants M02, M23, M37, M41, M61, M62 and M71 have no test that catches them | M23, M41 and M61 each make a loop run one step past its array, which SystemVerilog ignores, so no test can catch them, and their tests failed only through Verilator's handling of the out-of-range access. eqy proves them equivalent, as it does M42, M45 and M70 (`dv/mutants/proved.tsv`, `bash dv/mutants/prove.sh <id>`, outside CI). M02, M62 and M71 leave a difference at their own module's ports that no reader takes, and M37 changes a reset value that is rewritten before it is read. Each is proved by a miter from reset, with k-induction and asserted invariants, at the ports of its module or where the difference is read. M62 and M71 are proved at reduced sizes (two requesters, and for M71 a filter of 4 sets by 2 ways). The M62 miter is a cut of the retry queues and the credit arbiter, and the M02 miter compares the payload only while it is valid, so both rest on readers that were read, not proved, to use the payload or part_id only with valid. The miters of M02, M37 and M71 set the undefined result of a case without a match to zero in both copies rather than giving each copy a free value. `make mutants` counts a proved row as proved and does not build or run its test |
-| Testbenches are not linted | `make lint` covers the shipped builds only. The AXI memory port unit testbench left two inputs of the port unconnected, which Verilator gives a random constant from random state, and this was found only through a regulator assertion once runs started from random state (the inputs are tied now, and the regulator checks that the top-class waiter mask lies inside the partition mask). Its `ahn_databuf` instance still leaves the output `o_alu_read_grant` unconnected |
+| Mutant rows M11, M12, M13, M16, M18, M24, M25, M27, M28, M44, M59 and M60 are retired | The lines of M12, M13, M25, M59 and M60 are gone with their logic (`dv/mutants/retired.tsv`). M16, M18, M27 and M28 lost their lines when S3 of the filter moved to its own module, and rows M71 to M74 put the same faults on the lines that now do their job. The line of M44 is gone since the S3 bypass takes a one-hot select. M11 lost its line when the tracker's memory request moved into a register, and M24 when the ingress began to check a request as it enters the link's head register; rows M100 and M75 carry their faults on the lines that now do those jobs. No row is waived |
+| Mutants M02, M23, M37, M41, M61, M62, M71, M90 and M110 have no test that catches them | M23, M41, M61 and M90 each make a loop run one step past its array, which SystemVerilog ignores, so no test can catch them. The tests of the first three failed only through Verilator's handling of the out-of-range access, and that of M90 passed. eqy proves them equivalent, as it does M42, M45 and M70 (`dv/mutants/proved.tsv`, `bash dv/mutants/prove.sh <id>`, outside CI). M02, M62 and M71 leave a difference at their own module's ports that no reader takes, and M37 changes a reset value that is rewritten before it is read. Each is proved by a miter from reset, with k-induction and asserted invariants, at the ports of its module or where the difference is read. M62 and M71 are proved at reduced sizes (two requesters, and for M71 a filter of 4 sets by 2 ways). The M62 miter is a cut of the retry queues and the credit arbiter, and the M02 miter compares the payload only while it is valid, so both rest on readers that were read, not proved, to use the payload or part_id only with valid. The miters of M02, M37 and M71 set the undefined result of a case without a match to zero in both copies rather than giving each copy a free value. `make mutants` counts a proved row as proved and does not build or run its test |
+| Mutant M110 is a known survivor | it makes the tracker's held idle retire drop its entry when a CompAck retire takes the same cycle, and the entry, still idle, is picked again and retires some cycles later. Only the latency of a retire that the specification does not bound changes, so a test could catch it only by checking the RTL's own timing, and it is not equivalent because the retire output differs in those cycles (`dv/mutants/known_survivors.tsv`) |
+| Testbench lint relies on waivers for class members and testbench arithmetic | `make lint` lints every unit testbench and the top-level testbench in both builds with Verilator and slang. Verilator does not follow members read or set through class handles, so `dv/tb_lint.vlt` waives whole-signal UNUSEDSIGNAL in six testbench files and UNDRIVEN for five named members, and a member that really is unused there is not reported. Width conversions, partly read structs, blocking assignments and process initializers in testbench code are waived by rule for `dv/` files only, and the 20 blocking assignments of the top level were not reviewed one by one |
 | The smoke test measures CompAck to ID reusable at the tracker's retire output | the ID's release cannot be seen at the ports, so the test probes the retire output, as the earlier separate testbench did, and also bounds the port-level path from CompAck to the PCrdGrant that the freed ID carries (5 cycles). The AXI build has no figure for a filter-missing read, because the 9-cycle budget is the one to TXREQ and the Interface chapter gives none to AR |
 | A stray of an earlier snoop round on a reused home ID can count as an answer | once the new round's snoop to the same node has left, the snoop engine cannot tell such a stray from the answer (Snoop answers section of the Interface chapter). Requesters never send one |
 | Three snoop engine errors within two cycles log only two | the second error of a cycle waits one cycle, and a third in that next cycle is not logged (Where requests meet table) |
