@@ -192,7 +192,7 @@ Even so the whole design synthesizes to 241,535 cells at the reduced sizes (the 
 
 The synchronous resets are mapped as a gate in front of each flop (`syn/dff_map.v`) for the reduced builds, and both layouts below use that map.
 
-Two modules have been laid out. The back-invalidation unit (`ahn_binv`) is small and has no macros, so it proves the flow end to end in half an hour. The snoop filter (`ahn_sf`) holds all 16 macros of the reduced build and is the one that needs a floorplan of its own.
+Five modules pass `make pnr`, and the link layer has had one attempt that failed (below). The back-invalidation unit (`ahn_binv`) is small and has no macros, so it proves the flow end to end in half an hour. The snoop filter (`ahn_sf`) holds all 16 macros of the reduced build and is the one that needs a floorplan of its own.
 
 The fakeram7_64x28 macro is 14.63 by 6 um and blocks M1 to M4. All 65 of its signal pins sit on M4 along one short side, one on every track. An earlier run of the filter left macro placement to the flow's macro placer with 2 um halos, and it packed the macros so that several pin sides faced another macro across a 4 um channel with no rows in it. Detailed routing ended its first pass with 10,160 violations after 54 minutes on an overloaded machine, and that run was stopped.
 
@@ -223,6 +223,21 @@ Both layouts pass `make pnr`. They shared the 8-core machine with other jobs, so
 | Total | 1,825 s | 1,632 MB | 5,551 s | 9,725 MB |
 
 In the back-invalidation unit the worst setup path at both corners runs from the state register to the `o_snp_job` output. The worst hold paths run from inputs (`i_snp_done` at WC, `i_victim` at BC) to flops. Of its 742 repair buffers, 437 were added on ports, 229 for hold and the rest for fanout.
+
+The partition monitors, the register file and the hazard CAM were laid out one after another with `make pnr PNR_DESIGN=<name> PNR_CORES=2`, on the RTL of the timing changes' starting point, while eight test and synthesis jobs shared the machine. Their RTL has not changed since, except that the hazard CAM now takes one more bit of the filter's response (the retry flag of an update) and passes one more bit to its lookups, both unused by its logic. The figures are those printed by `syn/pnr_check.py`.
+
+| Figure | `ahn_part_mon` | `ahn_regs` | `ahn_hazard` |
+| --- | --- | --- | --- |
+| Cells after synthesis | 10,498 | 14,648 | 6,942 |
+| Signal nets, unrouted | 11,921, 0 | 19,663, 0 | 7,775, 0 |
+| Router DRC violations | 0 | 0 | 0 |
+| WC setup, hold slack | +648.5 ps, +102.6 ps | +336.7 ps, +84.8 ps | +656.8 ps, +66.9 ps |
+| BC setup, hold slack | +1,174.4 ps, +47.2 ps | +679.2 ps, +38.5 ps | +1,166.2 ps, +34.6 ps |
+| Wall time, of which routing | 2,110 s, 1,787 s | 3,565 s, 3,181 s | 2,018 s, 1,756 s |
+| Peak memory | 4.2 GB | 5.2 GB | 3.3 GB |
+| Check | PASS | PASS | PASS |
+
+The link layer (`make pnr PNR_DESIGN=ahn_link`) stopped in clock tree synthesis after 589 s. Its flit registers take the port inputs with no logic in front, and after the clock tree is built each such input misses hold by about 200 ps, because the SDC's minimum input delay of 30 ps stands for a launching flop on an ideal clock while the capturing flop's clock now arrives through the tree. The resizer inserted 8,183 hold buffers and stopped at its buffer limit with 200 ps still missing. In the linked design the launching flops sit on the same clock tree, so the fix belongs in how the unit's input delays are stated, and it changes every unit's synthesis key, so it was left for a second attempt.
 
 In the filter, global routing found no overflow on any layer, with M2 at 32% and M3 at 30% of their capacity, and pin access took 933 s of the 1,129 s of that stage. Detailed routing took 2,896 s. Its first pass left 8,994 violations, against 10,160 in the earlier run with the placer's macro positions, and the later passes brought them to 0. Most were on M2 (6,868 after the first pass, 4,263 of them end-of-line keep-out), where the standard-cell pins are reached, and 417 on M4, the layer of the macro pins, so the floorplan cut the first count by only 11% and the rest was the router's usual cleanup. After routing the worst WC setup path runs from a parked lookup's request register to the `o_update_ready` output, within the 30% port budget of the unit, and the worst BC hold path from a write queue drain register to a macro's write data input.
 
