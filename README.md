@@ -289,7 +289,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | A retire that is not caused by a CompAck, and a memory request from a later step of a flow, each leave one cycle later than before the timing change | the scheduled retire pick and the memory pick now leave the tracker from registers. A queued memory request leaves at least two cycles after it reaches the memory port, because the regulator grades only queued requests, from registers. No budget covers these steps, and no test checks the two cycles of a queued request |
 | The tracker matches a CompAck on the RXRSP flit at the port, one cycle before the link's head register shows it | the retire then starts from flops within the two-cycle CompAck budget. This relies on RXRSP being popped in every cycle, which an assertion checks in every simulation |
 | The gate-level run covers reset, one register read and two reads of a line | it sends no write, retry, snoop data or error, so a register that is X after reset and first read on those paths is not seen. Many data registers are X after reset by design, and they were not traced one by one to show that none reaches a control output on other traffic. A snapshot two cycles after reset also shows X in registers where Yosys merged a reset with an enable (the snoop issue stage's `issue_fwd_r`, `issue_left_r` and `issue_stash_r`, the filter's `s2_op_r`, `s4_old_r` and `o_rsp`, the memory port's `o_txreq` fields, the hazard CAM's `o_found`, the snoop engine's `summary_r` and `beat_full_r`); whether each is data that is written before it is read was not traced |
-| The whole design is not laid out, and `make pnr` passes only for the back-invalidation unit and the snoop filter | at the reduced sizes the design is 241,535 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. `make pnr PNR_DESIGN=ahn_binv` and `PNR_DESIGN=ahn_sf` pass. The other units, the paths between units and the AXI build have no layout, and the filter's detailed routing alone needs 9.7 GB |
+| The whole design is not laid out, and `make pnr` passes for five modules only | at the reduced sizes the design is 241,535 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. The back-invalidation unit, the snoop filter, the partition monitors, the register file and the hazard CAM pass. The link layer failed its first attempt in clock tree synthesis, on hold at its port inputs (see Layout). The ingress, tracker, snoop engine, data buffer, atomic path and memory port, the paths between units and the AXI build have no layout. The filter and the hazard CAM were laid out before their last RTL changes (the filter's update record and the hazard's two unused bits) |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | No 8-core CI run was measured | the 6-core and 2-core runs were taken side by side on the one 8-core machine. The 6-core run took 1,585 s, within the aim of half an hour set for 8 cores |
 | Mutant rows M11, M12, M13, M16, M18, M24, M25, M27, M28, M44, M59 and M60 are retired | The lines of M12, M13, M25, M59 and M60 are gone with their logic (`dv/mutants/retired.tsv`). M16, M18, M27 and M28 lost their lines when S3 of the filter moved to its own module, and rows M71 to M74 put the same faults on the lines that now do their job. The line of M44 is gone since the S3 bypass takes a one-hot select. M11 lost its line when the tracker's memory request moved into a register, and M24 when the ingress began to check a request as it enters the link's head register; rows M100 and M75 carry their faults on the lines that now do those jobs. No row is waived |
