@@ -130,18 +130,21 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | 1367 / 1366 = 1.001 | `fairness_saturate` |
 | Starvation, worst wait of a retried request in counted grants of its class (Starvation section of the Interface chapter) | at most 64 | 31 | 31 | `fairness_saturate` |
 | The same, one requester with 8 retries of class 0 waiting beside 31 with one each | at most 64 | 31 | 31 | `retry_rr_eight_vs_one` |
-| The same, a declined stash while retries of all four classes wait | at most 64 | 29, 29, 29, 28 (classes 0 to 3) | 29, 29, 29, 23 | `stash_decline_all_classes_retrying` |
-| The same, partitions 0 and 1 capped at their maximum quota beside retries of partitions 2 and 3, four classes, 10% of credits returned | at most 64 | 16, 24, 17 in partitions 2 and 3 (class 3 had none there); 28, 32, 29, 33 in the capped ones | 26, 23, 22, 12; 42, 34, 38, 32 | `retry_flood` |
+| The same, a declined stash while retries of all four classes wait | at most 64 | 29, 29, 29, 28 (classes 0 to 3) | 29, 29, 29, 24 | `stash_decline_all_classes_retrying` |
+| The same, partitions 0 and 1 capped at their maximum quota beside retries of partitions 2 and 3, four classes, 10% of credits returned | at most 64 | 21, 24, 17 in partitions 2 and 3 (class 3 had none there); 33, 39, 31, 34 in the capped ones | 26, 23, 22, 12; 29, 31, 31, 34 | `retry_flood` |
 | The same, retries of classes 0 and 1 into one capped partition beside 30 requesters retrying into an open one | at most 64, and at most 3 IDs of the capped partition to the other class between two grants to a waiting class | 24, and 1 | 24, and 1 | `retry_held_two_classes` |
 | The same, a requester whose oldest retry waits in a rare capped partition while its younger retries are admissible, beside requesters that wait only in the rare one | at most 64, one younger grant ahead of the oldest | 5 grants of the rare partition to others, 1 younger grant, 28 for every retry | 5, 1, 28 | `retry_rare_partition_older` |
-| The same, retries and a reset of the home in mid-traffic | at most 64 | 31, 31, 30, 16 | 31, 29, 31, 13 | `reset_mid_traffic` |
-| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 97.0% | 96.7% | `partition_flood` |
-| The same run, spread of throughput among the 15 equally configured flood partitions | ratio at most 1.15 | 0.0120 / 0.0120 = 1.004 | 0.0135 / 0.0135 = 1.004 | `partition_flood` |
-| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 98.2% | 97.7% | `binv_throttle` |
+| The same, retries and a reset of the home in mid-traffic | at most 64 | 31, 31, 31, 12 | 29, 31, 29, 13 | `reset_mid_traffic` |
+| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% | 96.2% | `partition_flood` |
+| The same run, spread of throughput among the 15 equally configured flood partitions | ratio at most 1.15 | 0.0120 / 0.0120 = 1.000 | 0.0135 / 0.0135 = 1.004 | `partition_flood` |
+| The same flood with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3 | at least 90% of solo, and each flood partition within its maximum rate times the window plus its depth | 89.5%, every flood partition within its bucket | 89.5%, every flood partition within its bucket | `partition_flood_max_rate` (fails, see known issues) |
+| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 97.7% | 98.0% | `binv_throttle` |
 | The same run, the tenant's memory lines against its maximum bucket, counted at the memory model | within its maximum rate times the window plus its depth and what it owes | 38 lines in 23,000 cycles against 23.5 tokens (the excess is owed debt, see known issues) | 38 against 23.5 | `binv_throttle` |
-| Protected reads on lines that a tenant in memory debt also targets, worst latency against the bound the test derives from the Bandwidth regulation section | within the bound | 927 cycles, 0.12 of the bound | 604 cycles, 0.08 of the bound | `debt_hold_same_line` (seeds 1 to 10 pass in both builds) |
+| Protected reads on lines that a tenant in memory debt also targets, worst latency against the bound the test derives from the Bandwidth regulation section | within the bound | 682 cycles, 0.09 of the bound | 800 cycles, 0.10 of the bound | `debt_hold_same_line` (seeds 1 to 10 pass in both builds) |
 | RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | not measured, memory reads leave on AR | `smoke` |
+| The same, eight filter-missing reads arriving on consecutive cycles | at most 9 cycles | 9 cycles at worst | not measured | `read_miss_back_to_back` |
 | CompAck to ID reusable, at the tracker's retire output | at most 2 cycles | 2 cycles | 2 cycles | `smoke` |
+| The same, 32 held CompAcks released in a burst while writes retire through the scheduler | at most 2 cycles | 2 cycles at worst | 2 cycles at worst | `compack_retire` |
 | The same, seen at the ports as CompAck on RXRSP to the PCrdGrant that the freed ID carries to a retry waiting in a partition at its maximum | at most 5 cycles (2, then 1 for leaving the maximum and 2 for the grant, see Budgets in `doc/architecture.rst`) | 5 cycles | 5 cycles | `smoke` |
 
 Every top-level run with retries counts each retry's wait in segments, as the Starvation section gives it, checks every segment against 64 and prints the worst per class, held partitions included. Beside it each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 309 grants in `retry_flood`, 254 in `retry_rr_eight_vs_one` and 45 in `fairness_saturate`). The protocol model (`make model`) grants least recently granted first only in part, see known issues; its run found no error in 2,436,897 states in 68 s on 8 threads, and the filter pipeline model none in 1,870,552 states in 41 s.
