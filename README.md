@@ -147,7 +147,7 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | The same, 32 held CompAcks released in a burst while writes retire through the scheduler | at most 2 cycles | 2 cycles at worst | 2 cycles at worst | `compack_retire` |
 | The same, seen at the ports as CompAck on RXRSP to the PCrdGrant that the freed ID carries to a retry waiting in a partition at its maximum | at most 5 cycles (2, then 1 for leaving the maximum and 2 for the grant, see Budgets in `doc/architecture.rst`) | 5 cycles | 5 cycles | `smoke` |
 
-Every top-level run with retries counts each retry's wait in segments, as the Starvation section gives it, checks every segment against 64 and prints the worst per class, held partitions included. Beside it each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 309 grants in `retry_flood`, 254 in `retry_rr_eight_vs_one` and 45 in `fairness_saturate`). The protocol model (`make model`) grants least recently granted first only in part, see known issues; its run found no error in 2,436,897 states in 68 s on 8 threads, and the filter pipeline model none in 1,870,552 states in 41 s.
+Every top-level run with retries counts each retry's wait in segments, as the Starvation section gives it, checks every segment against 64 and prints the worst per class, held partitions included. Beside it each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 274 grants in `retry_flood`, 254 in `retry_rr_eight_vs_one` and 45 in `fairness_saturate`). The protocol model (`make model`) grants least recently granted first only in part, see known issues; its run found no error in 2,436,897 states in 68 s on 8 threads, and the filter pipeline model none in 1,870,552 states in 41 s.
 
 ### Synthesis
 
@@ -278,7 +278,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | A requester whose oldest retry of a class waits in a held partition gets no other grant of that class | after its one grant of a younger retry it offers only the oldest until that is granted, which is the price of bounding the oldest retry's wait (review rows C7 and C13 to C19). Its other retries are checked under the held rule of the oldest one's partition. It costs that requester throughput, which no test measures |
 | The starvation bound of a held partition has no margin | it is 31 x 2 + 2 = 64 grants, for one younger grant ahead of the oldest and two grants decided before an offer reaches the arbiter |
 | The starvation measure cannot see a stall in which no grant is sent | a stall of the first form of the capped-partition turn was caught only by the sharing check of `retry_flood`, not by the 64-grant check nor the testbench's progress watchdog |
-| The per-retry wait is not bounded by 64 grants | a PCrdGrant is a credit for a requester, class and partition, and the requester spends it on its oldest retry of that class and partition, so a retry behind its requester's own older retries waits for them (up to 309 grants in `retry_flood`). When N retries of one class wait at once the last one served waits at least N - 1 grants in any order |
+| The per-retry wait is not bounded by 64 grants | a PCrdGrant is a credit for a requester, class and partition, and the requester spends it on its oldest retry of that class and partition, so a retry behind its requester's own older retries waits for them (up to 274 grants in `retry_flood`). When N retries of one class wait at once the last one served waits at least N - 1 grants in any order |
 | The protocol model keeps only the requester granted last, not the whole order | the full least-recently-granted order ran past the model's time limit (stopped at 3.6 million states); the reduced model allows every order the RTL can produce and more (see `doc/models.rst`) |
 | A throttled tenant's memory lines exceed its maximum rate times the window plus its bucket depth | a request that a back-invalidation waits on is sent without tokens and charged as debt, as the Bandwidth regulation section gives it, so the tenant of `binv_throttle` read 38 lines against 23.5 tokens; the test's bound adds the lines the partition owes. A partition whose minimum rate is above its maximum can also send beyond its maximum at the minimum-bucket levels |
 | `partition_flood_max_rate` fails in both builds | the flood of `partition_flood` with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3. Every flood partition stays within its maximum rate times the window plus its depth, but the protected partition keeps 89.5% of its solo throughput in both builds against the target of at least 90%. It kept 90.2% (MESH) and 90.0% (AXI) before the regulator began grading only queued requests, which sends a queued memory request one cycle later. The ordinary flood of `partition_flood` keeps 96% |
@@ -308,6 +308,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | The filter proof is bounded at 8 cycles from reset, and the admission proof carries traffic on 2 of 16 partitions | k-induction on the filter timed out after 15 minutes; 8 cycles reach the S4 and write-queue bypasses but not a drained write (9) nor a read of the macro after a write (11) |
 | The cover point `clean_shared_o` is never hit | CleanShared leaves its line in O only when the recorded SD owner sends it, and a requester sends CleanShared only without a dirty copy (Request rules of the Interface chapter), so no legal traffic reaches it. It stays a bin, listed in `dv/coverage/known_misses.txt` |
 | A broadcast request's filter update can be retried without a proven bound | an update that must allocate while every back-invalidation slot is busy and the park table is full is answered retry and sent again (design review row P2). With a free park entry it waits oldest first like a parked lookup. Only the filter unit test reaches this path |
+| The filter pipeline model does not have the broadcast request's update that allocates | `dv/model/ahn_sf_pipeline.m` models lookups and narrowing updates only. A marked update that allocates a way, parks or is answered retry is covered by the filter unit test and the bounded filter proof, not by the model, and `make model` was not run after this change |
 | `poison_clear_random` keeps new requests away from the set it clears until the clear has taken effect | whether a lookup near the clear broadcasts depends on the cycle it enters the filter pipeline, which the reference model cannot see, so lookups that meet the clear inside the pipeline are not reached at the top level (the filter unit test has them). Double errors are injected with traffic stopped, WriteUnique and WriteNoSnp stay off its lines, and it injects no snoop or write-data errors. Reads of the set are in flight at every clear (13 to 26 per run on seeds 1 to 10) |
 | A fifth poisoned way is under-specified | the specification does not say whether the fifth uncorrectable error also logs ERR_SF_UNCORRECTABLE or which code the log keeps, so `poison_table_overflow` accepts either (the design logs ERR_SF_POISON_FULL) and requires only that the uncorrectable count is at least 5 (it read 6 for five injected errors) |
 | Reset reaches the logic two cycles after `i_rst_n`, through stages without a reset of their own | the stages take their value from `i_rst_n`, so a power-up state runs for two cycles before reset arrives, which the Reset and initialization section allows for. The filter, data and register wrappers share one reset copy among their units. In those two cycles the slice's own assertions check the power-up state and fail on it (`a_tx_credit_held`, `f_credits_held` and `a_owed_bound` at the first edge), so the top-level testbench holds assertions off until reset has reached the logic. The ports are not checked in those cycles either. The gate-level run of `make gates` starts from X and sees the outputs X in those cycles, as the section allows |
