@@ -308,7 +308,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | The filter proof is bounded at 8 cycles from reset, and the admission proof carries traffic on 2 of 16 partitions | k-induction on the filter timed out after 15 minutes; 8 cycles reach the S4 and write-queue bypasses but not a drained write (9) nor a read of the macro after a write (11) |
 | The cover point `clean_shared_o` is never hit | CleanShared leaves its line in O only when the recorded SD owner sends it, and a requester sends CleanShared only without a dirty copy (Request rules of the Interface chapter), so no legal traffic reaches it. It stays a bin, listed in `dv/coverage/known_misses.txt` |
 | A broadcast request's filter update can be retried without a proven bound | an update that must allocate while every back-invalidation slot is busy and the park table is full is answered retry and sent again (design review row P2). With a free park entry it waits oldest first like a parked lookup. Only the filter unit test reaches this path |
-| The filter pipeline model does not have the broadcast request's update that allocates | `dv/model/ahn_sf_pipeline.m` models lookups and narrowing updates only. A marked update that allocates a way, parks or is answered retry is covered by the filter unit test and the bounded filter proof, not by the model, and `make model` was not run after this change |
+| The filter pipeline model does not have the broadcast request's update that allocates | `dv/model/ahn_sf_pipeline.m` models lookups and narrowing updates only. A marked update that allocates a way, parks or is answered retry is covered by the filter unit test and the top-level tests, not by the model, and `make model` was not run after this change |
 | `poison_clear_random` keeps new requests away from the set it clears until the clear has taken effect | whether a lookup near the clear broadcasts depends on the cycle it enters the filter pipeline, which the reference model cannot see, so lookups that meet the clear inside the pipeline are not reached at the top level (the filter unit test has them). Double errors are injected with traffic stopped, WriteUnique and WriteNoSnp stay off its lines, and it injects no snoop or write-data errors. Reads of the set are in flight at every clear (13 to 26 per run on seeds 1 to 10) |
 | A fifth poisoned way is under-specified | the specification does not say whether the fifth uncorrectable error also logs ERR_SF_UNCORRECTABLE or which code the log keeps, so `poison_table_overflow` accepts either (the design logs ERR_SF_POISON_FULL) and requires only that the uncorrectable count is at least 5 (it read 6 for five injected errors) |
 | Reset reaches the logic two cycles after `i_rst_n`, through stages without a reset of their own | the stages take their value from `i_rst_n`, so a power-up state runs for two cycles before reset arrives, which the Reset and initialization section allows for. The filter, data and register wrappers share one reset copy among their units. In those two cycles the slice's own assertions check the power-up state and fail on it (`a_tx_credit_held`, `f_credits_held` and `a_owed_bound` at the first edge), so the top-level testbench holds assertions off until reset has reached the logic. The ports are not checked in those cycles either. The gate-level run of `make gates` starts from X and sees the outputs X in those cycles, as the section allows |
