@@ -65,7 +65,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds (`MEM_PORT` MESH and AXI) |
+| `make lint` | Verilator `-Wall` and slang (with `-Werror`) on both builds (`MEM_PORT` MESH and AXI), and on every unit testbench and the top-level testbench of both builds, with the testbench waivers of `dv/tb_lint.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit testbench in `dv/unit/` and every top-level run in `dv/tests/cases/regress.txt` |
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test, or several when `TEST` names them (`TEST="regs smoke"`) |
