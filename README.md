@@ -71,7 +71,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make test TEST=name VARIANT=MESH SEED=n` | one unit or top-level test, or several when `TEST` names them (`TEST="regs smoke"`) |
 | `make coverage` | every test of `make test` on the coverage build, then the coverage report: line and branch coverage of `rtl/` by file, merged over the unit and top-level runs, and the count of every cover point in `dv/tb/tb_cover.sv`. It fails below 90% of lines or of branches, on a file with logic and no counts, on a passed run that left no counts or a count file that cannot be read, and on a cover point without a hit unless `dv/coverage/known_misses.txt` lists it with its reason (`COVERAGE_KNOWN=` fails on those too) |
 | `make test COVERAGE=1 ...` and `make coverage-report` | any set of tests on the coverage build, and the report over the runs of the last such `make test` |
-| `make formal` | SymbiYosys proofs in `dv/formal/` at small sizes, one log and one PASS line each, by k-induction (unbounded) unless stated: the credit arbiter's order at four requesters, admission's ID accounting and top-class entries at 8 IDs, the hazard CAM's arrival order per line with every lookup sent exactly once at four entries, the link's credits at the product sizes, the snoop engine's count of each target's answer at three IDs and three requesters, and a bounded check (8 cycles from reset) that the snoop filter's S3 sees the last write to its set, at four sets. Two bounded X checks run two copies of a unit on the same inputs, with every X of the design turned into a free value of its own in each copy, and fail when the copies differ: the credit arbiter's grant at four requesters (8 cycles from reset) and admission's IDs and lookup flags at 8 IDs (6 cycles). Two bounded searches of ten cycles on the snoop engine check that it counts no data beat with DataID 2 or 3 and no data beat from a target whose response arrives in the same cycle. A proof listed in `dv/formal/known_failures.txt`, when that file is present, is reported as KNOWN if it fails with a counterexample. See the Verification section of `doc/architecture.rst`. Each property also runs as an assertion in every simulation, except the X checks, which have no counterpart in a two-state simulator |
+| `make formal` | SymbiYosys proofs in `dv/formal/` at small sizes, one log and one PASS line each, by k-induction (unbounded) unless stated: the credit arbiter's order at four requesters, admission's ID accounting and top-class entries at 8 IDs, the hazard CAM's arrival order per line with every lookup sent exactly once at four entries, the link's credits at the product sizes, the snoop engine's count of each target's answer at three IDs and three requesters and at eight IDs (a power of two) and two requesters, and a bounded check (8 cycles from reset) that the snoop filter's S3 sees the last write to its set, at four sets. Two bounded X checks run two copies of a unit on the same inputs, with every X of the design turned into a free value of its own in each copy, and fail when the copies differ: the credit arbiter's grant at four requesters (8 cycles from reset) and admission's IDs and lookup flags at 8 IDs (6 cycles). Two bounded searches of ten cycles on the snoop engine check that it counts no data beat with DataID 2 or 3 and no data beat from a target whose response arrives in the same cycle. A proof listed in `dv/formal/known_failures.txt`, when that file is present, is reported as KNOWN if it fails with a counterexample. See the Verification section of `doc/architecture.rst`. Each property also runs as an assertion in every simulation, except the X checks, which have no counterpart in a two-state simulator |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test (a unit or top-level test, or a proof of `dv/formal/` that must fail with a counterexample). With `COVERAGE=1` the unit copies are built as the coverage build, which lets them reuse the objects of `make test COVERAGE=1`. A kill counts only where the same test passed on the unmutated design in that build folder (a row whose test fails there is reported as BASEFAIL) |
 | `make model` | the two rumur models in `dv/model/` (outside CI; each model bounded to 5 requests or operations, see `doc/models.rst`) |
 | `bash dv/mutants/prove.sh <id>` | proof that a surviving mutant is equivalent, either with eqy from `dv/mutants/eqy/<id>.eqy` or with SymbiYosys on a miter of the original and the mutated module from reset, from `dv/mutants/miter/<id>.sby` (outside CI, minutes each); proved rows are listed in `dv/mutants/proved.tsv` |
