@@ -191,7 +191,7 @@ The whole design is about a million cells, more than one layout on our 24 GB mac
 | Request queue | 16 | 4 |
 | Snoop filter | 4,096 sets by 16 ways, 64 macros of 2048x39 | 128 sets by 4 ways, 16 macros of 64x28 |
 
-Even so the whole design synthesizes to 241,535 cells at the reduced sizes (the synthesis of `make gates`), because the 256-bit data path of the links, the data buffer, the atomics and the memory port does not shrink with these sizes. `make pnr` therefore lays out one module at a time, named by `PNR_DESIGN` (the snoop filter by default), with the port budgets of `syn/ahn.sdc` on its own ports. The partitions, classes, retry depth and link credits keep their product values, and the AXI build does not elaborate at the reduced sizes because its AXI IDs are taken from the home ID. Only the MESH build is used.
+Even so the whole design synthesizes to 248,281 cells at the reduced sizes (the synthesis of `make gates`), because the 256-bit data path of the links, the data buffer, the atomics and the memory port does not shrink with these sizes. `make pnr` therefore lays out one module at a time, named by `PNR_DESIGN` (the snoop filter by default), with the port budgets of `syn/ahn.sdc` on its own ports. The partitions, classes, retry depth and link credits keep their product values, and the AXI build does not elaborate at the reduced sizes because its AXI IDs are taken from the home ID. Only the MESH build is used.
 
 The synchronous resets are mapped as a gate in front of each flop (`syn/dff_map.v`) for the reduced builds, and both layouts below use that map.
 
@@ -246,7 +246,7 @@ In the filter, global routing found no overflow on any layer, with M2 at 32% and
 
 The gate-level testbench (`dv/gates/ahn_gates_tb.sv`) runs in Icarus Verilog 13 on the synthesized netlist of the whole design at the reduced sizes, with the platform's cell models and our own models of the RAM macros, and nothing initialized. The top-level testbench cannot run there, because it needs classes, DPI and the C model. The bench holds reset for 8 cycles and checks the outputs as the Reset and initialization section gives them: PREADY, PSLVERR and the interrupt low from the third cycle of reset, every other valid, credit return and ready from the fourth, and every one of them known in every cycle after reset. It reads CLASS_WEIGHT in cycle 0 and expects PREADY in cycle 1 with the reset value 0x1111. It then sends a ReadShared that misses the filter and expects a ReadNoSnp to the subordinate with the fields of the Interface chapter, and a second ReadShared to the same line from another requester, which must be sent to the first requester as SnpSharedFwd. The same bench passes on the RTL at the reduced sizes in Verilator.
 
-`make gates` passes. In the first two cycles of reset the link credit returns and the TX valids are X, and in the first one PREADY and `o_irq` as well, because the two reset registers in front of the logic start at X, which the Reset and initialization section allows. From the third cycle of reset on every control output is low, and after reset every one is known in every cycle. The register read returns the reset value of CLASS_WEIGHT, the ReadNoSnp is seen on TXREQ in cycle 74 and the SnpSharedFwd on TXSNP in cycle 98, and the run ends 209 cycles after reset. The last full run, on the commit of these figures, took 22 minutes on the shared 8-core machine while other jobs held it, of which the synthesis took 21 minutes (805 s of CPU time). With the netlist up to date, `make gates` takes about a minute. Until the bench followed the Reset section it required every control output low from the first edge of reset, which the netlist cannot give and the specification does not ask.
+`make gates` passes. In the first two cycles of reset the link credit returns and the TX valids are X, and in the first one PREADY and `o_irq` as well, because the two reset registers in front of the logic start at X, which the Reset and initialization section allows. From the third cycle of reset on every control output is low, and after reset every one is known in every cycle. The register read returns the reset value of CLASS_WEIGHT, the ReadNoSnp is seen on TXREQ in cycle 74 and the SnpSharedFwd on TXSNP in cycle 98, and the run ends 209 cycles after reset. The last full run, on the RTL after the timing changes and the defect fixes, gave the same cycles. Its synthesis took 6.5 minutes (398 s of CPU time) for 248,281 cells, against 241,535 cells before those changes. With the netlist up to date, `make gates` takes about a minute. Until the bench followed the Reset section it required every control output low from the first edge of reset, which the netlist cannot give and the specification does not ask.
 
 The first runs stopped being informative two cycles after the first request was taken, when `o_txrsp_valid`, the other TX valids, `o_rxreq_lcrdv` and `o_irq` turned X. Yosys can take an unpacked register array for a memory, and the reset of such an array then becomes a write port, which ABC folds into the next-state logic as `(~Q | a) & (Q | b)`. That is zero in reset but stays X when Q starts at X, and the flop map of `syn/dff_map.v` cannot keep a reset that Yosys never saw. The ingress count of waiting retries per class and partition (`waiting_r` in `ahn_ingress.sv`) was such an array, so the first request's accept decision was X. The count is now a packed array with its next value formed in `always_comb` and a plain synchronous reset. The registered offers of the credit arbiter (`kept_r` and `patched_r`) were inferred in the same way and are packed now as well, although no X from them reached a port. A register array with a reset should therefore be packed. The only register array that Yosys still takes as a memory is the operation field store of the atomics (`fields_r` in `ahn_atomic_path.sv`), which has no reset.
 
@@ -292,7 +292,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | A retire that is not caused by a CompAck, and a memory request from a later step of a flow, each leave one cycle later than before the timing change | the scheduled retire pick and the memory pick now leave the tracker from registers. A queued memory request leaves at least two cycles after it reaches the memory port, because the regulator grades only queued requests, from registers. No budget covers these steps, and no test checks the two cycles of a queued request |
 | The tracker matches a CompAck on the RXRSP flit at the port, one cycle before the link's head register shows it | the retire then starts from flops within the two-cycle CompAck budget. This relies on RXRSP being popped in every cycle, which an assertion checks in every simulation |
 | The gate-level run covers reset, one register read and two reads of a line | it sends no write, retry, snoop data or error, so a register that is X after reset and first read on those paths is not seen. Many data registers are X after reset by design, and they were not traced one by one to show that none reaches a control output on other traffic. A snapshot two cycles after reset also shows X in registers where Yosys merged a reset with an enable (the snoop issue stage's `issue_fwd_r`, `issue_left_r` and `issue_stash_r`, the filter's `s2_op_r`, `s4_old_r` and `o_rsp`, the memory port's `o_txreq` fields, the hazard CAM's `o_found`, the snoop engine's `summary_r` and `beat_full_r`); whether each is data that is written before it is read was not traced |
-| The whole design is not laid out, and `make pnr` passes for five modules only | at the reduced sizes the design is 241,535 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. The back-invalidation unit, the snoop filter, the partition monitors, the register file and the hazard CAM pass. The link layer failed its first attempt in clock tree synthesis, on hold at its port inputs (see Layout). The ingress, tracker, snoop engine, data buffer, atomic path and memory port, the paths between units and the AXI build have no layout. The filter and the hazard CAM were laid out before their last RTL changes (the filter's update record and the hazard's two unused bits) |
+| The whole design is not laid out, and `make pnr` passes for five modules only | at the reduced sizes the design is 248,281 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. The back-invalidation unit, the snoop filter, the partition monitors, the register file and the hazard CAM pass. The link layer failed its first attempt in clock tree synthesis, on hold at its port inputs (see Layout). The ingress, tracker, snoop engine, data buffer, atomic path and memory port, the paths between units and the AXI build have no layout. The filter and the hazard CAM were laid out before their last RTL changes (the filter's update record and the hazard's two unused bits) |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | No 8-core CI run was measured | the 6-core and 2-core runs were taken side by side on the one 8-core machine. The 6-core run took 1,585 s, within the aim of half an hour set for 8 cores |
 | Mutant rows M11, M12, M13, M16, M18, M24, M25, M27, M28, M44, M59 and M60 are retired | The lines of M12, M13, M25, M59 and M60 are gone with their logic (`dv/mutants/retired.tsv`). M16, M18, M27 and M28 lost their lines when S3 of the filter moved to its own module, and rows M71 to M74 put the same faults on the lines that now do their job. The line of M44 is gone since the S3 bypass takes a one-hot select. M11 lost its line when the tracker's memory request moved into a register, and M24 when the ingress began to check a request as it enters the link's head register; rows M100 and M75 carry their faults on the lines that now do those jobs. No row is waived |
