@@ -275,6 +275,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,192 grants, 598 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 476), so most grants have more than one reading and the test's guard against an unchecked replay fails. The MESH run passes |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
 | The bound of 3 IDs to other classes is not given for a partition held back only by a full shared pool, nor after a turn has moved on for lack of an offer | the shared pool has no turn of its own |
+| The sharing check of a capped partition infers a lapse of the waiting class's offer from the ports | a requester whose oldest retry of the class lies in another partition is counted as possibly not offering, although it may still have its one younger grant left. In `retry_flood` every excess over 3 IDs (26 in MESH, 24 in AXI) came after such a stretch of 53 to 759 cycles in which every such requester had already used that grant |
 | A requester whose oldest retry of a class waits in a held partition gets no other grant of that class | after its one grant of a younger retry it offers only the oldest until that is granted, which is the price of bounding the oldest retry's wait (review rows C7 and C13 to C19). Its other retries are checked under the held rule of the oldest one's partition. It costs that requester throughput, which no test measures |
 | The starvation bound of a held partition has no margin | it is 31 x 2 + 2 = 64 grants, for one younger grant ahead of the oldest and two grants decided before an offer reaches the arbiter |
 | The starvation measure cannot see a stall in which no grant is sent | a stall of the first form of the capped-partition turn was caught only by the sharing check of `retry_flood`, not by the 64-grant check nor the testbench's progress watchdog |
