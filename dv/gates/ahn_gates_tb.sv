@@ -19,14 +19,34 @@ module ahn_gates_tb;
   // Encodings
   localparam [6:0] REQ_READ_SHARED = 7'h01;
   localparam [6:0] REQ_READ_NO_SNP = 7'h04;
+  localparam [6:0] REQ_READ_UNIQUE = 7'h05;
+  localparam [6:0] REQ_WRITE_NO_SNP_FULL = 7'h17;
   localparam [4:0] RSP_COMP_ACK = 5'h02;
+  localparam [4:0] RSP_RETRY_ACK = 5'h03;
+  localparam [4:0] RSP_COMP = 5'h04;
+  localparam [4:0] RSP_DBID_RESP = 5'h06;
+  localparam [4:0] RSP_PCRD_GRANT = 5'h07;
   localparam [4:0] RSP_SNP_RESP_FWDED = 5'h09;
   localparam [4:0] SNP_SHARED_FWD = 5'h11;
   localparam [2:0] RESP_SC = 3'b001;
   localparam [2:0] RESP_UC = 3'b010;
+  localparam [2:0] RESP_I_PD = 3'b100;
+  localparam [3:0] DAT_SNP_RESP_DATA = 4'h1;
+  localparam [3:0] DAT_NON_COPY_BACK_WR_DATA = 4'h3;
+  localparam [3:0] DAT_COMP_DATA = 4'h4;
 
   // One line of this slice, PA[9:6] = SLICE
   localparam [51:0] LINE_ADDR = 52'h0_0123_4567_8940;
+  localparam [51:0] WRITE_ADDR = 52'h0_0123_4567_9940;
+  localparam [51:0] RETRY_ADDR_FIRST = 52'h0_0123_4567_A940;
+  localparam [51:0] RETRY_ADDR_SECOND = 52'h0_0123_4567_B940;
+  localparam [51:0] RETRY_ADDR_AFTER = 52'h0_0123_4567_C940;
+  localparam [51:0] DIRTY_ADDR = 52'h0_0123_4567_D940;
+
+  // Subordinate's own write ID and the partition squeezed for the retry
+  localparam [11:0] SN_DBID = 12'h3A5;
+  localparam [3:0] RETRY_PART = 4'd1;
+  localparam [11:0] RETRY_QUOTA_MAX = 12'h040 + 12'd4 * RETRY_PART;
 
   // Cycle limits
   localparam integer RESET_CYCLES = 8;
@@ -53,6 +73,8 @@ module ahn_gates_tb;
   reg apb_penable = 1'b0;
   reg apb_pwrite = 1'b0;
   reg [11:0] apb_paddr = '0;
+  reg [31:0] apb_pwdata = '0;
+  reg [3:0] apb_pstrb = '0;
 
   // Outputs
   wire rxreq_lcrdv;
@@ -143,8 +165,8 @@ module ahn_gates_tb;
       .i_apb_penable(apb_penable),
       .i_apb_pwrite (apb_pwrite),
       .i_apb_paddr  (apb_paddr),
-      .i_apb_pwdata (32'd0),
-      .i_apb_pstrb  (4'd0),
+      .i_apb_pwdata (apb_pwdata),
+      .i_apb_pstrb  (apb_pstrb),
       .i_apb_pprot  (3'd0),
       .o_apb_pready (apb_pready),
       .o_apb_prdata (apb_prdata),
@@ -179,6 +201,7 @@ module ahn_gates_tb;
   integer cycle = -1 - RESET_STAGES;
   integer rxreq_credits = 0;
   integer rxrsp_credits = 0;
+  integer rxdat_credits = 0;
   reg checking = 1'b0;
 
   task automatic fail(input string text);
@@ -193,6 +216,23 @@ module ahn_gates_tb;
   // flit may be sent that the steps below do not expect.
   reg expect_txreq = 1'b0;
   reg expect_txsnp = 1'b0;
+  reg expect_txrsp = 1'b0;
+  reg expect_txdat = 1'b0;
+
+  // TX flits seen since reset
+  localparam integer LOG_DEPTH = 32;
+  reg [REQ_W-1:0] txreq_log[0:LOG_DEPTH-1];
+  reg [RSP_W-1:0] txrsp_log[0:LOG_DEPTH-1];
+  reg [SNP_W-1:0] txsnp_log[0:LOG_DEPTH-1];
+  reg [DAT_W-1:0] txdat_log[0:LOG_DEPTH-1];
+  integer txreq_count = 0;
+  integer txrsp_count = 0;
+  integer txsnp_count = 0;
+  integer txdat_count = 0;
+
+  task automatic check_known(input reg value, input string name);
+    if (value !== 1'b0 && value !== 1'b1) fail($sformatf("%s is %b", name, value));
+  endtask
 
   always @(negedge clk) begin
     if (checking) begin
@@ -202,11 +242,39 @@ module ahn_gates_tb;
       end
       if (rxreq_lcrdv === 1'b1) rxreq_credits = rxreq_credits + 1;
       if (rxrsp_lcrdv === 1'b1) rxrsp_credits = rxrsp_credits + 1;
-      if (txrsp_valid === 1'b1) fail("unexpected TXRSP flit");
-      if (txdat_valid === 1'b1) fail("unexpected TXDAT flit");
+      if (rxdat_lcrdv === 1'b1) rxdat_credits = rxdat_credits + 1;
+      if (txrsp_valid === 1'b1 && !expect_txrsp) fail("unexpected TXRSP flit");
+      if (txdat_valid === 1'b1 && !expect_txdat) fail("unexpected TXDAT flit");
       if (txreq_valid === 1'b1 && !expect_txreq) fail("unexpected TXREQ flit");
       if (txsnp_valid === 1'b1 && !expect_txsnp) fail("unexpected TXSNP flit");
       if (irq === 1'b1) fail("interrupt raised");
+
+      // Each control output by name
+      check_known(rxreq_lcrdv, "o_rxreq_lcrdv");
+      check_known(rxrsp_lcrdv, "o_rxrsp_lcrdv");
+      check_known(rxdat_lcrdv, "o_rxdat_lcrdv");
+      check_known(txreq_valid, "o_txreq_valid");
+      check_known(txrsp_valid, "o_txrsp_valid");
+      check_known(txsnp_valid, "o_txsnp_valid");
+      check_known(txdat_valid, "o_txdat_valid");
+      check_known(axi_awvalid, "o_axi_awvalid");
+      check_known(axi_wvalid, "o_axi_wvalid");
+      check_known(axi_bready, "o_axi_bready");
+      check_known(axi_arvalid, "o_axi_arvalid");
+      check_known(axi_rready, "o_axi_rready");
+      check_known(apb_pready, "o_apb_pready");
+      check_known(apb_pslverr, "o_apb_pslverr");
+      check_known(irq, "o_irq");
+
+      // Flit log
+      if (txreq_valid === 1'b1 && txreq_count < LOG_DEPTH) txreq_log[txreq_count] = txreq_flit;
+      if (txrsp_valid === 1'b1 && txrsp_count < LOG_DEPTH) txrsp_log[txrsp_count] = txrsp_flit;
+      if (txsnp_valid === 1'b1 && txsnp_count < LOG_DEPTH) txsnp_log[txsnp_count] = txsnp_flit;
+      if (txdat_valid === 1'b1 && txdat_count < LOG_DEPTH) txdat_log[txdat_count] = txdat_flit;
+      if (txreq_valid === 1'b1) txreq_count = txreq_count + 1;
+      if (txrsp_valid === 1'b1) txrsp_count = txrsp_count + 1;
+      if (txsnp_valid === 1'b1) txsnp_count = txsnp_count + 1;
+      if (txdat_valid === 1'b1) txdat_count = txdat_count + 1;
     end
   end
 
@@ -258,6 +326,52 @@ module ahn_gates_tb;
     };
   endfunction
 
+  function automatic [RSP_W-1:0] subordinate_response(input [11:0] txn_id, input [4:0] opcode,
+                                                      input [11:0] dbid);
+    subordinate_response = {
+      4'd0,  // qos
+      HOME_NID,
+      SN_NID,
+      txn_id,
+      opcode,
+      2'b00,  // resp_err
+      3'd0,  // resp
+      3'd0,  // fwd_state
+      1'b0,  // data_pull
+      dbid,
+      2'd0,  // pcrd_type
+      4'd0  // part_id
+    };
+  endfunction
+
+  // Full beat, every byte enabled
+  function automatic [DAT_W-1:0] data_beat(input [7:0] source, input [11:0] txn_id,
+                                           input [3:0] opcode, input [2:0] resp,
+                                           input [1:0] data_id, input [255:0] data);
+    data_beat = {
+      4'd0,  // qos
+      HOME_NID,
+      source,
+      txn_id,
+      8'd0,  // home_nid
+      opcode,
+      2'b00,  // resp_err
+      resp,
+      3'd0,  // fwd_state
+      12'd0,  // dbid
+      data_id,
+      32'hFFFF_FFFF,
+      data
+    };
+  endfunction
+
+  // Beat of a test line, every 32-bit word different
+  function automatic [255:0] line_beat(input [31:0] seed, input integer beat);
+    for (integer word = 0; word < 8; word++) begin
+      line_beat[32*word+:32] = seed + 8 * beat + word;
+    end
+  endfunction
+
   // Drive for one cycle from the falling edge
   task automatic send_request(input [REQ_W-1:0] flit);
     integer waited;
@@ -293,6 +407,153 @@ module ahn_gates_tb;
     end
   endtask
 
+  task automatic send_data(input [DAT_W-1:0] flit);
+    integer waited;
+    begin
+      waited = 0;
+      while (rxdat_credits == 0 && waited < CREDIT_WAIT) begin
+        @(negedge clk);
+        waited = waited + 1;
+      end
+      if (rxdat_credits == 0) fail("no RXDAT credit");
+      rxdat_credits = rxdat_credits - 1;
+      rxdat_valid = 1'b1;
+      rxdat_flit  = flit;
+      @(negedge clk);
+      rxdat_valid = 1'b0;
+    end
+  endtask
+
+  task automatic apb_write(input [11:0] address, input [31:0] value);
+    begin
+      apb_psel   = 1'b1;
+      apb_pwrite = 1'b1;
+      apb_paddr  = address;
+      apb_pwdata = value;
+      apb_pstrb  = 4'hF;
+      @(negedge clk);
+      apb_penable = 1'b1;
+      #0.1;
+      if (apb_pready !== 1'b1) fail("PREADY low in a write's access phase");
+      if (apb_pslverr !== 1'b0) fail($sformatf("PSLVERR on a write of 0x%0h to 0x%03h", value, address));
+      @(negedge clk);
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b0;
+      apb_pstrb = 4'h0;
+    end
+  endtask
+
+  // One lcrdv pulse per cycle on every TX channel
+  task automatic give_tx_credits(input integer count);
+    begin
+      txreq_lcrdv = 1'b1;
+      txrsp_lcrdv = 1'b1;
+      txsnp_lcrdv = 1'b1;
+      txdat_lcrdv = 1'b1;
+      repeat (count) @(negedge clk);
+      txreq_lcrdv = 1'b0;
+      txrsp_lcrdv = 1'b0;
+      txsnp_lcrdv = 1'b0;
+      txdat_lcrdv = 1'b0;
+    end
+  endtask
+
+  // Wait until a channel has sent more than count flits since reset
+  task automatic wait_count(input integer channel, input integer count, output reg seen);
+    integer waited;
+    begin
+      seen   = 1'b0;
+      waited = 0;
+      while (!seen && waited < REPLY_WAIT) begin
+        @(negedge clk);
+        #0.1;
+        case (channel)
+          0: seen = txreq_count > count;
+          1: seen = txsnp_count > count;
+          2: seen = txrsp_count > count;
+          default: seen = txdat_count > count;
+        endcase
+        waited = waited + 1;
+      end
+    end
+  endtask
+
+  // Field checks of home flits
+  task automatic check_txreq(input [REQ_W-1:0] flit, input [6:0] opcode, input [51:0] address,
+                             input [3:0] part, input string name);
+    begin
+      if (flit[135:132] !== 4'd0) fail({name, " QoS"});
+      if (flit[131:124] !== SN_NID) fail({name, " TgtID"});
+      if (flit[123:116] !== HOME_NID) fail({name, " SrcID"});
+      if (^flit[115:104] === 1'bx) fail({name, " TxnID unknown"});
+      if (flit[80:74] !== opcode) fail({name, " opcode"});
+      if (flit[73:71] !== 3'd6) fail({name, " Size"});
+      if (flit[70:19] !== address) fail({name, " address"});
+      if (flit[18:15] !== part) fail({name, " PartID"});
+      if (flit[14] !== 1'b0) fail({name, " AllowRetry"});
+      if (flit[11] !== 1'b0) fail({name, " ExpCompAck"});
+    end
+  endtask
+
+  task automatic check_dmt_read(input [REQ_W-1:0] flit, input [7:0] requester,
+                                input [11:0] txn_id, input [51:0] address, input [3:0] part,
+                                input string name);
+    begin
+      check_txreq(flit, REQ_READ_NO_SNP, address, part, name);
+      if (flit[103:96] !== requester) fail({name, " ReturnNID"});
+      if (flit[95:84] !== txn_id) fail({name, " ReturnTxnID"});
+      if (flit[83:81] !== RESP_UC) fail({name, " ReturnResp"});
+    end
+  endtask
+
+  task automatic check_txrsp(input [RSP_W-1:0] flit, input [7:0] target, input [11:0] txn_id,
+                             input [4:0] opcode, input string name);
+    begin
+      if (flit[63:60] !== 4'd0) fail({name, " QoS"});
+      if (flit[59:52] !== target) fail({name, " TgtID"});
+      if (flit[51:44] !== HOME_NID) fail({name, " SrcID"});
+      if (flit[43:32] !== txn_id) fail({name, " TxnID"});
+      if (flit[31:27] !== opcode) fail({name, " opcode"});
+      if (flit[26:25] !== 2'b00) fail({name, " RespErr"});
+    end
+  endtask
+
+  // Both beats of one transfer among the TXDAT flits from index first on
+  task automatic check_transfer(input integer first, input integer count, input [7:0] target,
+                                input [11:0] txn_id, input [3:0] opcode, input [31:0] seed,
+                                input string name);
+    reg [DAT_W-1:0] flit;
+    reg [1:0] data_ids;
+    integer beats;
+    begin
+      beats = 0;
+      data_ids = 2'b00;
+      for (integer index = first; index < first + count && index < LOG_DEPTH; index++) begin
+        flit = txdat_log[index];
+        if (flit[313:310] === opcode && flit[349:342] === target) begin
+          beats = beats + 1;
+          if (flit[353:350] !== 4'd0) fail({name, " QoS"});
+          if (flit[341:334] !== HOME_NID) fail({name, " SrcID"});
+          if (flit[333:322] !== txn_id) fail({name, " TxnID"});
+          if (flit[309:308] !== 2'b00) fail({name, " RespErr"});
+          if (flit[289] !== 1'b0 || ^flit[288] === 1'bx) begin
+            fail({name, " DataID"});
+          end else begin
+            data_ids[flit[288]] = 1'b1;
+            if (flit[287:256] !== 32'hFFFF_FFFF) fail({name, " BE"});
+            if (flit[255:0] !== line_beat(seed, flit[288])) begin
+              fail($sformatf("%s data of beat %0d", name, flit[288]));
+            end
+          end
+        end
+      end
+      if (beats != 2 || data_ids != 2'b11) begin
+        fail($sformatf("%s in %0d beats, DataIDs seen %b", name, beats, data_ids));
+      end
+    end
+  endtask
+
   // Wait for a valid, sampled at the falling edge
   task automatic wait_valid(input integer channel, output reg seen);
     integer waited;
@@ -311,6 +572,39 @@ module ahn_gates_tb;
   reg seen;
   reg [11:0] read_id;
   reg [11:0] snoop_id;
+  reg [11:0] write_id;
+  reg [11:0] memory_id;
+  reg [REQ_W-1:0] flit;
+  reg [REQ_W-1:0] retried;
+  integer first_request;
+  integer first_response;
+  integer first_snoop;
+  integer first_data;
+
+  // Flits sent since the counts were marked
+  task automatic mark_counts;
+    begin
+      first_request  = txreq_count;
+      first_response = txrsp_count;
+      first_snoop    = txsnp_count;
+      first_data     = txdat_count;
+    end
+  endtask
+
+  task automatic check_counts(input integer requests, input integer responses,
+                              input integer snoops, input integer beats, input string name);
+    begin
+      if (txreq_count - first_request != requests ||
+          txrsp_count - first_response != responses ||
+          txsnp_count - first_snoop != snoops ||
+          txdat_count - first_data != beats) begin
+        fail($sformatf("%s sent %0d TXREQ, %0d TXRSP, %0d TXSNP and %0d TXDAT flits, not %0d, %0d, %0d and %0d",
+                       name, txreq_count - first_request, txrsp_count - first_response,
+                       txsnp_count - first_snoop, txdat_count - first_data, requests,
+                       responses, snoops, beats));
+      end
+    end
+  endtask
 
   initial begin
     if ($test$plusargs("dump")) begin
@@ -421,6 +715,230 @@ module ahn_gates_tb;
     send_response(response(RN_BASE, snoop_id, RSP_SNP_RESP_FWDED, RESP_SC, RESP_SC));
     repeat (4) @(negedge clk);
     send_response(response(RN_BASE + 8'd1, snoop_id, RSP_COMP_ACK, 3'd0, 3'd0));
+
+    // From here on every TX flit is logged and counted per step
+    repeat (8) @(negedge clk);
+    expect_txreq = 1'b1;
+    expect_txrsp = 1'b1;
+    expect_txsnp = 1'b1;
+    expect_txdat = 1'b1;
+    give_tx_credits(12);
+    @(negedge clk);
+
+    // WriteNoSnpFull from requester 2
+    mark_counts();
+    send_request(request(RN_BASE + 8'd2, 12'h210, REQ_WRITE_NO_SNP_FULL, WRITE_ADDR));
+    wait_count(2, first_response, seen);
+    if (!seen) begin
+      fail("no DBIDResp for WriteNoSnpFull");
+    end else begin
+      write_id = txrsp_log[first_response][17:6];
+      $display("gates: DBIDResp on TXRSP in cycle %0d, DBID %0d", cycle, write_id);
+      check_txrsp(txrsp_log[first_response], RN_BASE + 8'd2, 12'h210, RSP_DBID_RESP, "DBIDResp");
+      if (txrsp_log[first_response][24:22] !== 3'd0) fail("DBIDResp Resp");
+      if (^write_id === 1'bx) fail("DBIDResp DBID unknown");
+    end
+    send_data(data_beat(RN_BASE + 8'd2, write_id, DAT_NON_COPY_BACK_WR_DATA, 3'd0, 2'd0,
+                        line_beat(32'h5700_0000, 0)));
+    send_data(data_beat(RN_BASE + 8'd2, write_id, DAT_NON_COPY_BACK_WR_DATA, 3'd0, 2'd1,
+                        line_beat(32'h5700_0000, 1)));
+
+    // Memory write to the subordinate
+    wait_count(0, first_request, seen);
+    if (!seen) begin
+      fail("no WriteNoSnpFull on TXREQ");
+    end else begin
+      memory_id = txreq_log[first_request][115:104];
+      $display("gates: WriteNoSnpFull on TXREQ in cycle %0d, home ID %0d", cycle, memory_id);
+      check_txreq(txreq_log[first_request], REQ_WRITE_NO_SNP_FULL, WRITE_ADDR, 4'd0,
+                  "WriteNoSnpFull");
+    end
+    repeat (4) @(negedge clk);
+    send_response(subordinate_response(memory_id, RSP_DBID_RESP, SN_DBID));
+    wait_count(3, first_data + 1, seen);
+    if (!seen) begin
+      fail("no write data on TXDAT");
+    end else begin
+      $display("gates: write data on TXDAT by cycle %0d", cycle);
+      check_transfer(first_data, 2, SN_NID, SN_DBID, DAT_NON_COPY_BACK_WR_DATA, 32'h5700_0000,
+                     "write data to the subordinate");
+    end
+    repeat (4) @(negedge clk);
+    send_response(subordinate_response(memory_id, RSP_COMP, 12'd0));
+
+    // Comp to the requester once memory has confirmed
+    wait_count(2, first_response + 1, seen);
+    if (!seen) begin
+      fail("no Comp for WriteNoSnpFull");
+    end else begin
+      $display("gates: Comp on TXRSP in cycle %0d", cycle);
+      check_txrsp(txrsp_log[first_response + 1], RN_BASE + 8'd2, 12'h210, RSP_COMP, "Comp");
+    end
+    repeat (20) @(negedge clk);
+    check_counts(1, 2, 0, 2, "WriteNoSnpFull");
+
+    // Partition 1 is held to one tracker
+    apb_write(RETRY_QUOTA_MAX, 32'd1);
+    repeat (4) @(negedge clk);
+
+    // Requester 0 takes the partition's only ID and keeps it
+    mark_counts();
+    flit = request(RN_BASE, 12'h301, REQ_READ_SHARED, RETRY_ADDR_FIRST);
+    flit[18:15] = RETRY_PART;
+    send_request(flit);
+    wait_count(0, first_request, seen);
+    if (!seen) begin
+      fail("no ReadNoSnp for the first read of partition 1");
+    end else begin
+      read_id = txreq_log[first_request][115:104];
+      $display("gates: ReadNoSnp of partition 1 on TXREQ in cycle %0d, home ID %0d", cycle,
+               read_id);
+      check_dmt_read(txreq_log[first_request], RN_BASE, 12'h301, RETRY_ADDR_FIRST, RETRY_PART,
+                     "first ReadNoSnp of partition 1");
+    end
+
+    // Requester 1 is retried
+    retried = request(RN_BASE + 8'd1, 12'h302, REQ_READ_SHARED, RETRY_ADDR_SECOND);
+    retried[18:15] = RETRY_PART;
+    send_request(retried);
+    wait_count(2, first_response, seen);
+    if (!seen) begin
+      fail("no RetryAck");
+    end else begin
+      $display("gates: RetryAck on TXRSP in cycle %0d", cycle);
+      check_txrsp(txrsp_log[first_response], RN_BASE + 8'd1, 12'h302, RSP_RETRY_ACK, "RetryAck");
+      if (txrsp_log[first_response][5:4] !== 2'd0) fail("RetryAck PCrdType");
+      if (txrsp_log[first_response][3:0] !== RETRY_PART) fail("RetryAck PartID");
+    end
+
+    // No grant while the ID is held
+    repeat (30) @(negedge clk);
+    check_counts(1, 1, 0, 0, "retry before the CompAck");
+    send_response(response(RN_BASE, read_id, RSP_COMP_ACK, 3'd0, 3'd0));
+    wait_count(2, first_response + 1, seen);
+    if (!seen) begin
+      fail("no PCrdGrant");
+    end else begin
+      $display("gates: PCrdGrant on TXRSP in cycle %0d", cycle);
+      check_txrsp(txrsp_log[first_response + 1], RN_BASE + 8'd1, 12'd0, RSP_PCRD_GRANT,
+                  "PCrdGrant");
+      if (txrsp_log[first_response + 1][5:4] !== 2'd0) fail("PCrdGrant PCrdType");
+      if (txrsp_log[first_response + 1][3:0] !== RETRY_PART) fail("PCrdGrant PartID");
+    end
+
+    // Sent again on the credit
+    repeat (4) @(negedge clk);
+    retried[14] = 1'b0;
+    send_request(retried);
+    wait_count(0, first_request + 1, seen);
+    if (!seen) begin
+      fail("no ReadNoSnp for the credited read");
+    end else begin
+      read_id = txreq_log[first_request + 1][115:104];
+      $display("gates: ReadNoSnp of the credited read on TXREQ in cycle %0d, home ID %0d", cycle,
+               read_id);
+      check_dmt_read(txreq_log[first_request + 1], RN_BASE + 8'd1, 12'h302, RETRY_ADDR_SECOND,
+                     RETRY_PART, "credited ReadNoSnp");
+    end
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE + 8'd1, read_id, RSP_COMP_ACK, 3'd0, 3'd0));
+
+    // The credited read has retired when the partition takes a new read
+    repeat (20) @(negedge clk);
+    flit = request(RN_BASE + 8'd2, 12'h303, REQ_READ_SHARED, RETRY_ADDR_AFTER);
+    flit[18:15] = RETRY_PART;
+    send_request(flit);
+    wait_count(0, first_request + 2, seen);
+    if (!seen) begin
+      fail("no ReadNoSnp for the read after the credited one");
+    end else begin
+      read_id = txreq_log[first_request + 2][115:104];
+      $display("gates: ReadNoSnp after the credited read on TXREQ in cycle %0d", cycle);
+      check_dmt_read(txreq_log[first_request + 2], RN_BASE + 8'd2, 12'h303, RETRY_ADDR_AFTER,
+                     RETRY_PART, "ReadNoSnp after the credited read");
+    end
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE + 8'd2, read_id, RSP_COMP_ACK, 3'd0, 3'd0));
+    repeat (20) @(negedge clk);
+    check_counts(3, 2, 0, 0, "retry");
+    apb_write(RETRY_QUOTA_MAX, 32'd84);
+    repeat (4) @(negedge clk);
+
+    // Requester 2 takes a line unique and dirties it
+    mark_counts();
+    send_request(request(RN_BASE + 8'd2, 12'h401, REQ_READ_UNIQUE, DIRTY_ADDR));
+    wait_count(0, first_request, seen);
+    if (!seen) begin
+      fail("no ReadNoSnp for ReadUnique");
+    end else begin
+      read_id = txreq_log[first_request][115:104];
+      $display("gates: ReadNoSnp for ReadUnique on TXREQ in cycle %0d", cycle);
+      check_dmt_read(txreq_log[first_request], RN_BASE + 8'd2, 12'h401, DIRTY_ADDR, 4'd0,
+                     "ReadNoSnp for ReadUnique");
+    end
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE + 8'd2, read_id, RSP_COMP_ACK, 3'd0, 3'd0));
+    repeat (8) @(negedge clk);
+
+    // ReadShared from requester 3 snoops the owner
+    send_request(request(RN_BASE + 8'd3, 12'h402, REQ_READ_SHARED, DIRTY_ADDR));
+    wait_count(1, first_snoop, seen);
+    if (!seen) begin
+      fail("no SnpSharedFwd to the dirty owner");
+    end else begin
+      snoop_id = txsnp_log[first_snoop][84:73];
+      $display("gates: SnpSharedFwd to the dirty owner on TXSNP in cycle %0d, home ID %0d", cycle,
+               snoop_id);
+      if (txsnp_log[first_snoop][104:101] !== 4'd0) fail("dirty SnpSharedFwd QoS");
+      if (txsnp_log[first_snoop][100:93] !== RN_BASE + 8'd2) fail("dirty SnpSharedFwd TgtID");
+      if (txsnp_log[first_snoop][92:85] !== HOME_NID) fail("dirty SnpSharedFwd SrcID");
+      if (^snoop_id === 1'bx) fail("dirty SnpSharedFwd TxnID unknown");
+      if (txsnp_log[first_snoop][72:65] !== RN_BASE + 8'd3) fail("dirty SnpSharedFwd FwdNID");
+      if (txsnp_log[first_snoop][64:53] !== 12'h402) fail("dirty SnpSharedFwd FwdTxnID");
+      if (txsnp_log[first_snoop][52:48] !== SNP_SHARED_FWD) fail("dirty SnpSharedFwd opcode");
+      if (txsnp_log[first_snoop][47:2] !== DIRTY_ADDR[51:6]) fail("dirty SnpSharedFwd address");
+    end
+
+    // The owner does not forward and passes its dirty line to the home,
+    // which must send it to requester 3 as SC and write it to memory
+    repeat (4) @(negedge clk);
+    send_data(data_beat(RN_BASE + 8'd2, snoop_id, DAT_SNP_RESP_DATA, RESP_I_PD, 2'd1,
+                        line_beat(32'hD100_0000, 1)));
+    send_data(data_beat(RN_BASE + 8'd2, snoop_id, DAT_SNP_RESP_DATA, RESP_I_PD, 2'd0,
+                        line_beat(32'hD100_0000, 0)));
+    wait_count(0, first_request + 1, seen);
+    if (!seen) begin
+      fail("no WriteNoSnpFull of the dirty line");
+    end else begin
+      memory_id = txreq_log[first_request + 1][115:104];
+      $display("gates: WriteNoSnpFull of the dirty line on TXREQ in cycle %0d", cycle);
+      check_txreq(txreq_log[first_request + 1], REQ_WRITE_NO_SNP_FULL, DIRTY_ADDR, 4'd0,
+                  "WriteNoSnpFull of the dirty line");
+    end
+    repeat (4) @(negedge clk);
+    send_response(subordinate_response(memory_id, RSP_DBID_RESP, SN_DBID));
+    wait_count(3, first_data + 3, seen);
+    if (!seen) begin
+      fail($sformatf("%0d of 4 TXDAT beats for the dirty line", txdat_count - first_data));
+    end else begin
+      $display("gates: CompData and write data of the dirty line on TXDAT by cycle %0d", cycle);
+      check_transfer(first_data, 4, RN_BASE + 8'd3, 12'h402, DAT_COMP_DATA, 32'hD100_0000,
+                     "CompData of the dirty line");
+      check_transfer(first_data, 4, SN_NID, SN_DBID, DAT_NON_COPY_BACK_WR_DATA, 32'hD100_0000,
+                     "write data of the dirty line");
+      for (integer index = first_data; index < first_data + 4; index++) begin
+        if (txdat_log[index][313:310] === DAT_COMP_DATA) begin
+          if (txdat_log[index][321:314] !== HOME_NID) fail("dirty CompData HomeNID");
+          if (txdat_log[index][307:305] !== RESP_SC) fail("dirty CompData Resp");
+          if (txdat_log[index][301:290] !== snoop_id) fail("dirty CompData DBID");
+        end
+      end
+    end
+    repeat (4) @(negedge clk);
+    send_response(subordinate_response(memory_id, RSP_COMP, 12'd0));
+    send_response(response(RN_BASE + 8'd3, snoop_id, RSP_COMP_ACK, 3'd0, 3'd0));
+    repeat (20) @(negedge clk);
+    check_counts(2, 0, 1, 4, "dirty read");
 
     // Quiet afterwards
     repeat (100) @(negedge clk);
