@@ -202,6 +202,12 @@ module ahn_gates_tb;
   integer rxreq_credits = 0;
   integer rxrsp_credits = 0;
   integer rxdat_credits = 0;
+  // Credits held before this edge's pulse. A sender spends only these, so a
+  // flit never goes out in the cycle its credit returns, whichever process
+  // runs first at the falling edge.
+  integer rxreq_usable = 0;
+  integer rxrsp_usable = 0;
+  integer rxdat_usable = 0;
   reg checking = 1'b0;
 
   task automatic fail(input string text);
@@ -240,6 +246,9 @@ module ahn_gates_tb;
         $display("gates: FAIL cycle %0d: control outputs %b", cycle, control);
         errors = errors + 1;
       end
+      rxreq_usable = rxreq_credits;
+      rxrsp_usable = rxrsp_credits;
+      rxdat_usable = rxdat_credits;
       if (rxreq_lcrdv === 1'b1) rxreq_credits = rxreq_credits + 1;
       if (rxrsp_lcrdv === 1'b1) rxrsp_credits = rxrsp_credits + 1;
       if (rxdat_lcrdv === 1'b1) rxdat_credits = rxdat_credits + 1;
@@ -377,12 +386,14 @@ module ahn_gates_tb;
     integer waited;
     begin
       waited = 0;
-      while (rxreq_credits == 0 && waited < CREDIT_WAIT) begin
+      while (rxreq_usable == 0 && waited < CREDIT_WAIT) begin
         @(negedge clk);
+        #0.1;
         waited = waited + 1;
       end
-      if (rxreq_credits == 0) fail("no RXREQ credit");
+      if (rxreq_usable == 0) fail("no RXREQ credit");
       rxreq_credits = rxreq_credits - 1;
+      rxreq_usable = rxreq_usable - 1;
       rxreq_valid = 1'b1;
       rxreq_flit  = flit;
       @(negedge clk);
@@ -394,12 +405,14 @@ module ahn_gates_tb;
     integer waited;
     begin
       waited = 0;
-      while (rxrsp_credits == 0 && waited < CREDIT_WAIT) begin
+      while (rxrsp_usable == 0 && waited < CREDIT_WAIT) begin
         @(negedge clk);
+        #0.1;
         waited = waited + 1;
       end
-      if (rxrsp_credits == 0) fail("no RXRSP credit");
+      if (rxrsp_usable == 0) fail("no RXRSP credit");
       rxrsp_credits = rxrsp_credits - 1;
+      rxrsp_usable = rxrsp_usable - 1;
       rxrsp_valid = 1'b1;
       rxrsp_flit  = flit;
       @(negedge clk);
@@ -411,12 +424,14 @@ module ahn_gates_tb;
     integer waited;
     begin
       waited = 0;
-      while (rxdat_credits == 0 && waited < CREDIT_WAIT) begin
+      while (rxdat_usable == 0 && waited < CREDIT_WAIT) begin
         @(negedge clk);
+        #0.1;
         waited = waited + 1;
       end
-      if (rxdat_credits == 0) fail("no RXDAT credit");
+      if (rxdat_usable == 0) fail("no RXDAT credit");
       rxdat_credits = rxdat_credits - 1;
+      rxdat_usable = rxdat_usable - 1;
       rxdat_valid = 1'b1;
       rxdat_flit  = flit;
       @(negedge clk);
