@@ -30,6 +30,7 @@ module ahn_gates_tb;
   localparam [4:0] SNP_SHARED_FWD = 5'h11;
   localparam [2:0] RESP_SC = 3'b001;
   localparam [2:0] RESP_UC = 3'b010;
+  localparam [2:0] RESP_SD = 3'b011;
   localparam [2:0] RESP_I_PD = 3'b100;
   localparam [3:0] DAT_SNP_RESP_DATA = 4'h1;
   localparam [3:0] DAT_NON_COPY_BACK_WR_DATA = 4'h3;
@@ -42,6 +43,7 @@ module ahn_gates_tb;
   localparam [51:0] RETRY_ADDR_SECOND = 52'h0_0123_4567_B940;
   localparam [51:0] RETRY_ADDR_AFTER = 52'h0_0123_4567_C940;
   localparam [51:0] DIRTY_ADDR = 52'h0_0123_4567_D940;
+  localparam [51:0] FORWARD_ADDR = 52'h0_0123_4567_E940;
 
   // Subordinate's own write ID and the partition squeezed for the retry
   localparam [11:0] SN_DBID = 12'h3A5;
@@ -954,6 +956,62 @@ module ahn_gates_tb;
     send_response(response(RN_BASE + 8'd3, snoop_id, RSP_COMP_ACK, 3'd0, 3'd0));
     repeat (20) @(negedge clk);
     check_counts(2, 0, 1, 4, "dirty read");
+
+    // Requester 0 takes a second line unique and dirties it
+    mark_counts();
+    send_request(request(RN_BASE, 12'h501, REQ_READ_UNIQUE, FORWARD_ADDR));
+    wait_count(0, first_request, seen);
+    if (!seen) begin
+      fail("no ReadNoSnp for the second ReadUnique");
+    end else begin
+      read_id = txreq_log[first_request][115:104];
+      check_dmt_read(txreq_log[first_request], RN_BASE, 12'h501, FORWARD_ADDR, 4'd0,
+                     "ReadNoSnp for the second ReadUnique");
+    end
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE, read_id, RSP_COMP_ACK, 3'd0, 3'd0));
+    repeat (8) @(negedge clk);
+
+    // Requester 1 reads it and the owner forwards by DCT, keeping SD
+    send_request(request(RN_BASE + 8'd1, 12'h502, REQ_READ_SHARED, FORWARD_ADDR));
+    wait_count(1, first_snoop, seen);
+    if (!seen) begin
+      fail("no SnpSharedFwd for the DCT read");
+    end else begin
+      snoop_id = txsnp_log[first_snoop][84:73];
+      $display("gates: SnpSharedFwd for the DCT read on TXSNP in cycle %0d", cycle);
+      if (txsnp_log[first_snoop][100:93] !== RN_BASE) fail("DCT SnpSharedFwd TgtID");
+      if (txsnp_log[first_snoop][72:65] !== RN_BASE + 8'd1) fail("DCT SnpSharedFwd FwdNID");
+      if (txsnp_log[first_snoop][64:53] !== 12'h502) fail("DCT SnpSharedFwd FwdTxnID");
+      if (txsnp_log[first_snoop][52:48] !== SNP_SHARED_FWD) fail("DCT SnpSharedFwd opcode");
+      if (txsnp_log[first_snoop][47:2] !== FORWARD_ADDR[51:6]) fail("DCT SnpSharedFwd address");
+    end
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE, snoop_id, RSP_SNP_RESP_FWDED, RESP_SD, RESP_SC));
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE + 8'd1, snoop_id, RSP_COMP_ACK, 3'd0, 3'd0));
+    repeat (20) @(negedge clk);
+
+    // The line is now O with requester 0 as owner, so requester 2 is also
+    // served by requester 0
+    send_request(request(RN_BASE + 8'd2, 12'h503, REQ_READ_SHARED, FORWARD_ADDR));
+    wait_count(1, first_snoop + 1, seen);
+    if (!seen) begin
+      fail("no SnpSharedFwd to the SD owner");
+    end else begin
+      snoop_id = txsnp_log[first_snoop + 1][84:73];
+      $display("gates: SnpSharedFwd to the SD owner on TXSNP in cycle %0d", cycle);
+      if (txsnp_log[first_snoop + 1][100:93] !== RN_BASE) fail("SD owner SnpSharedFwd TgtID");
+      if (txsnp_log[first_snoop + 1][72:65] !== RN_BASE + 8'd2) fail("SD owner SnpSharedFwd FwdNID");
+      if (txsnp_log[first_snoop + 1][64:53] !== 12'h503) fail("SD owner SnpSharedFwd FwdTxnID");
+      if (txsnp_log[first_snoop + 1][52:48] !== SNP_SHARED_FWD) fail("SD owner SnpSharedFwd opcode");
+    end
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE, snoop_id, RSP_SNP_RESP_FWDED, RESP_SD, RESP_SC));
+    repeat (4) @(negedge clk);
+    send_response(response(RN_BASE + 8'd2, snoop_id, RSP_COMP_ACK, 3'd0, 3'd0));
+    repeat (20) @(negedge clk);
+    check_counts(1, 0, 2, 0, "DCT reads");
 
     // Quiet afterwards
     repeat (100) @(negedge clk);
