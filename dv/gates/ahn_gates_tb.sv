@@ -20,6 +20,7 @@ module ahn_gates_tb;
   localparam [6:0] REQ_READ_SHARED = 7'h01;
   localparam [6:0] REQ_READ_NO_SNP = 7'h04;
   localparam [6:0] REQ_READ_UNIQUE = 7'h05;
+  localparam [6:0] REQ_WRITE_UNIQUE_FULL = 7'h13;
   localparam [6:0] REQ_WRITE_NO_SNP_FULL = 7'h17;
   localparam [4:0] RSP_COMP_ACK = 5'h02;
   localparam [4:0] RSP_RETRY_ACK = 5'h03;
@@ -44,6 +45,7 @@ module ahn_gates_tb;
   localparam [51:0] RETRY_ADDR_AFTER = 52'h0_0123_4567_C940;
   localparam [51:0] DIRTY_ADDR = 52'h0_0123_4567_D940;
   localparam [51:0] FORWARD_ADDR = 52'h0_0123_4567_E940;
+  localparam [51:0] UNIQUE_WRITE_ADDR = 52'h0_0123_4567_F940;
 
   // Subordinate's own write ID and the partition squeezed for the retry
   localparam [11:0] SN_DBID = 12'h3A5;
@@ -793,6 +795,55 @@ module ahn_gates_tb;
     end
     repeat (20) @(negedge clk);
     check_counts(1, 2, 0, 2, "WriteNoSnpFull");
+
+    // WriteUniqueFull from requester 3 to a line no one holds, so no snoop
+    mark_counts();
+    send_request(request(RN_BASE + 8'd3, 12'h220, REQ_WRITE_UNIQUE_FULL, UNIQUE_WRITE_ADDR));
+    wait_count(2, first_response, seen);
+    if (!seen) begin
+      fail("no DBIDResp for WriteUniqueFull");
+    end else begin
+      write_id = txrsp_log[first_response][17:6];
+      $display("gates: DBIDResp for WriteUniqueFull on TXRSP in cycle %0d", cycle);
+      check_txrsp(txrsp_log[first_response], RN_BASE + 8'd3, 12'h220, RSP_DBID_RESP,
+                  "WriteUniqueFull DBIDResp");
+      if (txrsp_log[first_response][24:22] !== 3'd0) fail("WriteUniqueFull DBIDResp Resp");
+      if (^write_id === 1'bx) fail("WriteUniqueFull DBIDResp DBID unknown");
+    end
+    send_data(data_beat(RN_BASE + 8'd3, write_id, DAT_NON_COPY_BACK_WR_DATA, 3'd0, 2'd0,
+                        line_beat(32'hF300_0000, 0)));
+    send_data(data_beat(RN_BASE + 8'd3, write_id, DAT_NON_COPY_BACK_WR_DATA, 3'd0, 2'd1,
+                        line_beat(32'hF300_0000, 1)));
+    wait_count(0, first_request, seen);
+    if (!seen) begin
+      fail("no WriteNoSnpFull for WriteUniqueFull");
+    end else begin
+      memory_id = txreq_log[first_request][115:104];
+      $display("gates: WriteNoSnpFull for WriteUniqueFull on TXREQ in cycle %0d", cycle);
+      check_txreq(txreq_log[first_request], REQ_WRITE_NO_SNP_FULL, UNIQUE_WRITE_ADDR, 4'd0,
+                  "WriteNoSnpFull for WriteUniqueFull");
+    end
+    repeat (4) @(negedge clk);
+    send_response(subordinate_response(memory_id, RSP_DBID_RESP, SN_DBID));
+    wait_count(3, first_data + 1, seen);
+    if (!seen) begin
+      fail("no write data on TXDAT for WriteUniqueFull");
+    end else begin
+      check_transfer(first_data, 2, SN_NID, SN_DBID, DAT_NON_COPY_BACK_WR_DATA, 32'hF300_0000,
+                     "WriteUniqueFull data to the subordinate");
+    end
+    repeat (4) @(negedge clk);
+    send_response(subordinate_response(memory_id, RSP_COMP, 12'd0));
+    wait_count(2, first_response + 1, seen);
+    if (!seen) begin
+      fail("no Comp for WriteUniqueFull");
+    end else begin
+      $display("gates: Comp for WriteUniqueFull on TXRSP in cycle %0d", cycle);
+      check_txrsp(txrsp_log[first_response + 1], RN_BASE + 8'd3, 12'h220, RSP_COMP,
+                  "WriteUniqueFull Comp");
+    end
+    repeat (20) @(negedge clk);
+    check_counts(1, 2, 0, 2, "WriteUniqueFull");
 
     // Partition 1 is held to one tracker
     apb_write(RETRY_QUOTA_MAX, 32'd1);
