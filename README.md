@@ -244,9 +244,9 @@ The link layer (`make pnr PNR_DESIGN=ahn_link`) stopped in clock tree synthesis 
 
 In the filter, global routing found no overflow on any layer, with M2 at 32% and M3 at 30% of their capacity, and pin access took 933 s of the 1,129 s of that stage. Detailed routing took 2,896 s. Its first pass left 8,994 violations, against 10,160 in the earlier run with the placer's macro positions, and the later passes brought them to 0. Most were on M2 (6,868 after the first pass, 4,263 of them end-of-line keep-out), where the standard-cell pins are reached, and 417 on M4, the layer of the macro pins, so the floorplan cut the first count by only 11% and the rest was the router's usual cleanup. After routing the worst WC setup path runs from a parked lookup's request register to the `o_update_ready` output, within the 30% port budget of the unit, and the worst BC hold path from a write queue drain register to a macro's write data input.
 
-The gate-level testbench (`dv/gates/ahn_gates_tb.sv`) runs in Icarus Verilog 13 on the synthesized netlist of the whole design at the reduced sizes, with the platform's cell models and our own models of the RAM macros, and nothing initialized. The top-level testbench cannot run there, because it needs classes, DPI and the C model. The bench holds reset for 8 cycles and checks the outputs as the Reset and initialization section gives them: PREADY, PSLVERR and the interrupt low from the third cycle of reset, every other valid, credit return and ready from the fourth, and every one of them known in every cycle after reset. It reads CLASS_WEIGHT in cycle 0 and expects PREADY in cycle 1 with the reset value 0x1111. It then sends a ReadShared that misses the filter and expects a ReadNoSnp to the subordinate with the fields of the Interface chapter, and a second ReadShared to the same line from another requester, which must be sent to the first requester as SnpSharedFwd. The same bench passes on the RTL at the reduced sizes in Verilator.
+The gate-level testbench (`dv/gates/ahn_gates_tb.sv`) runs in Icarus Verilog 13 on the synthesized netlist of the whole design at the reduced sizes, with the platform's cell models and our own models of the RAM macros, and nothing initialized. The top-level testbench cannot run there, because it needs classes, DPI and the C model. The bench holds reset for 8 cycles and checks the outputs as the Reset and initialization section gives them: PREADY, PSLVERR and the interrupt low from the third cycle of reset, every other valid, credit return and ready from the fourth, and every one of them known in every cycle after reset. It reads CLASS_WEIGHT in cycle 0 and expects PREADY in cycle 1 with the reset value 0x1111. It then sends a ReadShared that misses the filter and expects a ReadNoSnp to the subordinate with the fields of the Interface chapter, and a second ReadShared to the same line from another requester, which must be sent to the first requester as SnpSharedFwd. It goes on with a WriteNoSnpFull and a WriteUniqueFull to a line no one holds (DBIDResp, the write and both data beats to the subordinate, Comp), a request retried while its partition is held at a maximum quota of 1 (RetryAck, no PCrdGrant while the ID is held, the PCrdGrant after the CompAck, the credited request sent again with AllowRetry clear), a read of a line held UD whose owner returns its data to the home (CompData to the reader and the line written to the subordinate), and a read forwarded by DCT followed by a read that must be sent to the new SD owner. Every step must send exactly the flits it expects on each channel, and each of the 15 control outputs is checked on its own in every cycle after reset, so a failure names the output and the cycle. The same bench passes on the RTL at the reduced sizes in Verilator.
 
-`make gates` passes. In the first two cycles of reset the link credit returns and the TX valids are X, and in the first one PREADY and `o_irq` as well, because the two reset registers in front of the logic start at X, which the Reset and initialization section allows. From the third cycle of reset on every control output is low, and after reset every one is known in every cycle. The register read returns the reset value of CLASS_WEIGHT, the ReadNoSnp is seen on TXREQ in cycle 74 and the SnpSharedFwd on TXSNP in cycle 98, and the run ends 209 cycles after reset. The last full run, on the RTL after the timing changes and the defect fixes, gave the same cycles. Its synthesis took 6.5 minutes (398 s of CPU time) for 248,281 cells, against 241,535 cells before those changes. With the netlist up to date, `make gates` takes about a minute. Until the bench followed the Reset section it required every control output low from the first edge of reset, which the netlist cannot give and the specification does not ask.
+`make gates` passes. In the first two cycles of reset the link credit returns and the TX valids are X, and in the first one PREADY and `o_irq` as well, because the two reset registers in front of the logic start at X, which the Reset and initialization section allows. From the third cycle of reset on every control output is low, and after reset every one is known in every cycle. The register read returns the reset value of CLASS_WEIGHT, the ReadNoSnp is seen on TXREQ in cycle 74 and the SnpSharedFwd on TXSNP in cycle 98, the retried request's RetryAck in cycle 268 and its PCrdGrant in 303, the dirty owner's snoop in 413, and the run ends 668 cycles after reset, with the same cycle for every step in Verilator on the RTL and in Icarus on the netlist. The last full run, on the RTL after the timing changes and the defect fixes, gave the same cycles. Its synthesis took 6.5 minutes (398 s of CPU time) for 248,281 cells, against 241,535 cells before those changes. With the netlist up to date, `make gates` takes about a minute. Until the bench followed the Reset section it required every control output low from the first edge of reset, which the netlist cannot give and the specification does not ask.
 
 The first runs stopped being informative two cycles after the first request was taken, when `o_txrsp_valid`, the other TX valids, `o_rxreq_lcrdv` and `o_irq` turned X. Yosys can take an unpacked register array for a memory, and the reset of such an array then becomes a write port, which ABC folds into the next-state logic as `(~Q | a) & (Q | b)`. That is zero in reset but stays X when Q starts at X, and the flop map of `syn/dff_map.v` cannot keep a reset that Yosys never saw. The ingress count of waiting retries per class and partition (`waiting_r` in `ahn_ingress.sv`) was such an array, so the first request's accept decision was X. The count is now a packed array with its next value formed in `always_comb` and a plain synchronous reset. The registered offers of the credit arbiter (`kept_r` and `patched_r`) were inferred in the same way and are packed now as well, although no X from them reached a port. A register array with a reset should therefore be packed. The only register array that Yosys still takes as a memory is the operation field store of the atomics (`fields_r` in `ahn_atomic_path.sv`), which has no reset.
 
@@ -292,7 +292,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | Later steps of a flow take one more cycle since the rules moved to shared decision units | one unit per group of 11 entries picks one entry per cycle; the budgeted read and CompAck paths do not use these steps and keep their figures, and no test measures the extra cycle on writebacks and snooping reads |
 | A retire that is not caused by a CompAck, and a memory request from a later step of a flow, each leave one cycle later than before the timing change | the scheduled retire pick and the memory pick now leave the tracker from registers. A queued memory request leaves at least two cycles after it reaches the memory port, because the regulator grades only queued requests, from registers. No budget covers these steps, and no test checks the two cycles of a queued request |
 | The tracker matches a CompAck on the RXRSP flit at the port, one cycle before the link's head register shows it | the retire then starts from flops within the two-cycle CompAck budget. This relies on RXRSP being popped in every cycle, which an assertion checks in every simulation |
-| The gate-level run covers reset, one register read and two reads of a line | it sends no write, retry, snoop data or error, so a register that is X after reset and first read on those paths is not seen. Many data registers are X after reset by design, and they were not traced one by one to show that none reaches a control output on other traffic. A snapshot two cycles after reset also shows X in registers where Yosys merged a reset with an enable (the snoop issue stage's `issue_fwd_r`, `issue_left_r` and `issue_stash_r`, the filter's `s2_op_r`, `s4_old_r` and `o_rsp`, the memory port's `o_txreq` fields, the hazard CAM's `o_found`, the snoop engine's `summary_r` and `beat_full_r`); whether each is data that is written before it is read was not traced |
+| The gate-level run covers a few flows only | it sends reset, one register read, reads with a miss, a forwarding snoop, a dirty owner and DCT, two full writes and one retried request, all in class 0 of the MESH build. It sends no partial write, error, atomic or stash, so a register that is X after reset and first read on those paths is not seen. The registers that a snapshot after reset showed X where Yosys merged a reset with an enable (the snoop issue stage's `issue_fwd_r`, `issue_left_r` and `issue_stash_r`, the filter's `s2_op_r`, `s4_old_r` and `o_rsp`, the memory port's `o_txreq` fields, the hazard CAM's `o_found`, the snoop engine's `summary_r` and `beat_full_r`) were not traced, and no control output was X in any cycle after reset of this run |
 | The whole design is not laid out, and `make pnr` passes for five modules only | at the reduced sizes the design is 248,281 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. The back-invalidation unit, the snoop filter, the partition monitors, the register file and the hazard CAM pass. The link layer failed its first attempt in clock tree synthesis, on hold at its port inputs (see Layout). The ingress, tracker, snoop engine, data buffer, atomic path and memory port, the paths between units and the AXI build have no layout. The filter and the hazard CAM were laid out before their last RTL changes (the filter's update record and the hazard's two unused bits) |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | No 2-core CI run of the current mutant table has been measured | the 8-core run took 1,172 s and 7,197 s of CPU. The last 2-core run, with 29 fewer mutant rows and without testbench lint, took 4,560 s against the limit of 7,200 s |
