@@ -112,16 +112,8 @@ module ahn_sf_next
         presence = PRESENCE_ADD_R;
       end
 
-      REQ_EVICT: begin
-        presence = PRESENCE_DROP_R;
-        if (others == '0) begin
-          state = SF_I;
-        end else if ((old.state == SF_U) && owned_by_requester) begin
-          state = SF_S;
-        end
-      end
-
-      REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL: begin
+      // An owner that gives up its copy leaves the others sharing, O or U alike
+      REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL: begin
         presence = PRESENCE_DROP_R;
         if (others == '0) begin
           state = SF_I;
