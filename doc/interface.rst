@@ -1911,9 +1911,13 @@ there.
    offer. Then the next class up (wrapping from 3 to 0) that has one takes
    over. Each class also has an age counter of the grants given to other
    classes while it had an offer. A class whose counter has reached
-   ``class_age_limit`` is picked first, the higher class first if several
-   have, and its counter clears when it is granted. A limit of 0 disables
-   aging.
+   ``class_age_limit`` is picked first. If several have, the one with the
+   highest count is picked, and the higher class among equal counts. The
+   counter of the class granted clears, and an aged pick becomes the
+   current class, its run counted from that grant. A limit of 0 disables
+   aging. A counter never stops below 258, the most that a class with an
+   offer can count before it is granted, so aged classes are served in the
+   order in which they aged.
 2. Each class keeps an order of the 32 requesters. In the picked class, the
    winner is the first requester in the order with an offer. Ages of
    retries are never compared.
@@ -2047,6 +2051,17 @@ The bound for a partition p not held back needs R to have an offer in every
 cycle, which holds while one of its retries of class c passes rules 2 to 5.
 A test that lets such a partition fall to its maximum, into debt or behind a
 full pool must hold it back.
+
+The segments count the grants of one class, so a second check covers the
+pick of the class. While class c has a waiting retry of a partition that
+the test does not hold back, the PCrdGrants of other classes sent between
+that retry's RetryAck, or the last PCrdGrant of class c after it, and the
+next PCrdGrant of class c are at most ``class_age_limit`` + 3 + 2 when the
+limit is not 0, and the sum of the other classes' weights (a weight of 0
+counts as 1) + 2 when it is 0. A class with an offer ages with every grant
+to another class, so it is aged after ``class_age_limit`` of them, and then
+each other class is picked ahead of it at most once, because a class
+granted counts again from zero. The 2 is the lag of the registered offers.
 
 Withheld TXRSP credits change none of this. RetryAcks and PCrdGrants leave
 TXRSP through one queue of the ingress in the order they were decided, so a
@@ -2808,15 +2823,17 @@ means that the home could not tie the message to a line.
      - line address of the snoop
      - home ID of the snoop
    * - ERR_UNEXPECTED_RSP
-     - 1 (tracker) for CompAck, 2 (snoop engine) for snoop responses,
-       3 (memory port) for subordinate responses
+     - 1 (tracker) for CompAck and for every opcode that no unit takes
+       (RetryAck, CompDBIDResp, PCrdGrant, ReadReceipt and unassigned
+       codes, and in AXI also Comp and DBIDResp), 2 (snoop engine) for
+       snoop responses, 3 (memory port) for subordinate responses in MESH
      - SrcID of the flit
      - 0
      - TxnID of the flit
    * - ERR_UNEXPECTED_DAT
-     - 1 (tracker) for requester write data, 2 (snoop engine) for snoop
-       data, 3 (memory port) for AXI R beats, 5 (data buffer) for any other
-       beat
+     - 1 (tracker) for requester write data, DataID 2 or 3 included, and
+       for WriteDataCancel, 2 (snoop engine) for snoop data, 3 (memory
+       port) for AXI R beats, 5 (data buffer) for any other beat
      - SrcID of the flit (0 for R)
      - 0
      - TxnID of the flit (the ARID for R)
