@@ -89,8 +89,11 @@ Units
        the free-ID bitmap. Sits inside the ingress.
    * - Hazard and serialization
      - ``ahn_hazard``
-     - 96-entry line CAM with per-line wait chains. Sends chain heads to
-       the filter and wakes the next waiter when a head retires.
+     - 88-entry line CAM with per-line wait chains, one entry per request
+       ID. Sends chain heads to the filter and wakes the next waiter when a
+       head retires. Back-invalidations on IDs 88 to 95 never enter it. A
+       lookup that meets a live back-invalidation parks in the filter and
+       replays, and the slot waits for the line's head.
    * - Snoop filter
      - ``ahn_sf``
      - Four-stage lookup and update pipeline, SECDED, victim choice,
@@ -851,7 +854,11 @@ from a later step of a flow, takes longer and is outside this budget.
 The ``smoke`` test measures these budgets at the ports in both builds. The
 first row needs a TXREQ read, so it is measured in MESH only. The
 ``read_miss_back_to_back`` test measures the first row for eight reads from
-different requesters that arrive on consecutive cycles. The free ID of
+different requesters that arrive on consecutive cycles, with sets that
+alternate between the two filter banks (PA[10]). It also sends eight such
+reads whose sets lie in one bank. Their lookup writes fill that bank's
+four-entry write queue, and S1 then issues no read to the bank until a write
+drains, so they take up to 13 cycles, which no budget covers. The free ID of
 the second row cannot be seen at the ports, so we measure from the CompAck
 on RXRSP to the PCrdGrant that the freed ID carries. The test fills
 partition 0 to its maximum and leaves one retry waiting, and the retire then
@@ -865,8 +872,9 @@ A filter-missing read in MESH holds its ID for about 166 + 5H cycles, where
 H is the mesh model's one-way latency. That is 9 cycles in the home to
 TXREQ, H to the subordinate, 150 in memory, H to the requester, 2 beats, H
 for the CompAck, 2 to free the ID, and 2H + 3 for a retried requester to get
-its credit and resend. The throughput test uses H = 4, so an ID lives about
-186 cycles.
+its credit and resend. In the throughput test each message takes H = 4
+cycles between nodes, and the requester and subordinate models answer in the
+cycle a message reaches them, so an ID lives about 186 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -965,7 +973,7 @@ chapter gives the counting argument and its limits.
 Timing
 ------
 
-These paths need care at 450 MHz (2,222 ps): the 96-entry CAM search with
+These paths need care at 450 MHz (2,222 ps): the 88-entry CAM search with
 its insert bypass, the 16-way tag compare with bypass and victim choice (2.7
 to 3.5 ns if done serially in S3, which is why the counts move to S2 and
 the minimum is an all-pairs comparison), the one-cycle accept or retry

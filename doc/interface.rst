@@ -260,7 +260,8 @@ interleaved. W bursts follow AW order, and a W beat may be offered before
 its AW is accepted, as AXI allows, so the memory may wait for WVALID before
 it raises AWREADY. The home may hold
 ``o_axi_rready`` and ``o_axi_bready`` low at any time. Every valid and ready
-of the port is low while ``i_rst_n`` is low.
+that the home drives is low from the fourth cycle of reset, as Reset and
+initialization gives it.
 
 The home reads only bit 1 of RRESP and BRESP (OKAY and EXOKAY are treated
 alike). A read whose line the tracker would have sent by DMT in MESH becomes
@@ -979,7 +980,8 @@ Resp and RespErr
      - shared clean
    * - 010
      - UC
-     - unique clean (a UCE holder also reports UC)
+     - unique clean (in a snoop response, a UD or UCE holder that keeps
+       its copy reports UC)
    * - 011
      - SD
      - shared dirty (snoop responses only)
@@ -998,8 +1000,9 @@ Resp and RespErr
      - SD_PD
      - in CopyBackWrData, the copy was SD. Never sent by the home
 
-In Comp and CompData the Resp is the state the receiver takes, and
-DBIDResp and CompDBIDResp carry Resp I. In snoop
+In Comp and CompData the Resp is the state the receiver takes, except that
+a requester that sent CleanUnique from SD takes UD from Comp_UC. DBIDResp
+and CompDBIDResp carry Resp I. In snoop
 responses it is the snoopee's new state, with bit 2 set when dirty data is
 passed to the home. In CopyBackWrData it is the state of the copy when the
 data was sent, so I means the requester lost the line to a crossing snoop.
@@ -1159,11 +1162,15 @@ The testbench models must behave as follows, and the home relies on it.
   answers SnpRespFwded SD and sends CopyBackWrData SD_PD, which the home
   writes to memory. A UD copy that receives SnpUnique answers SnpRespData
   I_PD and sends CopyBackWrData I, which the home drops.
-* A forwarder keeps a dirty copy as SD and passes no data to the home. A
-  UDP holder cannot forward and answers a forwarding snoop with
+* A forwarder of SnpCleanFwd, SnpNotSharedDirtyFwd or SnpSharedFwd keeps a
+  dirty copy as SD and passes no data to the home, or gives up its copy and
+  passes its dirty line with SnpRespDataFwded I_PD. A UDP holder cannot forward and answers a forwarding snoop with
   SnpRespDataPtl I_PD. A UCE holder cannot forward either, and answers
   SnpResp.
-* A requester sends CompAck for every CompData, for the Comp of CleanUnique
+* R's two data beats of a write, copyback or atomic may come in either
+  order.
+* A requester sends CompAck for every CompData other than an atomic's, for
+  the Comp of CleanUnique
   and MakeUnique, and for the CompData of a delivered stash. It sends no
   CompAck for any other response.
 * A requester spends a PCrdGrant on its oldest retried request of the
@@ -1175,9 +1182,10 @@ The testbench models must behave as follows, and the home relies on it.
   Evict only for a clean copy.
 * A requester whose copy is invalidated by a snoop while its CleanUnique
   waits takes UCE when Comp_UC arrives.
-* WriteNoSnp is sent only for lines that no requester caches, because the
-  home writes it to memory without a snoop. An exclusive WriteNoSnp
-  therefore follows an exclusive ReadNoSnp. The home does not check this.
+* ReadNoSnp and WriteNoSnp are sent only for lines that no requester
+  caches, because the home reads or writes memory for them without a
+  snoop. An exclusive WriteNoSnp therefore follows an exclusive ReadNoSnp.
+  The home does not check this.
 * MakeUnique is sent only to write all 64 bytes. The requester writes them
   as it takes UC from Comp_UC, so its copy is UD before it answers a snoop
   or gives the line up. Dirty data that other holders had is discarded.
@@ -1300,7 +1308,7 @@ beat of any buffer send and any update are done.
      - H to Q SnpOnceFwd. Q to R CompData_I and Q to H SnpRespFwded
        (Q keeps its state). Fallbacks below
      - none
-     - if Q is now I, presence minus Q
+     - if Q is now I, presence minus Q, S while presence remains
    * - ReadClean, ReadNotSharedDirty, ReadShared
      - I or P empty
      - DMT read UC
@@ -1331,6 +1339,9 @@ beat of any buffer send and any update are done.
        gives DMT read UC
      - U, owner R, P + R
      - U, owner R, {R}
+
+After a snoop error the CompData of a ReadUnique keeps the Resp of its row
+(UD_PD when the snoop passed dirty data) and carries DERR.
 
 When Q does not forward, the read falls back on what Q returned.
 
@@ -1490,7 +1501,8 @@ Non-copyback writes
        with the data's BE (WriteNoSnpFull when every BE is set). H to R
        Comp after the write's Comp (RespErr EXOK for a successful
        exclusive). An exclusive whose monitor was lost drops the data,
-       writes nothing and gets Comp with RespErr OK
+       writes nothing and gets Comp with RespErr OK after both data beats
+       have arrived
      - none
      - none
    * - WriteUniqueFull
@@ -1785,7 +1797,7 @@ in beat 1, and the round ends with that beat 1.
 A round of SnpMakeInvalid, SnpMakeInvalidStash, SnpStashUnique or
 SnpStashShared without a forwarding snoop expects no data. A data beat
 that is otherwise an answer to such a round counts as the answer, but it
-is not merged and is logged as ERR_UNEXPECTED_DAT.
+is not merged and is logged as ERR_UNEXPECTED_DAT, once for each beat.
 
 The home tells an answer apart from a stray of an earlier round on the same
 home ID only until the new round's snoop to that source has been sent. A
@@ -2107,9 +2119,11 @@ of these hold:
 The four entries above the pool are therefore usable by class 3 alone.
 The arithmetic saturates, and since every admission needs a free ID, quotas
 rewritten under traffic never promise an ID that does not exist. Usage
-above a lowered quota drains as transactions retire. A written quota, minimum
-or maximum, applies from the second cycle after the access phase of its
-write, because admission compares the usage with both quotas a cycle ahead.
+above a lowered quota drains as transactions retire. Admission compares the
+usage with both quotas a cycle ahead. After a write of a quota, minimum or
+maximum, a request sampled on RXREQ into an empty queue up to two cycles
+after the edge that ends the access phase is admitted under the old value,
+and one sampled later under the new.
 Admission through the shared pool also pauses for the two cycles after a
 minimum changes while the shared count is recomputed.
 
@@ -2449,8 +2463,9 @@ Where requests meet
        accepted request clears the marks of its ID, so no mark passes to the
        ID's next user.
    * - A tracker update and the eviction of its line
-     - The update is dropped. The back-invalidation works from the entry
-       as written at lookup, which covers every holder.
+     - The update is dropped. A back-invalidation snoops the holders of
+       the entry that its evicting lookup read, as written at lookup or,
+       when the update reached the filter first, as updated.
    * - Parked lookups when a back-invalidation slot frees
      - Lookups of partitions below their minimum quota replay first, then
        the rest oldest first.
@@ -2617,7 +2632,8 @@ Errors
    * - Requester write data with an error on either beat
      - The write data is not written to memory, and the Comp of a
        non-copyback write carries NDERR. A WriteUnique then sends no
-       snoop, so every other copy stays as it was
+       snoop, so every other copy stays as it was, and its entry is left
+       as it was, except that one recording R alone becomes I
      - not logged
    * - Response, CompAck or data for an ID or opcode that does not expect
        it (a CompAck on a back-invalidation ID included), a data beat with
@@ -2678,6 +2694,8 @@ Errors
        for a Comp
    * - PCrdReturn
      - none
+   * - an opcode outside the table
+     - Comp_I, NDERR, DBID 0xFFF
 
 Lost dirty lines
 ----------------
@@ -2709,8 +2727,8 @@ since its first response, and that write must not be lost.
      - Sent
      - Update
    * - CleanShared
-     - every requester in the presence of the lookup, R included, or all
-       32 requesters after a broadcast lookup
+     - every requester in the presence of the lookup, R included when the
+       presence records it, or all 32 requesters after a broadcast lookup
      - after the SnpCleanShared responses, before R's Comp_I
      - I
    * - CleanUnique, with or without Excl

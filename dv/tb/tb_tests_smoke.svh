@@ -341,27 +341,41 @@
 
   // Filter-missing reads from eight requesters at once. Their flits reach
   // RXREQ on consecutive cycles, so their lookups and memory requests follow
-  // each other cycle by cycle, and every one must still leave on TXREQ within
-  // the read budget.
+  // each other cycle by cycle. Line k has PA[10], the filter bank, in bit 0,
+  // so consecutive lines alternate banks and must each leave on TXREQ within
+  // the read budget. A second round puts all eight sets in one bank, where
+  // the lookup writes fill that bank's write queue and hold up its reads.
+  // It has no budget, and its worst latency is printed.
   task t_read_miss_back_to_back();
     localparam int READERS = 8;
     longint unsigned first = 72000;
+    longint unsigned one_bank = 73000;
     longint reads = env.sb.dmt_reads;
+    longint alternating;
     mem_latency(20, 20);
     env.sb.dmt_latency_max = -1;
     for (int r = 0; r < READERS; r++) env.rn[r].cmd_req(REQ_READ_SHARED, first + r, SMOKE_CLASS);
     wait_idle();
     for (int r = 0; r < READERS; r++) expect_state(r, first + r, ST_UC);
+    alternating = env.sb.dmt_latency_max;
+
+    // Same bank
+    env.sb.dmt_latency_max = -1;
+    for (int r = 0; r < READERS; r++) env.rn[r].cmd_req(REQ_READ_SHARED, one_bank + 2 * r, SMOKE_CLASS);
+    wait_idle();
+    for (int r = 0; r < READERS; r++) expect_state(r, one_bank + 2 * r, ST_UC);
     if (env.axi_build) begin
       $display("FIGURE read_miss_back_to_back AXI: RXREQ flit to TXREQ flit not measured, the AXI build reads memory on AR");
       return;
     end
-    `TB_CHECK("DMT reads sent", reads + READERS, env.sb.dmt_reads)
-    $display("FIGURE read_miss_back_to_back MESH: RXREQ flit to TXREQ flit %0d cycles at worst over %0d back-to-back reads (budget %0d)",
-             env.sb.dmt_latency_max, READERS, READ_BUDGET);
-    `TB_ASSERT("latency measured", env.sb.dmt_latency_max >= 0)
-    if (env.sb.dmt_latency_max > READ_BUDGET)
+    `TB_CHECK("DMT reads sent", reads + 2 * READERS, env.sb.dmt_reads)
+    $display("FIGURE read_miss_back_to_back MESH: RXREQ flit to TXREQ flit %0d cycles at worst over %0d back-to-back reads alternating filter banks (budget %0d)",
+             alternating, READERS, READ_BUDGET);
+    $display("FIGURE read_miss_back_to_back MESH: RXREQ flit to TXREQ flit %0d cycles at worst over %0d back-to-back reads in one filter bank (no budget)",
+             env.sb.dmt_latency_max, READERS);
+    `TB_ASSERT("latency measured", alternating >= 0 && env.sb.dmt_latency_max >= 0)
+    if (alternating > READ_BUDGET)
       tb_ctx::fail($sformatf("a back-to-back read took %0d cycles to TXREQ, budget %0d",
-                             env.sb.dmt_latency_max, READ_BUDGET));
+                             alternating, READ_BUDGET));
     tb_ctx::checks++;
   endtask

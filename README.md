@@ -123,7 +123,7 @@ Lint now covers every testbench as well as the shipped builds, and the mutant ta
 
 Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIANT=<build>`; the measurement lines start with `FIGURE`). The throughput target is the MESH build's; the AXI figure is printed beside it.
 
-| Target | Requirement | MESH | AXI | Test |
+| Target | Requirement, or our own budget | MESH | AXI | Test |
 | --- | --- | --- | --- | --- |
 | Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle (MESH) | 0.470 | 0.448 | `throughput_four_class` |
 | Throughput, one class | at least 0.45 lines per cycle (MESH) | 0.451 | 0.438 | `throughput_one_class` |
@@ -141,11 +141,12 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 97.7% | 98.0% | `binv_throttle` |
 | The same run, the tenant's memory lines against its maximum bucket, counted at the memory model | within its maximum rate times the window plus its depth and what it owes | 38 lines in 23,000 cycles against 23.5 tokens (the excess is owed debt, see known issues) | 38 against 23.5 | `binv_throttle` |
 | Protected reads on lines that a tenant in memory debt also targets, worst latency against the bound the test derives from the Bandwidth regulation section | within the bound | 682 cycles, 0.09 of the bound | 800 cycles, 0.10 of the bound | `debt_hold_same_line` (seeds 1 to 10 pass in both builds) |
-| RXREQ flit to TXREQ flit, filter-missing read | at most 9 cycles | 9 cycles | not measured, memory reads leave on AR | `smoke` |
-| The same, eight filter-missing reads arriving on consecutive cycles | at most 9 cycles | 9 cycles at worst | not measured | `read_miss_back_to_back` |
-| CompAck to ID reusable, at the tracker's retire output | at most 2 cycles | 2 cycles | 2 cycles | `smoke` |
-| The same, 32 held CompAcks released in a burst while writes retire through the scheduler | at most 2 cycles | 2 cycles at worst | 2 cycles at worst | `compack_retire` |
-| The same, seen at the ports as CompAck on RXRSP to the PCrdGrant that the freed ID carries to a retry waiting in a partition at its maximum | at most 5 cycles (2, then 1 for leaving the maximum and 2 for the grant, see Budgets in `doc/architecture.rst`) | 5 cycles | 5 cycles | `smoke` |
+| RXREQ flit to TXREQ flit, filter-missing read | our budget of at most 9 cycles (no requirement) | 9 cycles | not measured, memory reads leave on AR | `smoke` |
+| The same, eight filter-missing reads arriving on consecutive cycles, their sets alternating between the two filter banks | our budget of at most 9 cycles | 9 cycles at worst | not measured | `read_miss_back_to_back` |
+| The same, eight such reads with their sets in one filter bank | no budget | 13 cycles at worst | not measured | `read_miss_back_to_back` |
+| CompAck to ID reusable, at the tracker's retire output | our budget of at most 2 cycles (no requirement) | 2 cycles | 2 cycles | `smoke` |
+| The same, 32 held CompAcks released in a burst while writes retire through the scheduler | our budget of at most 2 cycles | 2 cycles at worst | 2 cycles at worst | `compack_retire` |
+| The same, seen at the ports as CompAck on RXRSP to the PCrdGrant that the freed ID carries to a retry waiting in a partition at its maximum | our budget of at most 5 cycles (2, then 1 for leaving the maximum and 2 for the grant, see Budgets in `doc/architecture.rst`) | 5 cycles | 5 cycles | `smoke` |
 
 Every top-level run with retries counts each retry's wait in segments, as the Starvation section gives it, checks every segment against 64 and prints the worst per class, held partitions included. Beside it each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 274 grants in `retry_flood`, 254 in `retry_rr_eight_vs_one` and 45 in `fairness_saturate`). The protocol model (`make model`) grants least recently granted first only in part, see known issues; its run found no error in 2,436,897 states in 68 s on 8 threads, and the filter pipeline model none in 1,870,552 states in 41 s.
 
@@ -271,6 +272,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 
 | Issue | Reason |
 | --- | --- |
+| The hazard CAM has 88 entries, where the requirements ask for a 96-entry line CAM | it holds the 88 request IDs. Back-invalidations on IDs 88 to 95 never enter it. A lookup that meets a live back-invalidation parks in the filter and replays, and the slot waits for the line's head, so the line's order is kept without those eight entries |
 | The two-entry update queue in front of the filter was not reviewed before it was built | it was added after the review of the other timing changes, when the first linked run of them failed by 17 ps on the tracker's update pick into the filter's S1. It delays every filter update by one cycle and passes the top-level tests that were run on it, but no reviewer worked cases through it |
 | `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,192 grants, 598 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 476), so most grants have more than one reading and the test's guard against an unchecked replay fails. The MESH run passes |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
