@@ -91,20 +91,56 @@ for r in "${runs[@]}"; do
   fi
 done >"$results"
 
+# Why a listed run did not fail as listed, or nothing when it did. It must have
+# reached the closing count with exactly one check failed, that check must have
+# printed the row's own tag, and nothing else may have stopped the run.
+known_mismatch() {
+  local tag=$1 status=$2 detail=$3 log=$4 name=$5
+  case "$tag" in
+    '' | *[!A-Za-z0-9_-]*) echo "the row carries no tag" && return ;;
+  esac
+  [ "$status" = FAIL ] || { echo "the run did not run" && return; }
+  [ -f "$log" ] || { echo "no log" && return; }
+  [[ "$detail" == "(exit 1 "* ]] || { echo "the run ended with ${detail#(}" && return; }
+  if ! grep -Eq "^(- )?$name: [0-9]+ passed, 1 failed\$" "$log"; then
+    echo "its closing count is missing or does not show exactly one failed check"
+  elif [ "$(grep -c '^KNOWN-ISSUE ' "$log")" -ne 1 ] || ! grep -q "^KNOWN-ISSUE $tag: " "$log"; then
+    echo "the failed check is not the one tagged $tag"
+  elif grep -E '%(Error|Fatal|Warning)' "$log" | grep -Evq 'Verilog \$stop|held checks missed'; then
+    echo "the log shows another error"
+  fi
+}
+
 passed=0
 failed=0
 known_failed=0
 while read -r status name v s rest; do
-  if [ "$status" = PASS ]; then
+  row=
+  [ -f "$known" ] && row=$(grep -E "^$name[[:space:]]+$v[[:space:]]+$s([[:space:]]|$)" "$known" | head -1)
+  if [ -z "$row" ] && [ "$status" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name $v $s"
-  elif [ "$status" = FAIL ] && [ -f "$known" ] && grep -Eq "^$name[[:space:]]+$v[[:space:]]+$s([[:space:]]|$)" "$known"; then
-    known_failed=$((known_failed + 1))
-    echo "KNOWN $name $v $s"
-  else
-    # A listed run that never ran is a failure like any other
+  elif [ -z "$row" ]; then
     failed=$((failed + 1))
     echo "FAIL $name $v $s $rest"
+  elif [ "$status" = PASS ]; then
+    # The list must stay true, so a listed run that passes fails CI until its row is removed
+    failed=$((failed + 1))
+    echo "FAIL $name $v $s (passes, but is listed in $known)"
+  else
+    read -r _ _ _ tag _ <<<"$row"
+    if [ "$v" = unit ]; then
+      why=$(known_mismatch "$tag" "$status" "$rest" "$build/logs/unit.$name.$s.log" "tb_$name")
+    else
+      why=$(known_mismatch "$tag" "$status" "$rest" "$build/logs/$name.$v.$s.log" "$name")
+    fi
+    if [ -z "$why" ]; then
+      known_failed=$((known_failed + 1))
+      echo "KNOWN $name $v $s ($tag)"
+    else
+      failed=$((failed + 1))
+      echo "FAIL $name $v $s (listed for $tag, but $why) $rest"
+    fi
   fi
 done < <(sort -k2 "$results")
 rm -f "$results"

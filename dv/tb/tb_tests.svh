@@ -213,12 +213,26 @@ class tb_tests;
     `TB_CHECK("o_irq low after ERR_CLEAR", 0, vif.irq)
   endtask
 
+  // Checks that a run can be listed for as a known failure. A miss is held back until the
+  // closing checks have run, so that everything else in the run is still checked, and then it
+  // is printed with its tag and fails the run.
+  string known_misses[$];
+
+  function void check_known(string tag, string what, bit met);
+    if (met) tb_ctx::checks++;
+    else known_misses.push_back($sformatf("KNOWN-ISSUE %s: %s", tag, what));
+  endfunction
+
   task finish_test();
     wait_idle();
     check_errors();
     tb_retry_check::report();
     `TB_CHECK("retries beyond the retry queue depth", expected_retry_overflows, cm_retry_overflows())
-    $display("%s: %0d passed, 0 failed", tb_ctx::test, tb_ctx::checks + cm_checks());
+
+    // Held misses
+    foreach (known_misses[i]) $display("%s", known_misses[i]);
+    $display("%s: %0d passed, %0d failed", tb_ctx::test, tb_ctx::checks + cm_checks(), known_misses.size());
+    if (known_misses.size() != 0) tb_ctx::fail("held checks missed, see the KNOWN-ISSUE lines above");
     $finish;
   endtask
 
@@ -1358,10 +1372,8 @@ class tb_tests;
     if (max_rates) check_flood_max_rates(binv_before);
     else check_partition_flood_rates();
     check_flood_spread(flood_part);
-    if (kept < 0.9)
-      tb_ctx::fail($sformatf("isolation: partition 0 keeps %0.1f%% of its solo throughput, below the 90%% target",
-                             100.0 * kept));
-    tb_ctx::checks++;
+    check_known("isolation", $sformatf("partition 0 keeps %0.1f%% of its solo throughput, below the 90%% target",
+                                       100.0 * kept), kept >= 0.9);
   endtask
 
   // Partitions 1 to 15 are configured alike, so the flood must serve them alike

@@ -479,7 +479,8 @@
       `TB_CHECK($sformatf("class %0d PCrdGrants equal RetryAcks", c), env.sb.retries[c], env.sb.grants[c])
       `TB_CHECK($sformatf("class %0d retries left waiting", c), 0, waiting_retries(c))
     end
-    `TB_ASSERT("most grants were decided with a single reading", checked > 2 * open_grants)
+    check_known("single-reading", $sformatf("%0d of %0d grants replayed had more than one reading, so most grants were not decided with a single reading",
+                                            open_grants, checked), checked > 2 * open_grants);
     `TB_ASSERT("grants of the capped partition were checked against its turn", turn_checked > 100)
     `TB_ASSERT("most turns were decided with a single reading", turn_checked > 2 * turn_open)
   endtask
