@@ -59,7 +59,9 @@ def parse_lines(spec):
 
 
 # A line range leaves out its lines and every branch that starts there; <line>:<branch>
-# leaves out that one branch (if, else, cond_then, ...) and keeps the line
+# leaves out that one branch (if, else, cond_then, ...) and keeps the line. Each row
+# quotes the text of every line it names, and a line that no longer holds its text
+# fails the report, so that an edit cannot leave a row on a reachable line.
 def read_exclusions(path):
     excluded = {}
     branches = set()
@@ -68,15 +70,27 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+)|:(\w+))?\s+(\S.*)$", text)
+            match = re.match(r'^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+)|:(\w+))?\s+((?:"[^"]+"\s+)+)(\S.*)$', text)
             if not match:
-                broken(f"{path}:{number}: not a file, line range and reason: {text}")
+                broken(f"{path}:{number}: not a file, line range, quoted line text and reason: {text}")
+            source = match.group(1)
             first = int(match.group(2))
-            if match.group(4):
-                branches.add((match.group(1), first, match.group(4)))
-                continue
             last = int(match.group(3) or first)
-            excluded.setdefault(match.group(1), set()).update(range(first, last + 1))
+            quoted = re.findall(r'"([^"]+)"', match.group(5))
+            if last < first or len(quoted) != last - first + 1:
+                broken(f"{path}:{number}: {len(quoted)} quoted texts for lines {first} to {last}")
+            if not os.path.isfile(source):
+                broken(f"{path}:{number}: no file {source}")
+            lines = open(source).read().split("\n")
+            for line, wanted in zip(range(first, last + 1), quoted):
+                held = " ".join(lines[line - 1].split()) if 1 <= line <= len(lines) else ""
+                if " ".join(wanted.split()) not in held:
+                    broken(f"{path}:{number}: stale row, {source} line {line} does not hold \"{wanted}\" "
+                           f"but \"{held}\"")
+            if match.group(4):
+                branches.add((source, first, match.group(4)))
+                continue
+            excluded.setdefault(source, set()).update(range(first, last + 1))
     return excluded, branches
 
 
@@ -125,6 +139,8 @@ def main():
     parser.add_argument("--known", help="misses listed with a reason, which then do not fail")
     args = parser.parse_args()
 
+    excluded, excluded_branches = read_exclusions(args.exclusions)
+
     folder = os.path.join(args.build, "coverage")
     run_list = os.path.join(args.build, "runs.list")
     if not os.path.isfile(run_list):
@@ -155,7 +171,6 @@ def main():
         if status.returncode != 0:
             broken(f"{command[0]} {command[1]} failed: {status.stderr.strip()}")
 
-    excluded, excluded_branches = read_exclusions(args.exclusions)
     known = read_known(args.known) if args.known else {}
 
     # Points summed over instances and builds
