@@ -79,7 +79,7 @@ The tools are those of the OpenROAD-based RTL flow image: Verilator 5, slang, Yo
 | `make pnr [PNR_DESIGN=name]` | (outside CI) layout of one module, the snoop filter `ahn_sf` by default, at the reduced sizes in the ASAP7 flow of `$FLOW_HOME` through routing and the final reports, then `syn/pnr_check.py`, which fails on a missing report or an unreadable line and passes when every net is routed, the router reports no DRC violation, and setup and hold slack are not negative at the WC and BC corners. See Layout |
 | `make gates` | (outside CI) synthesis of the whole design at the reduced sizes, then the gate-level testbench `dv/gates/` on that netlist in Icarus, started from X. See Layout |
 
-A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. Runs listed in `dv/tests/cases/known_failures.txt` are reported as KNOWN and do not fail CI.
+A top-level run passes when it exits 0 and prints `<test>: N passed, 0 failed`. A run listed in `dv/tests/cases/known_failures.txt` is reported as KNOWN, and does not fail CI, only when it fails exactly as listed: it exits 1 with the closing count `<test>: N passed, 1 failed`, the one failed check printed `KNOWN-ISSUE <tag>:` with the row's tag, and no other error was printed. The listed checks report after every closing check of the run, so the rest of the run is still checked. Any other failure of a listed run, or a pass, fails CI.
 
 `dv/regress.sh` starts one make for all builds and runs, with `JOBS` slots (the core count by default). Each testbench is verilated into its own folder under `build/`, and its C++ is compiled by a sub-make that takes its jobs from the same slots, so a 2-core machine never runs more than two compiles or simulations at once. Objects go through ccache (`build/ccache`) when it is installed. `make mutants` builds every mutant copy in one such pool, the largest builds first. A copy recompiles only the generated files that its edit changed and takes the rest from the cache, which holds them only if the unmutated build used the same flags.
 
@@ -98,7 +98,7 @@ CI runs `.ci/run`. It installs ccache and python3 with apt if they are missing, 
 | --- | --- | --- |
 | lint, beside elab | `make lint` | a Verilator or slang warning without a waiver |
 | elab | `make elab` | a latch, combinational loop, undriven or multiply driven net |
-| test | `make test COVERAGE=1` | a failed run that `dv/tests/cases/known_failures.txt` does not list |
+| test | `make test COVERAGE=1` | a failed run, except one that fails exactly as `dv/tests/cases/known_failures.txt` lists it, and a listed run that passes |
 | coverage | `make coverage-report` | a coverage target of `make coverage`, over the counts that the test stage left |
 | formal | `make formal` | a proof that does not pass |
 | mutants | `make mutants COVERAGE=1` | a row that is not killed, proved, waived or a known survivor |
@@ -274,7 +274,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | --- | --- |
 | The hazard CAM has 88 entries, where the requirements ask for a 96-entry line CAM | it holds the 88 request IDs. Back-invalidations on IDs 88 to 95 never enter it. A lookup that meets a live back-invalidation parks in the filter and replays, and the slot waits for the line's head, so the line's order is kept without those eight entries |
 | The two-entry update queue in front of the filter was not reviewed before it was built | it was added after the review of the other timing changes, when the first linked run of them failed by 17 ps on the tracker's update pick into the filter's S1. It delays every filter update by one cycle and passes the top-level tests that were run on it, but no reviewer worked cases through it |
-| `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,192 grants, 598 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 476), so most grants have more than one reading and the test's guard against an unchecked replay fails. The MESH run passes |
+| `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,175 grants, 705 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 481), so 4,080 grants have more than one reading and the test's guard against an unchecked replay fails. The run's other checks pass. The MESH run passes |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
 | The bound of 3 IDs to other classes is not given for a partition held back only by a full shared pool, nor after a turn has moved on for lack of an offer | the shared pool has no turn of its own |
 | The sharing check of a capped partition infers a lapse of the waiting class's offer from the ports | a requester whose oldest retry of the class lies in another partition is counted as possibly not offering, although it may still have its one younger grant left. In `retry_flood` every excess over 3 IDs (26 in MESH, 24 in AXI) came after such a stretch of 53 to 759 cycles in which every such requester had already used that grant |
@@ -284,7 +284,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | The per-retry wait is not bounded by 64 grants | a PCrdGrant is a credit for a requester, class and partition, and the requester spends it on its oldest retry of that class and partition, so a retry behind its requester's own older retries waits for them (up to 274 grants in `retry_flood`). When N retries of one class wait at once the last one served waits at least N - 1 grants in any order |
 | The protocol model keeps only the requester granted last, not the whole order | the full least-recently-granted order ran past the model's time limit (stopped at 3.6 million states); the reduced model allows every order the RTL can produce and more (see `doc/models.rst`) |
 | A throttled tenant's memory lines exceed its maximum rate times the window plus its bucket depth | a request that a back-invalidation waits on is sent without tokens and charged as debt, as the Bandwidth regulation section gives it, so the tenant of `binv_throttle` read 38 lines against 23.5 tokens; the test's bound adds the lines the partition owes. A partition whose minimum rate is above its maximum can also send beyond its maximum at the minimum-bucket levels |
-| `partition_flood_max_rate` fails in both builds | the flood of `partition_flood` with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3. Every flood partition stays within its maximum rate times the window plus its depth, but the protected partition keeps 89.5% of its solo throughput in both builds against the target of at least 90%. It kept 90.2% (MESH) and 90.0% (AXI) before the regulator began grading only queued requests, which sends a queued memory request one cycle later. The ordinary flood of `partition_flood` keeps 96% |
+| `partition_flood_max_rate` fails in both builds | the flood of `partition_flood` with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3. Every flood partition stays within its maximum rate times the window plus its depth, but the protected partition keeps 89.5% of its solo throughput in both builds against the target of at least 90%, and the run's other checks pass. The regulator grades only queued requests, from registers, so a queued memory request leaves one cycle later than an unqueued one. The ordinary flood of `partition_flood` keeps 96% |
 | The debt cycles are checked only at the MESH memory port | the case `regulator_debt_cycles` of the memory port unit test checks the debt from the third cycle after the send that causes it and its end one cycle after a refill brings the bucket to zero. The AXI port's unit testbench ties off the waiter inputs, and no test checks the grant cycles at the ingress |
 | Partition monitors count transactions, not credits granted and not yet spent | the specification defines the tracker monitor that way; admission's own count, which includes held credits, is not exported |
 | Some snoop errors are reached only by directed tests | `random` injects errors on every snoop but never poisons a set, and `poison_clear_random`, which poisons sets under traffic, injects no snoop error, so broadcast snoops with errors are reached only by `broadcast_read_dataless`, `broadcast_snoop_error` and `broadcast_write_unique`. Copyback data and exclusive stores carry no injected error, and memory write errors are injected by `mem_error_resp` and `lost_dirty_write_error` only |
