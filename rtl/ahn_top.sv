@@ -378,7 +378,9 @@ module ahn_top
   );
 
   // Transaction tracker
-  ahn_tracker u_tracker (
+  ahn_tracker #(
+      .MEM_PORT(MEM_PORT)
+  ) u_tracker (
       .i_clk            (i_clk),
       .i_rst_n          (unit_rst_n[RESET_TRACKER]),
       .i_home_nid       (i_home_nid),

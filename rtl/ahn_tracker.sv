@@ -8,7 +8,9 @@ module ahn_tracker
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
   import ahn_atomic_pkg::*;
-(
+#(
+    parameter mem_port_e MEM_PORT = MEM_PORT_MESH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -265,7 +267,8 @@ module ahn_tracker
 
   // CompAck and write data
   ahn_trk_rx #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES (ENTRIES),
+      .MEM_PORT(MEM_PORT)
   ) u_rx (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),

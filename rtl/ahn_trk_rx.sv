@@ -2,19 +2,21 @@
 // CompAck is matched to its entry and source node one cycle earlier, on the
 // flit as it enters the RXRSP buffer, so that the retire in the next cycle
 // starts at flops. What the entry owes is checked in the head cycle, and
-// anything that matches no entry is logged there as a protocol error.
+// anything that matches no entry is logged there as a protocol error, as is
+// every response opcode that no unit takes.
 module ahn_trk_rx
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
   import ahn_atomic_pkg::*;
 #(
-    parameter int unsigned ENTRIES = TRK_ENTRIES
+    parameter int unsigned ENTRIES  = TRK_ENTRIES,
+    parameter mem_port_e   MEM_PORT = MEM_PORT_MESH
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the header fields that identify a CompAck or a write data beat are
+    // Only the header fields that identify a response or a write data beat are
     // read here. The data itself goes to the buffer.
     input logic      i_rxrsp_port_valid,
     input rsp_flit_t i_rxrsp_port,
@@ -57,6 +59,7 @@ module ahn_trk_rx
   class_t ack_class_r;
   logic rsp_is_ack;
   logic rsp_not_ours;
+  logic rsp_unclaimed;
   logic rsp_unexpected;
   logic dat_is_write;
   logic dat_copyback;
@@ -121,8 +124,20 @@ module ahn_trk_rx
   assign o_ack_part = ack_part_r;
   assign o_ack_class = ack_class_r;
 
+  // Responses that no other unit takes. The snoop engine takes snoop
+  // responses, and in MESH the memory port takes the subordinate's Comp and
+  // DBIDResp. Everything else is ours to log.
+  function automatic logic unclaimed_opcode(input rsp_op_e opcode);
+    unique case (opcode)
+      RSP_COMP_ACK, RSP_SNP_RESP, RSP_SNP_RESP_FWDED: unclaimed_opcode = 1'b0;
+      RSP_COMP, RSP_DBID_RESP: unclaimed_opcode = (MEM_PORT == MEM_PORT_AXI);
+      default: unclaimed_opcode = 1'b1;
+    endcase
+  endfunction
+
   assign rsp_not_ours = (i_rxrsp.txn_id == SINK_DBID);
-  assign rsp_unexpected = rsp_is_ack && !rsp_not_ours && (o_ack == '0);
+  assign rsp_unclaimed = i_rxrsp_valid && unclaimed_opcode(i_rxrsp.opcode);
+  assign rsp_unexpected = ((rsp_is_ack && (o_ack == '0)) || rsp_unclaimed) && !rsp_not_ours;
 
   // Write data beats. We log every stray beat, on a back-invalidation ID too,
   // because the data buffer leaves write data to us and no other unit expects it.
