@@ -1,6 +1,7 @@
 // Line state of the data buffer write side. Every line keeps one byte mask
 // per source rank (requester, snoop, memory), the beats of write data and of
-// memory data already taken, and the node ID of its requester. An allocation
+// memory data already taken, and the node ID of its requester and whether
+// that request sends copyback data. An allocation
 // or a back-invalidation clear empties the line, and a new snoop round
 // empties its snoop mask.
 module ahn_databuf_masks
@@ -13,6 +14,7 @@ module ahn_databuf_masks
     input logic  i_alloc_valid,
     input id_t   i_alloc_id,
     input node_t i_alloc_src_id,
+    input logic  i_alloc_copyback,
     input logic  i_binv_clear_valid,
     input id_t   i_binv_clear_id,
 
@@ -40,7 +42,8 @@ module ahn_databuf_masks
     output line_mask_t [NUM_ID-1:0]            o_mem_mask,
     output logic       [NUM_ID-1:0][BEATS-1:0] o_req_seen,
     output logic       [NUM_ID-1:0][BEATS-1:0] o_mem_seen,
-    output node_t      [NUM_ID-1:0]            o_requester
+    output node_t      [NUM_ID-1:0]            o_requester,
+    output logic       [NUM_ID-1:0]            o_copyback
 );
 
   line_mask_t [NUM_ID-1:0]            req_mask_r;
@@ -55,6 +58,7 @@ module ahn_databuf_masks
   logic       [NUM_ID-1:0][BEATS-1:0] req_seen_r;
   logic       [NUM_ID-1:0][BEATS-1:0] mem_seen_r;
   node_t      [NUM_ID-1:0]            requester_r;
+  logic       [NUM_ID-1:0]            copyback_r;
 
   // Clears
   always_comb begin
@@ -135,10 +139,11 @@ module ahn_databuf_masks
     end
   end
 
-  // Requester
+  // Requester and its kind of write data
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       requester_r[i_alloc_id] <= i_alloc_src_id;
+      copyback_r[i_alloc_id]  <= i_alloc_copyback;
     end
   end
 
@@ -148,6 +153,7 @@ module ahn_databuf_masks
   assign o_req_seen  = req_seen_r;
   assign o_mem_seen  = mem_seen_r;
   assign o_requester = requester_r;
+  assign o_copyback  = copyback_r;
 
 `ifndef SYNTHESIS
   logic masks_grow;

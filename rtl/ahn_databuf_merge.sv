@@ -1,13 +1,13 @@
 // Data buffer write side
 //
 // Every RXDAT beat is checked against its line's expect bits, requester,
-// subordinate and beats already seen, and an accepted beat, or else an AXI
-// read beat, is merged into its line by source rank. A snoop beat is merged
-// only if the snoop engine counts it, which it tells us one cycle later. A
-// beat that does not rewrite its whole word reads the old word in the cycle
-// after it arrives and writes the merged word one cycle later. The line masks
-// are kept in ahn_databuf_masks, and beats that no other unit logs are logged
-// here as unexpected.
+// kind of write data, subordinate and beats already seen, and an accepted
+// beat, or else an AXI read beat, is merged into its line by source rank. A
+// snoop beat is merged only if the snoop engine counts it, which it tells us
+// one cycle later. A beat that does not rewrite its whole word reads the old
+// word in the cycle after it arrives and writes the merged word one cycle
+// later. The line masks are kept in ahn_databuf_masks, and beats that no
+// other unit logs are logged here as unexpected.
 module ahn_databuf_merge
   import ahn_pkg::*;
 #(
@@ -19,7 +19,7 @@ module ahn_databuf_merge
 
     // Line clears
     input logic   i_alloc_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the ID and requester of an allocation are kept
+    /* verilator lint_off UNUSEDSIGNAL */  // only the ID, requester and opcode of an allocation are kept
     input alloc_t i_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   i_binv_clear_valid,
@@ -72,7 +72,7 @@ module ahn_databuf_merge
 
   function automatic rank_e rank_of(input dat_op_e opcode);
     unique case (opcode)
-      DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA, DAT_WRITE_DATA_CANCEL: rank_of = RANK_REQ;
+      DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA: rank_of = RANK_REQ;
       DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED: rank_of = RANK_SNP;
       DAT_COMP_DATA: rank_of = RANK_MEM;
       default: rank_of = RANK_NONE;
@@ -84,6 +84,7 @@ module ahn_databuf_merge
   line_mask_t [NUM_ID-1:0]            snp_mask;
   line_mask_t [NUM_ID-1:0]            mem_mask;
   node_t      [NUM_ID-1:0]            requester;
+  logic       [NUM_ID-1:0]            copyback;
   logic       [NUM_ID-1:0][BEATS-1:0] req_seen;
   logic       [NUM_ID-1:0][BEATS-1:0] mem_seen;
 
@@ -110,7 +111,6 @@ module ahn_databuf_merge
   logic                               head_accept;
   logic                               head_unexpected;
   logic                               head_beat;
-  be_t                                head_be;
 
   assign head_rank = rank_of(i_rxdat.opcode);
   assign head_id = i_rxdat.txn_id[ID_W-1:0];
@@ -119,25 +119,32 @@ module ahn_databuf_merge
   assign head_beat = i_rxdat.data_id[0];
 
   // A beat is merged only if it is beat 0 or 1, write data comes from the
-  // line's requester, memory data from the subordinate, and neither write data
-  // nor memory data repeats a beat. Snoop data may come from several holders,
-  // so the snoop engine checks its source and repeats, and its verdict stops
-  // a stray in write stage 1.
+  // line's requester with the opcode its request sends, memory data from the
+  // subordinate, and neither write data nor memory data repeats a beat. The
+  // tracker counts a write beat under the same rules, so both keep one view
+  // of the beats taken. Snoop data may come from several holders, so the
+  // snoop engine checks its source and repeats, and its verdict stops a
+  // stray in write stage 1.
   // A line allocated in this cycle counts as already clear.
   logic  head_fresh;
   logic  head_clear;
   node_t head_requester;
+  logic  alloc_copyback;
+  logic  head_copyback;
 
   assign head_fresh = i_alloc_valid && (i_alloc.id == head_id);
   assign head_clear = head_fresh || (i_binv_clear_valid && (i_binv_clear_id == head_id));
   assign head_requester = head_fresh ? i_alloc.src_id : requester[head_id];
+  assign alloc_copyback = (req_kind(i_alloc.opcode) == KIND_COPYBACK);
+  assign head_copyback = head_fresh ? alloc_copyback : copyback[head_id];
 
   always_comb begin
     head_beat_ok = (i_rxdat.data_id[1] == 1'b0);
     unique case (head_rank)
       RANK_REQ:
       head_beat_ok &= (i_rxdat.src_id == head_requester) &&
-                                 (head_clear || !req_seen[head_id][head_beat]);
+          ((i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) == head_copyback) &&
+          (head_clear || !req_seen[head_id][head_beat]);
       RANK_MEM:
       head_beat_ok &= (i_rxdat.src_id == i_sn_nid) && (head_clear || !mem_seen[head_id][head_beat]);
       default: ;
@@ -154,14 +161,14 @@ module ahn_databuf_merge
     head_expected &= head_beat_ok;
   end
 
-  // The tracker logs stray write data and the snoop engine stray snoop data,
-  // because they also see the source of each beat. We log only the beats that
-  // no other unit takes, so one bad beat makes one log entry.
-  assign head_owned = (i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) ||
-                      (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA) || (head_rank == RANK_SNP);
+  // The tracker logs stray write data and every WriteDataCancel, and the snoop
+  // engine stray snoop data, because they also see the source of each beat.
+  // We log only the beats that no other unit takes, so one bad beat makes one
+  // log entry.
+  assign head_owned = (head_rank == RANK_REQ) || (head_rank == RANK_SNP) ||
+                      (i_rxdat.opcode == DAT_WRITE_DATA_CANCEL);
   assign head_accept = i_rxdat_valid && head_expected;
   assign head_unexpected = i_rxdat_valid && !head_expected && !head_sink && !head_owned;
-  assign head_be = (i_rxdat.opcode == DAT_WRITE_DATA_CANCEL) ? '0 : i_rxdat.be;
 
   // ------------------------------------------------------------------
   // Write input: the RXDAT head, or else an AXI read beat
@@ -187,7 +194,7 @@ module ahn_databuf_merge
   assign in_id = head_accept ? head_id : i_mem_id;
   assign in_beat = head_accept ? head_beat : i_mem_beat;
   assign in_rank = head_accept ? head_rank : RANK_MEM;
-  assign in_be = head_accept ? head_be : '1;
+  assign in_be = head_accept ? i_rxdat.be : '1;
   assign in_data = head_accept ? i_rxdat.data : i_mem_data;
 
   // Old word needed unless the beat rewrites all of it. The masks do not yet
@@ -235,7 +242,6 @@ module ahn_databuf_merge
     end
   end
 
-  // A write-data cancel carries no bytes, so it only closes the beat.
   always_ff @(posedge i_clk) begin
     if (in_valid) begin
       w1_id_r   <= in_id;
@@ -337,6 +343,7 @@ module ahn_databuf_merge
       .i_alloc_valid     (i_alloc_valid),
       .i_alloc_id        (i_alloc.id),
       .i_alloc_src_id    (i_alloc.src_id),
+      .i_alloc_copyback  (alloc_copyback),
       .i_binv_clear_valid(i_binv_clear_valid),
       .i_binv_clear_id   (i_binv_clear_id),
       .i_expect_req_data (i_expect_req_data),
@@ -357,7 +364,8 @@ module ahn_databuf_merge
       .o_mem_mask        (mem_mask),
       .o_req_seen        (req_seen),
       .o_mem_seen        (mem_seen),
-      .o_requester       (requester)
+      .o_requester       (requester),
+      .o_copyback        (copyback)
   );
 
   // Outputs

@@ -3,7 +3,7 @@
 // flit as it enters the RXRSP buffer, so that the retire in the next cycle
 // starts at flops. What the entry owes is checked in the head cycle, and
 // anything that matches no entry is logged there as a protocol error, as is
-// every response opcode that no unit takes.
+// every response or data opcode that no unit takes.
 module ahn_trk_rx
   import ahn_pkg::*;
   import ahn_trk_pkg::*;
@@ -62,6 +62,7 @@ module ahn_trk_rx
   logic rsp_unclaimed;
   logic rsp_unexpected;
   logic dat_is_write;
+  logic dat_cancel;
   logic dat_copyback;
   logic dat_non_copyback;
   logic dat_sink;
@@ -141,8 +142,10 @@ module ahn_trk_rx
 
   // Write data beats. We log every stray beat, on a back-invalidation ID too,
   // because the data buffer leaves write data to us and no other unit expects it.
+  // WriteDataCancel is never taken, so it is logged wherever it lands.
   assign dat_is_write = i_rxdat_valid && ((i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) ||
                                           (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA));
+  assign dat_cancel = i_rxdat_valid && (i_rxdat.opcode == DAT_WRITE_DATA_CANCEL);
   assign dat_sink = (i_rxdat.txn_id == SINK_DBID);
   assign dat_in_range = (i_rxdat.data_id < dataid_t'(BEATS));
   assign dat_copyback = (i_rxdat.opcode == DAT_COPY_BACK_WR_DATA);
@@ -161,7 +164,7 @@ module ahn_trk_rx
     end
   end
 
-  assign dat_unexpected = dat_is_write && !dat_sink && (o_beat == '0);
+  assign dat_unexpected = ((dat_is_write && (o_beat == '0)) || dat_cancel) && !dat_sink;
 
   // Write data expected per ID. The operand of an atomic goes to the operand
   // store instead of the buffer line, and only a beat that passes our source

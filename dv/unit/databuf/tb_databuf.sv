@@ -5,9 +5,10 @@
 // snapshots its line when it is accepted, and the TXDAT beats must come out
 // in acceptance order with the snapshot's bytes. A line with a send pending is
 // never written or cleared, and a send is raised at least one cycle after the
-// last beat to its line. Stray write data and snoop data are logged by the
-// tracker and the snoop engine, so the buffer must log only the other ranks.
-// Memory data is taken only from the subordinate node.
+// last beat to its line. Stray write data, WriteDataCancel and snoop data are
+// logged by the tracker and the snoop engine, so the buffer must log only the
+// other beats. Write data is taken only with the opcode of the line's request,
+// and memory data only from the subordinate node.
 // The atomic path sits on the bank ports as in the top level. Its results are
 // checked against the C reference of the atomic unit testbench.
 module tb_databuf;
@@ -206,6 +207,7 @@ module tb_databuf;
   id_mask_t     model_expect_snp;
   id_mask_t     model_expect_mem;
   bit           model_req_seen   [    NUM_ID] [BEATS];
+  bit           model_copyback   [    NUM_ID];
   bit           model_mem_seen   [    NUM_ID] [BEATS];
 
   // Stimulus and expectations
@@ -254,7 +256,7 @@ module tb_databuf;
 
   function automatic rank_e rank_of(input dat_op_e opcode);
     case (opcode)
-      DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA, DAT_WRITE_DATA_CANCEL: return RANK_REQ;
+      DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA: return RANK_REQ;
       DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED: return RANK_SNP;
       DAT_COMP_DATA: return RANK_MEM;
       default: return RANK_NONE;
@@ -302,7 +304,6 @@ module tb_databuf;
     rank = rank_of(flit.opcode);
     line = int'(flit.txn_id);
     base = int'(flit.data_id[0]) * BE_W;
-    if (flit.opcode == DAT_WRITE_DATA_CANCEL) return;
     for (int index = 0; index < BE_W; index++) begin
       if (flit.be[index]) begin
         case (rank)
@@ -344,15 +345,35 @@ module tb_databuf;
     return node_t'(32'h40 + line);
   endfunction
 
+  // Copybacks send CopyBackWrData, and every other write NonCopyBackWrData
+  function automatic bit copyback_request(input req_op_e opcode);
+    return opcode inside {REQ_WRITE_CLEAN_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_BACK_FULL};
+  endfunction
+
+  function automatic req_op_e random_write_opcode();
+    req_op_e opcodes[6];
+    opcodes = '{
+        REQ_WRITE_BACK_FULL,
+        REQ_WRITE_BACK_PTL,
+        REQ_WRITE_CLEAN_FULL,
+        REQ_WRITE_NO_SNP_FULL,
+        REQ_WRITE_UNIQUE_PTL,
+        REQ_WRITE_UNIQUE_FULL
+    };
+    return opcodes[$urandom_range(0, 5)];
+  endfunction
+
   // Beats whose drops another unit logs
   function automatic bit logged_elsewhere(input dat_flit_t flit);
-    return flit.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA} ||
+    return flit.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA,
+                               DAT_WRITE_DATA_CANCEL} ||
         rank_of(flit.opcode) == RANK_SNP;
   endfunction
 
   // A beat is merged only with DataID 0 or 1. Write data must come from the
-  // line's requester and memory data from the subordinate, and write data and
-  // memory data must not repeat a beat while the line expects that source.
+  // line's requester with the opcode of its request, memory data from the
+  // subordinate, and write data and memory data must not repeat a beat while
+  // the line expects that source.
   function automatic bit expected_now(input dat_flit_t flit);
     int line;
     int beat;
@@ -364,6 +385,7 @@ module tb_databuf;
     ))
       RANK_REQ:
       return model_expect_req[line] && flit.src_id == requester_of(line) &&
+          (flit.opcode == DAT_COPY_BACK_WR_DATA) == model_copyback[line] &&
           !model_req_seen[line][beat];
       RANK_SNP: return model_expect_snp[line];
       RANK_MEM:
@@ -728,16 +750,21 @@ module tb_databuf;
       alloc_valid <= 1'b1;
       alloc <= alloc_template[line];
       model_clear(line);
+      model_copyback[line] = copyback_request(alloc_template[line].opcode);
       cleared[line] = 1'b1;
     end else if (random_on && $urandom_range(0, 99) < clear_percent) begin
       int line;
       line = pick_free_line(1'b1);
       if (line >= 0 && last_write[line] < cycle - 1) begin
+        req_op_e opcode;
+        opcode = random_write_opcode();
         alloc_valid <= 1'b1;
         alloc <= '0;
         alloc.id <= id_t'(line);
         alloc.src_id <= requester_of(line);
+        alloc.opcode <= opcode;
         model_clear(line);
+        model_copyback[line] = copyback_request(opcode);
         cleared[line] = 1'b1;
       end
     end
@@ -1102,6 +1129,85 @@ module tb_databuf;
     drain();
     model_expect_snp = '1;
     model_expect_mem = '1;
+  endtask
+
+  // WriteDataCancel is never merged and never closes a beat, and write data
+  // with the opcode of the other kind of request is dropped the same way, so
+  // the real beats that follow still land. The tracker logs both, so the
+  // buffer logs only the beat with an unassigned opcode.
+  task automatic directed_write_kinds();
+    byte unsigned want[LINE_BYTES];
+    bit want_valid[LINE_BYTES];
+    dat_flit_t flit;
+    phase = "cancel_and_write_kind";
+    model_expect_req = '1;
+    model_expect_snp = '1;
+    model_expect_mem = '1;
+    alloc_template[22].opcode = REQ_WRITE_NO_SNP_FULL;
+    alloc_template[23].opcode = REQ_WRITE_BACK_FULL;
+    alloc_template[24].opcode = REQ_WRITE_UNIQUE_PTL;
+    alloc_queue.push_back(22);
+    alloc_queue.push_back(23);
+    alloc_queue.push_back(24);
+    wait_cycles(5);
+
+    // WriteNoSnpFull
+    push_beat(make_beat(22, DAT_WRITE_DATA_CANCEL, 0, '1, fill(8'hC0)));
+    push_beat(make_beat(22, DAT_COPY_BACK_WR_DATA, 0, '1, fill(8'hC1)));
+    push_beat(make_beat(22, DAT_NON_COPY_BACK_WR_DATA, 0, '1, fill(8'hA0)));
+    push_beat(make_beat(22, DAT_WRITE_DATA_CANCEL, 1, '0, fill(8'hC2)));
+    push_beat(make_beat(22, DAT_NON_COPY_BACK_WR_DATA, 1, '1, fill(8'hA1)));
+
+    // WriteBackFull
+    push_beat(make_beat(23, DAT_NON_COPY_BACK_WR_DATA, 1, '1, fill(8'hC3)));
+    push_beat(make_beat(23, DAT_WRITE_DATA_CANCEL, 1, '1, fill(8'hC4)));
+    push_beat(make_beat(23, DAT_COPY_BACK_WR_DATA, 1, '1, fill(8'hB1)));
+    push_beat(make_beat(23, DAT_WRITE_DATA_CANCEL, 0, '0, fill(8'hC5)));
+    push_beat(make_beat(23, DAT_COPY_BACK_WR_DATA, 0, '1, fill(8'hB0)));
+
+    // WriteUniquePtl with a few bytes of beat 1, then the line from memory
+    push_beat(make_beat(24, DAT_WRITE_DATA_CANCEL, 1, '0, fill(8'hC6)));
+    push_beat(make_beat(24, DAT_NON_COPY_BACK_WR_DATA, 0, '0, fill(8'hC7)));
+    push_beat(make_beat(24, DAT_NON_COPY_BACK_WR_DATA, 1, 32'h0000_ff00, fill(8'hD1)));
+    push_beat(make_beat(24, DAT_COMP_DATA, 0, '1, fill(8'hE0)));
+    push_beat(make_beat(24, DAT_COMP_DATA, 1, '1, fill(8'hE1)));
+
+    // Cancels where no write data is expected, and an unassigned opcode
+    model_expect_req[25] = 1'b0;
+    push_beat(make_beat(25, DAT_WRITE_DATA_CANCEL, 0, '0, fill(8'hC8)));
+    flit = make_beat(25, DAT_WRITE_DATA_CANCEL, 2, '0, fill(8'hC9));
+    push_beat(flit);
+    flit.txn_id = 12'd100;
+    push_beat(flit);
+    flit.txn_id = SINK_DBID;
+    push_beat(flit);
+    push_beat(make_beat(22, dat_op_e'(4'hF), 0, '1, fill(8'hCA)));
+    wait_cycles(24);
+    model_expect_req[25] = 1'b1;
+
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want_valid[index] = 1'b1;
+      want[index] = (index < 32) ? 8'hA0 : 8'hA1;
+    end
+    check_line(22, want, want_valid);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      want[index] = (index < 32) ? 8'hB0 : 8'hB1;
+    end
+    check_line(23, want, want_valid);
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      if (index < 32) want[index] = 8'hE0;
+      else if (index >= 40 && index < 48) want[index] = 8'hD1;
+      else want[index] = 8'hE1;
+    end
+    check_line(24, want, want_valid);
+    check_line_be(22, DAT_BE_NO_MEMORY, '1);
+    check_line_be(23, DAT_BE_NO_MEMORY, '1);
+    check_line_be(24, DAT_BE_NO_MEMORY, 64'h0000_ff00_0000_0000);
+    client_queue[0].push_back(line_send(22, DAT_BE_WRITTEN));
+    client_queue[1].push_back(line_send(23, DAT_BE_NO_MEMORY));
+    client_queue[2].push_back(line_send(24, DAT_BE_NO_MEMORY));
+    client_queue[0].push_back(line_send(24, DAT_BE_WRITTEN));
+    drain();
   endtask
 
   // Byte enables the model gives a line, against values written out by hand
@@ -1556,6 +1662,8 @@ module tb_databuf;
       alloc_template[line] = '0;
       alloc_template[line].id = id_t'(line);
       alloc_template[line].src_id = requester_of(line);
+      alloc_template[line].opcode = (line == 6 || line == 10 || line >= 80) ?
+          REQ_WRITE_BACK_FULL : REQ_WRITE_NO_SNP_FULL;
     end
     for (int client = 0; client < DB_CLIENTS; client++) begin
       send_valid[client] = 1'b0;
@@ -1580,6 +1688,7 @@ module tb_databuf;
     directed_beat_checks();
     directed_snoop_strays();
     directed_drops();
+    directed_write_kinds();
     directed_no_memory();
     directed_full_rate();
     stream(0);
