@@ -1764,14 +1764,26 @@ every cycle it is valid.
 The data buffer writes every RXDAT beat into line TxnID at the rank its
 opcode implies, but only if the line's owner has raised the expect bit for
 that rank and the beat passes its checks. Write data must come from the
-line's requester and memory CompData from the subordinate, and neither may
-repeat a beat. The memory port counts only the subordinate's beats toward a
-home read. A beat that fails, or data for an ID that expects nothing of
-that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. A snoop beat
-must also be counted by the snoop engine, which checks its source, its
-DataID and earlier answers (see Tracker and snoop engine). The tracker logs
-dropped requester data, the snoop engine logs dropped snoop data, and the
-data buffer logs the rest.
+line's requester with the opcode of its request (CopyBackWrData for a
+copyback, NonCopyBackWrData for any other write), memory CompData from the
+subordinate, and neither may repeat a beat. The tracker counts a write beat
+under the same checks, and the memory port counts only the subordinate's
+beats toward a home read, so the counts and the buffer agree on which
+beats are in. WriteDataCancel and the unassigned opcodes have no rank and
+are never merged. A beat that fails, or data for an ID that expects
+nothing of that rank, is dropped and logged once as ERR_UNEXPECTED_DAT. A
+snoop beat must also be counted by the snoop engine, which checks its
+source, its DataID and earlier answers (see Tracker and snoop engine). The
+tracker logs dropped requester data and every WriteDataCancel, the snoop
+engine logs dropped snoop data, and the data buffer logs the rest.
+
+RXRSP is split the same way. The tracker takes CompAck, the snoop engine
+SnpResp and SnpRespFwded, and in MESH the memory port takes Comp and
+DBIDResp. Each unit logs the strays of its own opcodes as
+ERR_UNEXPECTED_RSP, and the tracker also logs every opcode that no unit
+takes (Comp and DBIDResp among them in AXI), so a dropped response makes
+one log entry. A response or data beat on TxnID 0xFFF is dropped without
+one.
 
 Verification
 ============
