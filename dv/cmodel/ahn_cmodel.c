@@ -37,7 +37,8 @@ enum {
 };
 enum {
   DAT_SNP_RESP_DATA = 0x1, DAT_COPY_BACK_WR_DATA = 0x2, DAT_NON_COPY_BACK_WR_DATA = 0x3,
-  DAT_COMP_DATA = 0x4, DAT_SNP_RESP_DATA_PTL = 0x5, DAT_SNP_RESP_DATA_FWDED = 0x6
+  DAT_COMP_DATA = 0x4, DAT_SNP_RESP_DATA_PTL = 0x5, DAT_SNP_RESP_DATA_FWDED = 0x6,
+  DAT_WRITE_DATA_CANCEL = 0x7
 };
 enum { RESP_I = 0, RESP_SC = 1, RESP_UC = 2, RESP_SD = 3, RESP_I_PD = 4, RESP_SC_PD = 5,
        RESP_UD_PD = 6, RESP_SD_PD = 7 };
@@ -306,11 +307,12 @@ static void log_error(int code, int unit, int src, uint64_t addr, int txn) {
 }
 
 /* A data beat that nothing expects is dropped, never merged, and logged by the unit of its
-   opcode: the tracker for requester write data, the snoop engine for snoop data, and the data
-   buffer for any other beat */
+   opcode: the tracker for requester write data and WriteDataCancel, the snoop engine for snoop
+   data, and the data buffer for any other beat */
 static int unexpected_dat(int src, int txn, int opcode) {
   int unit = UNIT_DATABUF;
-  if (opcode == DAT_COPY_BACK_WR_DATA || opcode == DAT_NON_COPY_BACK_WR_DATA) unit = UNIT_TRACKER;
+  if (opcode == DAT_COPY_BACK_WR_DATA || opcode == DAT_NON_COPY_BACK_WR_DATA || opcode == DAT_WRITE_DATA_CANCEL)
+    unit = UNIT_TRACKER;
   if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_PTL || opcode == DAT_SNP_RESP_DATA_FWDED)
     unit = UNIT_SNOOP;
   log_error(ERR_UNEXPECTED_DAT, unit, src, 0, txn);
@@ -2397,11 +2399,24 @@ static int unexpected_rsp(int src, int txn, int opcode) {
   return 0;
 }
 
+/* Opcodes that some unit of the home takes: snoop responses and CompAck, and in MESH the
+   subordinate's Comp and DBIDResp */
+static int rsp_taken(int opcode) {
+  if (opcode == RSP_SNP_RESP || opcode == RSP_COMP_ACK || opcode == RSP_SNP_RESP_FWDED) return 1;
+  return !g_axi && (opcode == RSP_COMP || opcode == RSP_DBID_RESP);
+}
+
 int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state, int dbid) {
   int r = rn_of(src);
   int pull = g_next_pull;
   g_next_pull = 0;
   if (txn == SINK_DBID) return 0;
+
+  /* Any other opcode is dropped and logged by the tracker, whatever its source and ID */
+  if (!rsp_taken(opcode)) {
+    log_error(ERR_UNEXPECTED_RSP, UNIT_TRACKER, src, 0, txn);
+    return 0;
+  }
   if (src == g_sn) {
     if (txn >= NUM_ID || !g_txn[txn].active) return unexpected_rsp(src, txn, opcode);
     txn_rec *t = &g_txn[txn];
