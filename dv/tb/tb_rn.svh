@@ -93,6 +93,10 @@ class tb_rn;
   // line to the home (SnpRespDataFwded SC_PD), keeping SC
   bit fwd_pass_dirty[line_t];
 
+  // A full holder answers the next forwarding snoop of a line without forwarding. It returns the
+  // whole line in SnpRespData and keeps SC (SC_PD when the line was dirty).
+  bit fwd_decline[line_t];
+
   // A full-line store right after the next snoop answer of a line that leaves a UC copy
   bit store_after_snoop[line_t];
 
@@ -106,6 +110,15 @@ class tb_rn;
 
   // DERR on beat 0 of the next write's data
   bit wr_data_err = 0;
+
+  // A WriteDataCancel ahead of the given beat of the next write's or copyback's data (0 or 1,
+  // -1 for none). It carries that beat's DataID, BE 0 and the inverted bytes, and the beats
+  // after it wait wr_cancel_gap cycles.
+  int wr_cancel_slot = -1;
+  int wr_cancel_gap = 12;
+
+  // DBID of the latest DBIDResp or CompDBIDResp
+  txn_t last_dbid;
 
   // Errors on the operand beats of the next atomic, and the RespErr they carry
   logic [1:0] operand_err_beats = '0;
@@ -233,6 +246,7 @@ class tb_rn;
     snoop_err_beats.delete();
     second_snoop_err_beats.delete();
     fwd_pass_dirty.delete();
+    fwd_decline.delete();
     store_after_snoop.delete();
     partial_store_after_snoop.delete();
     held.delete();
@@ -249,6 +263,7 @@ class tb_rn;
     operand_err_beats = '0;
     snoop_me_next = 0;
     operand_extra = EXTRA_NONE;
+    wr_cancel_slot = -1;
     snoop_stray.delete();
     snoop_errs = 0;
     wr_errs = 0;
@@ -1019,6 +1034,8 @@ class tb_rn;
   function void write_data(int txn, rsp_flit_t f);
     dat_flit_t d = '0;
     rsp_flit_t none = '0;
+    int delay = wr_data_delay;
+    last_dbid = f.dbid;
     d.qos = ot[txn].req.qos;
     d.tgt_id = f.src_id;
     d.src_id = nid;
@@ -1039,18 +1056,32 @@ class tb_rn;
       d.data = ot[txn].wdata[b*256+:256];
       d.resp_err = (wr_data_err && b == 0) ? RESPERR_DERR : RESPERR_OK;
       if (ot[txn].operand_err[b]) d.resp_err = ot[txn].operand_code;
-      send_later(1, d, none, wr_data_delay);
+      if (b == wr_cancel_slot) begin
+        send_cancel(d, delay);
+        delay += wr_cancel_gap;
+      end
+      send_later(1, d, none, delay);
       if (b == 0 && operand_extra == EXTRA_REPEAT) begin
         dat_flit_t x = d;
         x.be = ot[txn].wmask[31:0] | ot[txn].wmask[63:32];
         x.data = tb_rng::data256();
         x.resp_err = operand_extra_err;
-        send_later(1, x, none, wr_data_delay);
+        send_later(1, x, none, delay);
       end
     end
     operand_extra = EXTRA_NONE;
+    wr_cancel_slot = -1;
     wr_data_err = 0;
     ot[txn].data_sent = 1;
+  endfunction
+
+  function void send_cancel(dat_flit_t d, int delay);
+    dat_flit_t x = d;
+    x.opcode = DAT_WRITE_DATA_CANCEL;
+    x.be = '0;
+    x.data = ~d.data;
+    x.resp_err = RESPERR_OK;
+    send_later(1, x, '0, delay);
   endfunction
 
   // Operand of an atomic answered with an error goes to the sink DBID
@@ -1078,6 +1109,7 @@ class tb_rn;
     line_data_t data;
     dat_flit_t d;
     int next;
+    int delay = 0;
 
     if (o.raw) begin
       resp = RESP_I;
@@ -1096,6 +1128,7 @@ class tb_rn;
     end
 
     if (!o.raw) tb_ctx::model(cm_rn_sent(idx, longint'(line)));
+    last_dbid = f.dbid;
     d = '0;
     d.qos = o.req.qos;
     d.tgt_id = f.src_id;
@@ -1108,8 +1141,13 @@ class tb_rn;
       d.data_id = dataid_t'(b);
       d.be = mask[b*32+:32];
       d.data = data[b*256+:256];
-      mesh.send_dat(d);
+      if (b == wr_cancel_slot) begin
+        send_cancel(d, delay);
+        delay += wr_cancel_gap;
+      end
+      send_later(1, d, '0, delay);
     end
+    wr_cancel_slot = -1;
 
     if (!o.raw) begin
       if (o.req.opcode == REQ_WRITE_CLEAN_FULL) begin
@@ -1393,7 +1431,12 @@ class tb_rn;
       end
       SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_ONCE_FWD: begin
         fwd_state = f.opcode == SNP_ONCE_FWD ? RESP_I : RESP_SC;
-        if (full) begin
+        if (full && fwd_decline.exists(line)) begin
+          fwd_decline.delete(line);
+          kind = 2;
+          next = ST_SC;
+          resp = dirty ? RESP_SC_PD : RESP_SC;
+        end else if (full) begin
           forward = 1;
           if (f.opcode == SNP_ONCE_FWD) begin
             kind = 1;

@@ -1401,6 +1401,7 @@ class tb_tests;
   `include "tb_tests_model.svh"
   `include "tb_tests_snoop_stray.svh"
   `include "tb_tests_poison_random.svh"
+  `include "tb_tests_dropped.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1501,6 +1502,10 @@ class tb_tests;
       "poison_clear_random": t_poison_clear_random();
       "compack_retire": t_compack_retire();
       "read_miss_back_to_back": t_read_miss_back_to_back();
+      "unexpected_rsp_opcode": t_unexpected_rsp_opcode();
+      "write_data_cancel": t_write_data_cancel();
+      "atomic_clear_be_operand": t_atomic_clear_be_operand();
+      "evict_o_owner": t_evict_o_owner();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
