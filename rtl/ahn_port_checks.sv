@@ -84,6 +84,7 @@ module ahn_port_checks
   logic [14:0] control_out;
   logic [RESET_LATENCY-1:0] rst_delay;
   logic block_rst_n;
+  logic peer_rst_n;
   int reset_cycles;
 
   // Valids, readies and credit returns
@@ -112,6 +113,11 @@ module ahn_port_checks
   end
 
   assign block_rst_n = rst_delay[RESET_LATENCY-1];
+
+  // The requesters, the mesh and the memory are reset with the block, so the
+  // checks of what they drive stop at the first edge that samples i_rst_n low,
+  // two cycles before the block's own reset, and resume with the block.
+  assign peer_rst_n = i_rst_n && (&rst_delay);
 
 `ifndef __ICARUS__
   localparam int unsigned NUM_TX = 4;
@@ -174,7 +180,7 @@ module ahn_port_checks
         channel
     ));
     a_rx_sender_credit_held :
-    assert property (@(posedge i_clk) disable iff (!block_rst_n)
+    assert property (@(posedge i_clk) disable iff (!peer_rst_n)
       rx_valid[channel] |-> rx_credits_r[channel] > 0);
   end
 
@@ -189,19 +195,19 @@ module ahn_port_checks
 
   // APB4 requester
   a_apb_enable_selected :
-  assert property (@(posedge i_clk) disable iff (!block_rst_n) i_apb_penable |-> i_apb_psel);
+  assert property (@(posedge i_clk) disable iff (!peer_rst_n) i_apb_penable |-> i_apb_psel);
   a_apb_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!block_rst_n)
+  assert property (@(posedge i_clk) disable iff (!peer_rst_n)
     i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable && $stable(
       {i_apb_pwrite, i_apb_paddr, i_apb_pwdata, i_apb_pstrb, i_apb_pprot}
   ));
   a_apb_access_held :
-  assert property (@(posedge i_clk) disable iff (!block_rst_n)
+  assert property (@(posedge i_clk) disable iff (!peer_rst_n)
     i_apb_psel && i_apb_penable && !o_apb_pready |=> i_apb_psel && i_apb_penable && $stable(
       {i_apb_pwrite, i_apb_paddr, i_apb_pwdata, i_apb_pstrb, i_apb_pprot}
   ));
   a_apb_access_ends :
-  assert property (@(posedge i_clk) disable iff (!block_rst_n)
+  assert property (@(posedge i_clk) disable iff (!peer_rst_n)
     i_apb_psel && i_apb_penable && o_apb_pready |=> !i_apb_penable);
 
   // APB4 completer
@@ -282,12 +288,12 @@ module ahn_port_checks
 
     // Memory side of the testbench
     a_b_held :
-    assert property (@(posedge i_clk) disable iff (!block_rst_n)
+    assert property (@(posedge i_clk) disable iff (!peer_rst_n)
       i_axi_bvalid && !o_axi_bready |=> i_axi_bvalid && $stable(
         {i_axi_bid, i_axi_bresp}
     ));
     a_r_held :
-    assert property (@(posedge i_clk) disable iff (!block_rst_n)
+    assert property (@(posedge i_clk) disable iff (!peer_rst_n)
       i_axi_rvalid && !o_axi_rready |=> i_axi_rvalid && $stable(
         {i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast}
     ));
