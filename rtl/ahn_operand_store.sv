@@ -1,10 +1,11 @@
 // Atomic operand store
 //
 // Every request ID has one 32-byte row for the operand of its atomic. The
-// NonCopyBackWrData beat that carries byte enables is written into the row one
-// cycle after it arrives, with the bytes outside BE cleared. An error on either
-// beat flags the ID until it is allocated again. Reads return the row one cycle
-// later, including a row written in the read cycle.
+// NonCopyBackWrData beat of the operand window (DataID Addr[5]) is written into
+// the row one cycle after it arrives, with the bytes outside BE cleared, and
+// the other beat is not stored. An error on either beat flags the ID until it
+// is allocated again. Reads return the row one cycle later, including a row
+// written in the read cycle.
 module ahn_operand_store
   import ahn_pkg::*;
   import ahn_atomic_pkg::*;
@@ -22,6 +23,7 @@ module ahn_operand_store
     input dat_flit_t    i_rxdat,
     /* verilator lint_on UNUSEDSIGNAL */
     input req_id_mask_t i_expect_operand,
+    input req_id_mask_t i_window_beat,
 
     // Read port
     input  logic  i_read_valid,
@@ -53,6 +55,7 @@ module ahn_operand_store
 
   logic  write_valid_r;
   id_t   write_id_r;
+  logic  write_beat_r;
   be_t   write_be_r;
   data_t write_data_r;
   logic  write_err_r;
@@ -70,14 +73,16 @@ module ahn_operand_store
   always_ff @(posedge i_clk) begin
     if (head_accept) begin
       write_id_r   <= head_id;
+      write_beat_r <= i_rxdat.data_id[0];
       write_be_r   <= i_rxdat.be;
       write_data_r <= i_rxdat.data;
       write_err_r  <= head_err;
     end
   end
 
-  // The operand's other beat carries no byte enables and must not clear the row
-  assign ram_we = write_valid_r && (write_be_r != '0);
+  // The window beat is written even with every BE clear, because its clear
+  // bytes count as zero and must not leave the ID's previous operand behind.
+  assign ram_we = write_valid_r && (write_beat_r == i_window_beat[write_id_r]);
 
   always_comb begin
     for (int byte_index = 0; byte_index < BE_W; byte_index++) begin

@@ -23,6 +23,7 @@ module tb_atomic;
   localparam int unsigned STORE_RESET_PERIOD = 5000;
   localparam int unsigned CHAIN_ROUNDS = 300;
   localparam int unsigned RESET_ROUNDS = 20;
+  localparam int unsigned CLEAR_ROUNDS = 2000;
   localparam int unsigned EDGE_CLASSES = 7;
 
   typedef logic [2*DATA_W-1:0] line_bits_t;
@@ -58,6 +59,7 @@ module tb_atomic;
   logic           rxdat_valid;
   dat_flit_t      rxdat;
   req_id_mask_t   expect_operand;
+  req_id_mask_t   window_beat;
   logic           read_valid;
   id_t            read_id;
   data_t          read_data;
@@ -86,6 +88,7 @@ module tb_atomic;
       .i_rxdat_valid   (rxdat_valid),
       .i_rxdat         (rxdat),
       .i_expect_operand(expect_operand),
+      .i_window_beat   (window_beat),
       .i_read_valid    (read_valid),
       .i_read_id       (read_id),
       .o_read_data     (read_data),
@@ -397,7 +400,8 @@ module tb_atomic;
   endfunction
 
   // Model order within one edge: the allocation clears, the read is sampled,
-  // then the beat on RXDAT is applied for later reads.
+  // then the beat on RXDAT is applied for later reads. Only the beat of the
+  // ID's operand window is kept, and a byte with BE clear is kept as zero.
   always @(posedge clk) begin
     if (!rst_n) begin
       read_pending <= 1'b0;
@@ -429,7 +433,7 @@ module tb_atomic;
         int id;
         id = int'(rxdat.txn_id);
         last_accepted = id;
-        if (rxdat.be != '0) begin
+        if (rxdat.data_id[0] == window_beat[id]) begin
           model_known[id] = 1'b1;
           for (int index = 0; index < BE_W; index++) begin
             model_row[id][index] = rxdat.be[index] ? rxdat.data[index*8+:8] : 8'h00;
@@ -493,6 +497,7 @@ module tb_atomic;
       end
       alloc_id = id_t'($urandom_range(0, NUM_REQ_ID - 1));
       alloc_valid = ($urandom_range(0, 99) < 5) && (int'(alloc_id) != last_accepted);
+      if (alloc_valid) window_beat[alloc_id] = 1'($urandom_range(0, 1));
       read_valid = (was_in_reset && rst_n) || ($urandom_range(0, 99) < 70);
       read_id = (last_accepted >= 0 && $urandom_range(0, 1) == 0) ? id_t'(last_accepted) :
           id_t'($urandom_range(0, NUM_REQ_ID - 1));
@@ -536,6 +541,7 @@ module tb_atomic;
         @(negedge clk);
         alloc_valid = 1'b1;
         alloc_id = id_t'(id);
+        window_beat[id] = 1'(offset_of[id] / 32);
         rxdat_valid = 1'b0;
         for (int beat = 0; beat < BEATS; beat++) begin
           @(negedge clk);
@@ -586,6 +592,110 @@ module tb_atomic;
   endtask
 
   // ------------------------------------------------------------------
+  // Operand bytes with BE clear
+  // ------------------------------------------------------------------
+
+  // One atomic through the store on its own: allocation, the two operand
+  // beats with the given BE on the window beat, then the store read and the
+  // operation. The reference sees the window bytes whose BE is set and zero
+  // in every other byte.
+  task automatic store_one(input int opcode, input int size, input int offset, input int id,
+                           input line_bits_t transfer, input be_t beat_be,
+                           input line_bits_t line_value);
+    line_bits_t masked;
+    int window;
+    window = offset / 32;
+    masked = '0;
+    for (int index = 0; index < BE_W; index++) begin
+      if (beat_be[index]) begin
+        masked[(window*BE_W+index)*8+:8] = transfer[(window*BE_W+index)*8+:8];
+      end
+    end
+
+    @(negedge clk);
+    alloc_valid = 1'b1;
+    alloc_id = id_t'(id);
+    window_beat[id] = 1'(window);
+    expect_operand[id] = 1'b1;
+    rxdat_valid = 1'b0;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      @(negedge clk);
+      alloc_valid = 1'b0;
+      rxdat_valid = 1'b1;
+      rxdat = '0;
+      rxdat.opcode = DAT_NON_COPY_BACK_WR_DATA;
+      rxdat.txn_id = txn_t'(id);
+      rxdat.data_id = dataid_t'(beat);
+      rxdat.data = transfer[beat*DATA_W+:DATA_W];
+      rxdat.be = (beat == window) ? beat_be : '0;
+    end
+
+    @(negedge clk);
+    rxdat_valid = 1'b0;
+    expect_operand[id] = 1'b0;
+    use_store = 1'b1;
+    read_valid = 1'b1;
+    read_id = id_t'(id);
+    @(negedge clk);
+    read_valid = 1'b0;
+    set_op(opcode, size, offset, id, line_value, masked, 1'b0, 1'b0);
+    @(negedge clk);
+    valid = 1'b0;
+    use_store = 1'b0;
+    drain();
+  endtask
+
+  // A window beat with every BE clear must not leave the previous operand of
+  // its ID in the row. Each round runs an operation with a full operand and
+  // then one on the same ID whose window has all, some or none of its BE.
+  task automatic store_clear_be();
+    int checked;
+    line_bits_t transfer;
+    line_bits_t target_line;
+    phase = "store_clear_be";
+    checked = passed;
+
+    // AtomicStore SET of 0x55 at 0x20, then EOR of byte 0x23 with BE clear
+    transfer = '0;
+    for (int index = 0; index < 8; index++) transfer[(32+index)*8+:8] = 8'h55;
+    store_one('h23, 3, 'h20, 0, transfer, be_t'(8'hff), random_line());
+    transfer = '0;
+    transfer[('h23)*8+:8] = 8'hff;
+    store_one('h22, 0, 'h23, 0, transfer, '0, random_line());
+
+    // AtomicCompare that swaps in 0xa5a5a5a5 over a zero target, then one
+    // with BE clear, which compares zero and swaps in zero
+    target_line = random_line();
+    target_line['h18*8+:32] = '0;
+    transfer = '0;
+    transfer['h1c*8+:32] = 32'ha5a5_a5a5;
+    store_one('h31, 3, 'h18, 5, transfer, be_t'(32'hff00_0000), target_line);
+    transfer = random_line();
+    store_one('h31, 3, 'h18, 5, transfer, '0, target_line);
+
+    // Random pairs on one ID
+    for (int round = 0; round < CLEAR_ROUNDS; round++) begin
+      int id;
+      int opcode;
+      int size;
+      int offset;
+      be_t sent_be;
+      id = $urandom_range(0, NUM_REQ_ID - 1);
+      opcode = random_opcode();
+      size = random_size(opcode);
+      offset = $urandom_range(0, 63) & ~((1 << size) - 1);
+      store_one(opcode, size, offset, id, random_line(), window_be(size, offset % 32),
+                random_line());
+      opcode = random_opcode();
+      size = random_size(opcode);
+      offset = $urandom_range(0, 63) & ~((1 << size) - 1);
+      sent_be = ($urandom_range(0, 1) == 0) ? '0 : window_be(size, offset % 32) & be_t'($urandom);
+      store_one(opcode, size, offset, id, random_line(), sent_be, random_line());
+    end
+    $display("tb_atomic: %s checked %0d results", phase, passed - checked);
+  endtask
+
+  // ------------------------------------------------------------------
   // Sequence
   // ------------------------------------------------------------------
 
@@ -609,6 +719,7 @@ module tb_atomic;
     rxdat_valid = 1'b0;
     rxdat = '0;
     expect_operand = '0;
+    window_beat = '0;
     read_valid = 1'b0;
     read_id = '0;
     store_check_on = 1'b0;
@@ -622,6 +733,7 @@ module tb_atomic;
     reset_in_traffic();
     store_random();
     store_to_unit();
+    store_clear_be();
 
     $display("tb_atomic: %0d passed, 0 failed", passed);
     $finish;
