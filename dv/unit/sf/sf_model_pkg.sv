@@ -146,14 +146,7 @@ package sf_model_pkg;
           result.presence = old.presence | me;
           return 1;
         end
-        REQ_EVICT: begin
-          if (old.state == SF_I) return 0;
-          result.presence = rest;
-          if (rest == 0) result.state = SF_I;
-          else if (old.state == SF_U && old.owner == requester) result.state = SF_S;
-          return 1;
-        end
-        REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL: begin
+        REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL: begin
           if (old.state == SF_I) return 0;
           result.presence = rest;
           if (rest == 0) result.state = SF_I;

@@ -133,6 +133,65 @@ task automatic case_update();
   finish_case();
 endtask
 
+// An owner that gives up its copy leaves the others in S, whether the entry
+// was O or U. Each line is built by lookups alone: Q reads it and takes U,
+// then R1 reads it and the entry becomes O, owner Q, {Q, R1}.
+task automatic case_owner_leaves();
+  sf_rsp_t result;
+  line_t line;
+  int owner = 4;
+  int sharer = 17;
+  int reader = 25;
+  rn_mask_t both;
+  req_op_e leaves[3];
+  case_name = "sf_owner_leaves";
+  both = rn_mask_t'((1 << owner) | (1 << sharer));
+  leaves = '{REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL};
+
+  foreach (leaves[index]) begin
+    // O, owner Q, {Q, R1}, then Q leaves
+    line = make_line(520 + index, 3000 + index);
+    lookup_now(REQ_READ_SHARED, owner, line, result);
+    lookup_now(REQ_READ_CLEAN, sharer, line, result);
+    check(result.hit && result.state == SF_U && result.owner == rn_t'(owner),
+          "owner's read did not leave U");
+    lookup_now(leaves[index], owner, line, result);
+    check(result.hit && result.state == SF_O && result.owner == rn_t'(owner) &&
+          result.presence == both, "second read did not leave O, owner Q, {Q, R1}");
+    lookup_now(REQ_READ_SHARED, reader, line, result);
+    check(result.hit && result.state == SF_S && result.presence == rn_mask_t'(1 << sharer),
+          $sformatf("%s by the owner of O left state %s owner %0d presence %h", leaves[index].name(),
+                    result.state.name(), result.owner, result.presence));
+
+    // U, owner Q, {Q, R1}, then Q leaves
+    line = make_line(530 + index, 3100 + index);
+    lookup_now(REQ_READ_SHARED, sharer, line, result);
+    lookup_now(REQ_READ_UNIQUE, owner, line, result);
+    lookup_now(leaves[index], owner, line, result);
+    check(result.hit && result.state == SF_U && result.owner == rn_t'(owner) &&
+          result.presence == both, "ReadUnique did not leave U, owner Q, {Q, R1}");
+    lookup_now(REQ_READ_NO_SNP, reader, line, result);
+    check(result.hit && result.state == SF_S && result.presence == rn_mask_t'(1 << sharer),
+          $sformatf("%s by the owner of U left state %s owner %0d presence %h", leaves[index].name(),
+                    result.state.name(), result.owner, result.presence));
+
+    // A sharer that leaves O keeps the owner, and the owner leaving last frees the line
+    line = make_line(540 + index, 3200 + index);
+    lookup_now(REQ_READ_SHARED, owner, line, result);
+    lookup_now(REQ_READ_CLEAN, sharer, line, result);
+    lookup_now(leaves[index], sharer, line, result);
+    lookup_now(REQ_READ_NO_SNP, reader, line, result);
+    check(result.hit && result.state == SF_O && result.owner == rn_t'(owner) &&
+          result.presence == rn_mask_t'(1 << owner),
+          $sformatf("%s by a sharer of O left state %s owner %0d presence %h", leaves[index].name(),
+                    result.state.name(), result.owner, result.presence));
+    lookup_now(leaves[index], owner, line, result);
+    lookup_now(REQ_READ_NO_SNP, reader, line, result);
+    check(!result.hit && result.state == SF_I, "the last holder's copyback left an entry");
+  end
+  finish_case();
+endtask
+
 // Victim is a line with the fewest sharers
 task automatic case_victim_choice();
   sf_rsp_t result;
@@ -971,6 +1030,7 @@ task automatic run_cases();
   case_init_random();
   case_latency();
   case_lookup_write_table();
+  case_owner_leaves();
   case_update();
   case_victim_choice();
   case_same_set_bank_conflict();
