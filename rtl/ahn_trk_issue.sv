@@ -418,6 +418,12 @@ module ahn_trk_issue
       (o_update_valid && !i_update_ready) |=> (o_update_valid && $stable(
       o_update
   )));
+
+  // An O or U entry records its owner among the holders
+  a_update_owner_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_update_valid && ((o_update.upd_state == SF_O) || (o_update.upd_state == SF_U))) |->
+      o_update.upd_presence[o_update.upd_owner]);
 `endif
 
 endmodule

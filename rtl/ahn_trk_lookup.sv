@@ -133,6 +133,13 @@ module ahn_trk_lookup
 `ifndef SYNTHESIS
   a_start_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_start));
+
+  // Every write of the filter keeps an O or U owner among the holders, so
+  // a lookup that hits such an entry finds the owner's presence bit set.
+  a_lookup_owner_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lookup_valid && i_rsp.hit && ((i_rsp.state == SF_O) || (i_rsp.state == SF_U))) |->
+      i_rsp.presence[i_rsp.owner]);
 `endif
 
 endmodule
