@@ -33,7 +33,7 @@ endif
 
 # Build variant, given to the modules that take it
 ifeq ($(AHN_VARIANT),AXI)
-  ifneq ($(filter ahn_top ahn_databuf,$(DESIGN_NAME)),)
+  ifneq ($(filter ahn_top ahn_databuf ahn_tracker,$(DESIGN_NAME)),)
     export VERILOG_TOP_PARAMS = MEM_PORT ahn_pkg::MEM_PORT_AXI
   endif
 endif

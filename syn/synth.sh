@@ -13,7 +13,7 @@ limit=${SYNTH_TIMEOUT:-1800}
 export TMPDIR=/tmp
 
 # Units of the build, each synthesized as its own top, the largest first.
-# Only the data buffer and the memory port differ between the builds.
+# Only the data buffer, the tracker and the memory port differ between the builds.
 memport=ahn_memport_mesh
 [ "$variant" = AXI ] && memport=ahn_memport_axi
 case $variant in
@@ -36,11 +36,11 @@ inner_units() {
 top_units="u_ingress u_ingress/u_admission u_ingress/u_arb links u_hazard u_sf u_binv
   u_tracker u_snoop u_databuf u_atomic_path u_memport u_regs u_part_mon"
 
-# Flow variant of a run: the top and the data buffer are built per build,
+# Flow variant of a run: the top, the data buffer and the tracker are built per build,
 # the other units once for both
 flow_variant() {
   case $1 in
-    ahn_top | ahn_databuf) echo "$variant" ;;
+    ahn_top | ahn_databuf | ahn_tracker) echo "$variant" ;;
     ahn_top_linked) echo "${variant}_linked" ;;
     *_linked) echo linked ;;
     *) echo base ;;
