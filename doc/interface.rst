@@ -2844,7 +2844,8 @@ means that the home could not tie the message to a line.
      - 1 (tracker) for CompAck and for every opcode that no unit takes
        (RetryAck, CompDBIDResp, PCrdGrant, ReadReceipt and unassigned
        codes, and in AXI also Comp and DBIDResp), 2 (snoop engine) for
-       snoop responses, 3 (memory port) for subordinate responses in MESH
+       snoop responses, 3 (memory port) for Comp and DBIDResp in MESH, from
+       any node
      - SrcID of the flit
      - 0
      - TxnID of the flit
