@@ -1140,11 +1140,13 @@ retry queues offer retries whose partition passes the quota, pool and debt
 rules, but not the free-ID check. The arbiter searches every class in the
 cycle in which the queues make their offers and registers each class's
 winner with its requester, retry index and partition, a pre-selection per
-class. In the next cycle it picks the class by weighted round robin from
-registers, takes that class's winner and checks the winner's partition
-against the masks of the cycle. When a head allocation has just made that
-partition inadmissible, nothing is granted in that cycle and the queue
-offers by the new masks in the next. The old arbiter registered the offers
+class. In the next cycle it picks the class by weighted round robin with
+aging from registers, takes that class's winner and checks the winner's
+partition against the masks of the cycle. The aged pick compares the four
+9-bit age counters pairwise beside their compares with the limit, all from
+registers, so nothing is added after the grant. When a head allocation has
+just made that partition inadmissible, nothing is granted in that cycle and
+the queue offers by the new masks in the next. The old arbiter registered the offers
 in that same cycle and searched them in the next, so an offer reaches a
 grant in the same cycle as before, and a retry is still granted two cycles
 after the retire that frees an ID, as in the latency table.
@@ -1915,7 +1917,9 @@ parameter whose default is the product value.
      - While a requester offers, no other requester of its class is
        granted twice before it (see Isolation and starvation). The winner
        registered for each class is the first requester in its order with
-       an offer.
+       an offer. An aged pick is the aged class with the highest count, the
+       higher class among equal counts, and while a class is aged no other
+       class is granted twice before it.
      - 4 requesters, 2 partitions, 2 classes
      - k-induction, depth 6
    * - Admission

@@ -31,8 +31,11 @@ module ahn_credit_arb
     output part_t                             o_grant_part
 );
 
+  // An age counter must not stop before the most a class with an offer can
+  // count while aged (limit 255 plus three other classes), or aged classes
+  // would tie and be served by number instead of by age.
   localparam int unsigned RUN_W = 4;
-  localparam int unsigned AGE_W = 8;
+  localparam int unsigned AGE_W = 9;
   localparam int unsigned PAIRS = REQUESTERS * (REQUESTERS - 1) / 2;
 
   typedef logic [REQUESTERS-1:0] queue_mask_t;
@@ -54,19 +57,39 @@ module ahn_credit_arb
     weight = (value == '0) ? RUN_W'(1) : value;
   endfunction
 
-  // Aged classes first, the highest of them, then the current class while
-  // its run is below its weight, then the next class up that has an offer
+  // Aged classes first, the one with the highest count and then the higher
+  // class, then the current class while its run is below its weight, then
+  // the next class up that has an offer
   function automatic class_t pick_class(input pick_state_t state, input class_mask_t has,
                                         input logic [CLASSES-1:0][3:0] weights,
-                                        input logic [AGE_W-1:0] limit);
+                                        input logic [7:0] limit);
     class_mask_t aged;
-    pick_class = state.current;
+    class_mask_t oldest;
+    logic [CLASSES-1:0][CLASSES-1:0] not_younger;
+    pick_class  = state.current;
+    not_younger = '0;
     for (int c = 0; c < CLASSES; c++) begin
-      aged[c] = has[c] && (limit != '0) && (state.age[c] >= limit);
+      aged[c] = has[c] && (limit != '0) && (state.age[c] >= AGE_W'(limit));
+      for (int d = 0; d < c; d++) begin
+        not_younger[c][d] = state.age[c] >= state.age[d];
+      end
     end
+
+    // Aged class ahead of every other aged class
+    for (int c = 0; c < CLASSES; c++) begin
+      oldest[c] = aged[c];
+      for (int d = 0; d < CLASSES; d++) begin
+        if (d < c) begin
+          oldest[c] = oldest[c] && (!aged[d] || not_younger[c][d]);
+        end else if (d > c) begin
+          oldest[c] = oldest[c] && (!aged[d] || !not_younger[d][c]);
+        end
+      end
+    end
+
     if (aged != '0) begin
       for (int c = 0; c < CLASSES; c++) begin
-        if (aged[c]) begin
+        if (oldest[c]) begin
           pick_class = class_t'(c);
         end
       end
@@ -112,7 +135,7 @@ module ahn_credit_arb
   retry_cand_t [CLASSES-1:0][REQUESTERS-1:0] patched_r;
   class_mask_t offered_r;
   logic [CLASSES-1:0][3:0] weight_r;
-  logic [AGE_W-1:0] age_limit_r;
+  logic [7:0] age_limit_r;
 
   // Offers as registered
   retry_cand_t kept_in[CLASSES][REQUESTERS];
@@ -415,6 +438,28 @@ module ahn_credit_arb
     end
   end
 
+  // Classes aged now, and the classes granted while a class was aged, cleared
+  // when it is granted, by a grant while it has no offer or with aging off
+  class_mask_t aged_check;
+  class_mask_t [CLASSES-1:0] class_passed_r;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      aged_check[c] = has[c] && (age_limit_r != '0) &&
+                      (class_state_r.age[c] >= AGE_W'(age_limit_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (!i_rst_n || (grant && ((pick == class_t'(c)) || !has[c] || (age_limit_r == '0)))) begin
+        class_passed_r[c] <= '0;
+      end else if (grant && aged_check[c]) begin
+        class_passed_r[c][pick] <= 1'b1;
+      end
+    end
+  end
+
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant |-> pick_valid && cand[pick][winner_rn].valid &&
@@ -449,6 +494,18 @@ module ahn_credit_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n) has[c] == (present[c] != '0));
     a_one_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(first_in_order));
+    for (genvar d = 0; d < CLASSES; d++) begin : g_other_class_check
+      if (d != c) begin : g_pair
+        a_aged_first :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(pick_valid && (pick == class_t'(d)) && aged_check[c] && (!aged_check[d] ||
+            (class_state_r.age[c] > class_state_r.age[d]) ||
+            ((class_state_r.age[c] == class_state_r.age[d]) && (c > d)))));
+        a_passed_once_while_aged :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(grant && (pick == class_t'(d)) && aged_check[c] && class_passed_r[c][d]));
+      end
+    end
     for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester_check
       a_granted_once_while_offered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -485,6 +542,27 @@ module ahn_credit_arb
     end
   end
 
+  // Aged classes and the classes granted ahead of them, as above
+  class_mask_t formal_aged;
+  class_mask_t [CLASSES-1:0] formal_class_passed_r;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      formal_aged[c] = has[c] && (age_limit_r != '0) &&
+                       (class_state_r.age[c] >= AGE_W'(age_limit_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (!i_rst_n || (grant && ((pick == class_t'(c)) || !has[c] || (age_limit_r == '0)))) begin
+        formal_class_passed_r[c] <= '0;
+      end else if (grant && formal_aged[c]) begin
+        formal_class_passed_r[c][pick] <= 1'b1;
+      end
+    end
+  end
+
   f_class_state :
   assert property (@(posedge i_clk) !i_rst_n || (32'(class_state_r.current) < CLASSES));
   for (genvar c = 0; c < CLASSES; c++) begin : g_formal_class
@@ -497,6 +575,24 @@ module ahn_credit_arb
       (class_winner_r[c][class_winner_rn_r[c]] &&
        (cand[c][class_winner_rn_r[c]].idx == class_winner_idx_r[c]) &&
        (cand[c][class_winner_rn_r[c]].part_id == class_winner_part_r[c])));
+    for (genvar d = 0; d < CLASSES; d++) begin : g_formal_other_class
+      if (d != c) begin : g_pair
+        f_aged_first :
+        assert property (@(posedge i_clk) !i_rst_n ||
+          !(pick_valid && (pick == class_t'(d)) && formal_aged[c] && (!formal_aged[d] ||
+            (class_state_r.age[c] > class_state_r.age[d]) ||
+            ((class_state_r.age[c] == class_state_r.age[d]) && (c > d)))));
+        f_passed_once_while_aged :
+        assert property (@(posedge i_clk) !i_rst_n ||
+          !(grant && (pick == class_t'(d)) && formal_aged[c] && formal_class_passed_r[c][d]));
+        // A class granted ahead of an aged class counts again from zero, so
+        // it stays below it. This carries the induction at two classes, where
+        // no third class can tie them at the counter's stop.
+        f_passed_class_behind :
+        assert property (@(posedge i_clk) !i_rst_n || !formal_class_passed_r[c][d] ||
+          (class_state_r.age[d] < class_state_r.age[c]));
+      end
+    end
     for (genvar r = 0; r < REQUESTERS; r++) begin : g_formal_requester
       f_granted_once_while_offered :
       assert property (@(posedge i_clk) !i_rst_n ||
