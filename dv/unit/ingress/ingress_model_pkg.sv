@@ -24,12 +24,14 @@ package ingress_model_pkg;
   } expect_t;
 
   // A waiting retry, with the count of its open starvation segment (see the
-  // Starvation section) and the class grant count at its RetryAck
+  // Starvation section), the class grant count at its RetryAck and the grants
+  // of other classes since its RetryAck or the last grant of its class
   typedef struct {
     int part;
     int uid;
     int segment;
     int class_stamp;
+    int other_classes;
   } retry_t;
 
   // A requester may be granted a younger retry of a class ahead of its oldest
@@ -121,6 +123,10 @@ package ingress_model_pkg;
     int other_takes[NUM_CLASS][NUM_PART];
     int worst_other_takes;
     int worst_retry_wait;
+    int offered_gap[NUM_CLASS];
+    int worst_offered_gap;
+    int worst_class_gap;
+    string class_gap_excess;
     int strict_grants;
     int grants;
     int hits[string];
@@ -164,6 +170,7 @@ package ingress_model_pkg;
       end
       for (int c = 0; c < NUM_CLASS; c++) begin
         class_grants[c] = 0;
+        offered_gap[c] = 0;
         weight[c] = 1;
         order[c].delete();
         for (int r = 0; r < NUM_RN; r++) order[c].push_back(r);
@@ -197,6 +204,9 @@ package ingress_model_pkg;
       segments = 0;
       worst_other_takes = 0;
       worst_retry_wait = 0;
+      worst_offered_gap = 0;
+      worst_class_gap = 0;
+      class_gap_excess = "";
       strict_grants = 0;
       grants = 0;
       hits.delete();
@@ -496,7 +506,8 @@ package ingress_model_pkg;
       e.rsp.pcrd_type = class_t'(c);
       e.rsp.part_id = f.part_id;
       if (queue[rn][c].size() < RETRY_DEPTH) begin
-        queue[rn][c].push_back('{part: p, uid: next_uid, segment: 0, class_stamp: class_grants[c]});
+        queue[rn][c].push_back('{part: p, uid: next_uid, segment: 0, class_stamp: class_grants[c],
+                                 other_classes: 0});
         next_uid++;
       end else begin
         e.has_err  = 1;
@@ -581,13 +592,18 @@ package ingress_model_pkg;
       end
     endfunction
 
-    // Class pick: the aged classes first, highest first, then the current
-    // class while its run is below its weight, then the next class up
+    // Class pick: the aged classes first, the one with the highest count and
+    // then the higher class, then the current class while its run is below
+    // its weight, then the next class up
     function int pick_class(class_pick_t state, bit has[NUM_CLASS]);
       int w;
-      for (int c = NUM_CLASS - 1; c >= 0; c--) begin
-        if (has[c] && age_limit != 0 && state.age[c] >= age_limit) return c;
+      int oldest = -1;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        if (has[c] && age_limit != 0 && state.age[c] >= age_limit &&
+            (oldest < 0 || state.age[c] >= state.age[oldest]))
+          oldest = c;
       end
+      if (oldest >= 0) return oldest;
       w = (weight[state.current] == 0) ? 1 : weight[state.current];
       if (has[state.current] && state.run < w) return state.current;
       for (int k = 1; k <= NUM_CLASS; k++) begin
@@ -596,6 +612,8 @@ package ingress_model_pkg;
       return -1;
     endfunction
 
+    // The counts never stop here. The specification lets a counter stop at
+    // 258 or above, and no test keeps a class waiting that long with aging on.
     function void count_class_grant(ref class_pick_t state, input int c, input bit has[NUM_CLASS]);
       if (c == state.current) state.run = (state.run < 15) ? state.run + 1 : 15;
       else begin
@@ -604,7 +622,7 @@ package ingress_model_pkg;
       end
       for (int k = 0; k < NUM_CLASS; k++) begin
         if (k == c || !has[k]) state.age[k] = 0;
-        else if (state.age[k] < 255) state.age[k]++;
+        else state.age[k]++;
       end
     endfunction
 
@@ -693,11 +711,57 @@ package ingress_model_pkg;
       end
     endfunction
 
+    // Grants of other classes that a class with an offer sees before its own,
+    // by the Starvation section. A retry adds the two grants decided before
+    // it reaches the arbiter.
+    function int class_gap_limit(int c);
+      int n = 0;
+      if (age_limit != 0) return age_limit + NUM_CLASS - 1;
+      for (int k = 0; k < NUM_CLASS; k++) if (k != c) n += (weight[k] == 0) ? 1 : weight[k];
+      return n;
+    endfunction
+
+    // Gaps between grants of a class, counted at a grant of class c from the
+    // classes with an offer, which must always keep the bound, and from the
+    // waiting retries, whose first excess is kept for a test that holds back
+    // every partition it lets fail the quota rules. A retry counts only in
+    // segment mode 0, so not while its requester is held by an oldest retry
+    // in a partition held back.
+    function string count_class_gaps(int c);
+      string message = "";
+      for (int k = 0; k < NUM_CLASS; k++) begin
+        if (k == c || !class_has[k]) offered_gap[k] = 0;
+        else offered_gap[k]++;
+        if (offered_gap[k] > worst_offered_gap) worst_offered_gap = offered_gap[k];
+        if (offered_gap[k] > class_gap_limit(k) && message == "")
+          message = $sformatf("class %0d with an offer saw %0d grants of other classes, above %0d", k,
+                              offered_gap[k], class_gap_limit(k));
+      end
+      for (int r = 0; r < NUM_RN; r++) begin
+        for (int k = 0; k < NUM_CLASS; k++) begin
+          foreach (queue[r][k][i]) begin
+            if (k == c) queue[r][k][i].other_classes = 0;
+            else if (segment_mode(r, k, i) == 0) begin
+              queue[r][k][i].other_classes++;
+              if (queue[r][k][i].other_classes > worst_class_gap)
+                worst_class_gap = queue[r][k][i].other_classes;
+              if (queue[r][k][i].other_classes > class_gap_limit(k) + 2 && class_gap_excess == "")
+                class_gap_excess = $sformatf(
+                    "a retry of rn %0d class %0d saw %0d grants of other classes, above %0d", r, k,
+                    queue[r][k][i].other_classes, class_gap_limit(k) + 2);
+            end
+          end
+        end
+      end
+      return message;
+    endfunction
+
     // A PCrdGrant made in the current cycle. Returns an empty string when legal.
     function string grant(int c, int rn, int p);
       int index;
       int expect_rn;
       int id;
+      string gap_message;
 
       if (c < 0 || c >= NUM_CLASS || rn < 0 || rn >= NUM_RN || p < 0 || p >= NUM_PART)
         return $sformatf("grant fields out of range: class %0d rn %0d part %0d", c, rn, p);
@@ -729,8 +793,9 @@ package ingress_model_pkg;
                            expect_rn);
       end
 
-      // Starvation segments
+      // Starvation segments and gaps between grants of a class
       count_segments(c, rn, p, index);
+      gap_message = count_class_gaps(c);
       if (class_grants[c] - queue[rn][c][index].class_stamp > worst_retry_wait)
         worst_retry_wait = class_grants[c] - queue[rn][c][index].class_stamp;
       granted_cycle[c][rn] = now;
@@ -759,7 +824,7 @@ package ingress_model_pkg;
       take(c, p);
       class_grants[c]++;
       grants++;
-      return "";
+      return gap_message;
     endfunction
 
     // Open segments, checked like closed ones at the end of a test

@@ -584,6 +584,7 @@ module tb_ingress;
         if (enforce_wait_limit && model.worst_other_takes > OTHER_TAKES_LIMIT)
           fail($sformatf("other classes took %0d IDs of a capped partition between two grants of a waiting class",
                          model.worst_other_takes));
+        if (enforce_wait_limit && model.class_gap_excess != "") fail(model.class_gap_excess);
         grant_log_rn.push_back(rn);
         grant_log_part.push_back(int'(a.part_id));
         grant_log_class.push_back(e.grant_class);
@@ -919,10 +920,11 @@ module tb_ingress;
     if (enforce_wait_limit && model.worst_other_takes > OTHER_TAKES_LIMIT)
       fail($sformatf("other classes took %0d IDs of a capped partition between two grants of a waiting class",
                      model.worst_other_takes));
-    $display("%s: passed (%0d grants, %0d checked %s, worst segment %0d over %0d segments: %0d not held back, %0d held back, %0d held by the oldest retry; charged-retry wait %0d, IDs taken by other classes %0d)%s",
+    $display("%s: passed (%0d grants, %0d checked %s, worst segment %0d over %0d segments: %0d not held back, %0d held back, %0d held by the oldest retry; charged-retry wait %0d, IDs taken by other classes %0d, other-class grants %0d to a class with an offer and %0d to a retry)%s",
              test_name, model.grants, model.strict_grants, how,
              model.worst_wait, model.segments, model.worst_free_wait, model.worst_held_wait,
-             model.worst_hold_wait, model.worst_retry_wait, model.worst_other_takes, detail);
+             model.worst_hold_wait, model.worst_retry_wait, model.worst_other_takes,
+             model.worst_offered_gap, model.worst_class_gap, detail);
     passed++;
   endtask
 
@@ -956,6 +958,8 @@ module tb_ingress;
         "ingress_quota_rewrite",
         "ingress_credit_order",
         "ingress_class_aging",
+        "ingress_class_age_one",
+        "ingress_class_age_two",
         "ingress_capped_partition",
         "ingress_capped_rotation",
         "ingress_lone_requester",

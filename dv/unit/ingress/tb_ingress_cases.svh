@@ -265,6 +265,120 @@ task automatic test_class_aging();
            ));
 endtask
 
+// Aging with every class of a test waiting in every grant. Requesters 0 to 5
+// hold 48 IDs in partition 1 with class 3 requests that never retire, which
+// fills the shared pool and its four top-class entries. The other requesters
+// retry in partition 0, whose minimum of 40 takes the 40 IDs left, so every
+// class is admissible whenever one of them retires. The first grants after
+// reset must follow `expected`, worked out by hand from the Credit arbiter
+// rule, and then repeat its last `period` classes.
+task automatic class_age_run(int classes, int expected[$], int period, output int worst_gap);
+  localparam int BLOCKERS = 6;
+  localparam int GRANTS = 150;
+  int mins [NUM_PART];
+  int maxes[NUM_PART];
+  int last_class_grant[NUM_CLASS];
+  int guard;
+
+  for (int p = 0; p < NUM_PART; p++) begin
+    mins[p]  = 0;
+    maxes[p] = NUM_REQ_ID;
+  end
+  mins[0] = 40;
+  set_quotas(mins, maxes);
+  enforce_wait_limit = 1;
+  model.held_back[1] = 1;
+  for (int rn = 0; rn < NUM_RN; rn++) begin
+    rn_active[rn] = rn < BLOCKERS;
+    rn_class[rn]  = (rn < BLOCKERS) ? 3 : rn % classes;
+    rn_part[rn]   = (rn < BLOCKERS) ? 1 : 0;
+    rn_limit[rn]  = 8;
+  end
+  retire_mode   = RETIRE_GATED;
+  retire_gate   = 0;
+  issue_budget  = 1000000;
+  issue_percent = 100;
+
+  // Blockers first, then the retrying requesters until every ID is taken
+  guard = 0;
+  while (live.size() < BLOCKERS * 8) begin
+    next_cycle();
+    if (++guard > 5000) fail($sformatf("only %0d blocking requests accepted", live.size()));
+  end
+  for (int rn = 0; rn < NUM_RN; rn++) rn_active[rn] = rn >= BLOCKERS;
+  wait_cycles(400);
+  if (model.free_count() != 0 || grant_log_class.size() != 0)
+    fail($sformatf("%0d IDs free and %0d grants before the first retire", model.free_count(),
+                   grant_log_class.size()));
+  for (int c = 0; c < classes; c++) begin
+    if (model.waiting(c, 0) == 0) fail($sformatf("class %0d has no waiting retry", c));
+  end
+
+  // One retire of partition 0 every eight cycles
+  guard = 0;
+  while (grant_log_class.size() < GRANTS) begin
+    next_cycle();
+    if (cycle % 8 == 0) retire_part_request = 0;
+    if (++guard > GRANTS * 40) fail($sformatf("only %0d grants", grant_log_class.size()));
+  end
+
+  // Classes in the expected order, and the other-class grants between two
+  // grants of each class
+  for (int i = 0; i < GRANTS; i++) begin
+    int want;
+    want = (i < expected.size()) ? expected[i] :
+        expected[expected.size() - period + (i - expected.size()) % period];
+    if (grant_log_class[i] != want)
+      fail($sformatf("grant %0d went to class %0d, expected class %0d", i, grant_log_class[i], want));
+  end
+  worst_gap = 0;
+  for (int c = 0; c < classes; c++) last_class_grant[c] = -1;
+  for (int i = 0; i < GRANTS; i++) begin
+    for (int c = 0; c < classes; c++) begin
+      if (grant_log_class[i] == c) last_class_grant[c] = i;
+      else if (i - last_class_grant[c] > worst_gap) worst_gap = i - last_class_grant[c];
+    end
+  end
+  if (worst_gap > model.age_limit + 3)
+    fail($sformatf("a waiting class saw %0d grants of other classes, above %0d", worst_gap,
+                   model.age_limit + 3));
+
+  // Retries granted while partition 0 stays below its minimum, since the
+  // retire of a blocker would let it go above and behind the full pool
+  issue_budget = issued;
+  guard = 0;
+  do begin
+    bit busy;
+    next_cycle();
+    if (cycle % 2 == 0) retire_part_request = 0;
+    busy = model.waiting_total() > 0 || send_queue.size() > 0 || pending.size() > 2;
+    for (int rn = 0; rn < NUM_RN; rn++) if (sent[rn].size() > 0) busy = 1;
+    if (!busy) break;
+    if (++guard > 20000) fail("retries never granted");
+  end while (1);
+  retire_gap = 2;
+  drain();
+endtask
+
+// Limit 1 with classes 0 to 2 waiting. Classes 1 and 2 age after every grant
+// to the other, and a tie of equal counts must not keep class 0 out.
+task automatic test_class_age_one();
+  int worst_gap;
+  start_test("ingress_class_age_one");
+  set_weights(13, 2, 1, 15, 1);
+  class_age_run(3, '{0, 2, 1, 0}, 3, worst_gap);
+  end_test($sformatf(", at most %0d grants of other classes between two of a class", worst_gap));
+endtask
+
+// Limit 2 with all four classes waiting, weights 2, 2, 2 and 4
+task automatic test_class_age_two();
+  int worst_gap;
+  start_test("ingress_class_age_two");
+  set_weights(2, 2, 2, 4, 2);
+  class_age_run(4, '{0, 0, 3, 2, 1, 0, 3, 2, 1}, 4, worst_gap);
+  end_test($sformatf(", at most %0d grants of other classes between two of a class", worst_gap));
+endtask
+
 // A capped partition shared by several requesters
 task automatic test_capped_partition();
   int mins [NUM_PART];
@@ -1216,6 +1330,8 @@ task automatic run_case(string name);
     "ingress_quota_rewrite": fork test_quota_rewrite(); join
     "ingress_credit_order": fork test_credit_order(); join
     "ingress_class_aging": fork test_class_aging(); join
+    "ingress_class_age_one": fork test_class_age_one(); join
+    "ingress_class_age_two": fork test_class_age_two(); join
     "ingress_capped_partition": fork test_capped_partition(); join
     "ingress_capped_rotation": fork test_capped_rotation(); join
     "ingress_lone_requester": fork test_lone_requester(); join
