@@ -125,6 +125,10 @@ module ahn_miter_m62
       assume (u_gold_arb.offered_r == u_gate_arb.offered_r);
       assume (u_gold_arb.weight_r == u_gate_arb.weight_r);
       assume (u_gold_arb.age_limit_r == u_gate_arb.age_limit_r);
+      assume (u_gold_arb.class_winner_r == u_gate_arb.class_winner_r);
+      assume (u_gold_arb.class_winner_rn_r == u_gate_arb.class_winner_rn_r);
+      assume (u_gold_arb.class_winner_idx_r == u_gate_arb.class_winner_idx_r);
+      assume (u_gold_arb.class_winner_part_r == u_gate_arb.class_winner_part_r);
       for (int c = 0; c < NUM_CLASS; c++) begin
         for (int r = 0; r < NUM_RN; r++) begin
           assume (u_gold_arb.kept_r[c][r] == u_gate_arb.kept_r[c][r]);
@@ -160,8 +164,9 @@ module ahn_miter_m62
   // State of the two copies
   // Slots past the count of waiting retries and the part_id of an offer that
   // is not valid may differ. Every offer the arbiter holds lies below its
-  // queue's count, which keeps a remove in range. These are proved with the
-  // outputs and carry the induction.
+  // queue's count, which keeps a remove in range, and the winner registered
+  // for each class is one requester's valid offer with its index and
+  // partition. These are proved with the outputs and carry the induction.
   function automatic logic same_offer(input retry_cand_t gold, input retry_cand_t gate);
     same_offer = (gold.valid == gate.valid) && (gold.stays == gate.stays) && (gold.idx == gate.idx) &&
                  (!gold.valid || (gold.part_id == gate.part_id));
@@ -174,9 +179,24 @@ module ahn_miter_m62
                         (u_gold_arb.class_state_r == u_gate_arb.class_state_r) &&
                         (u_gold_arb.offered_r == u_gate_arb.offered_r) &&
                         (u_gold_arb.weight_r == u_gate_arb.weight_r) &&
-                        (u_gold_arb.age_limit_r == u_gate_arb.age_limit_r);
+                        (u_gold_arb.age_limit_r == u_gate_arb.age_limit_r) &&
+                        (u_gold_arb.class_winner_r == u_gate_arb.class_winner_r) &&
+                        (u_gold_arb.class_winner_rn_r == u_gate_arb.class_winner_rn_r) &&
+                        (u_gold_arb.class_winner_idx_r == u_gate_arb.class_winner_idx_r) &&
+                        (u_gold_arb.class_winner_part_r == u_gate_arb.class_winner_part_r);
 
   for (genvar c = 0; c < NUM_CLASS; c++) begin : g_state
+    always_comb begin
+      if (started_r) begin
+        assert ((u_gold_arb.class_winner_r[c] & (u_gold_arb.class_winner_r[c] - 1'b1)) == '0);
+        assert ((u_gold_arb.class_winner_r[c] == '0) ||
+                (u_gold_arb.class_winner_r[c][u_gold_arb.class_winner_rn_r[c]] &&
+                 u_gold_arb.cand[c][u_gold_arb.class_winner_rn_r[c]].valid &&
+                 (u_gold_arb.cand[c][u_gold_arb.class_winner_rn_r[c]].idx == u_gold_arb.class_winner_idx_r[c]) &&
+                 (u_gold_arb.cand[c][u_gold_arb.class_winner_rn_r[c]].part_id == u_gold_arb.class_winner_part_r[c])));
+      end
+    end
+
     for (genvar r = 0; r < NUM_RN; r++) begin : g_rn
       always_comb begin
         if (started_r) begin
