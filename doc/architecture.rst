@@ -1201,14 +1201,14 @@ repair and the fanout limit described above. Admission meets the period as
 a unit with 364 ps of slack after repair (334 ps raw), with 24,609 cells and
 2,637 flops. Its worst path runs from the head's partition input through
 the after-allocation masks to their output, so it carries both port
-budgets. The arbiter meets it with 348 ps (384 ps raw), with 23,035 cells
-and 3,122 flops, on the path from the admission mask input through the
+budgets. The arbiter meets it with 380 ps (386 ps raw), with 22,166 cells
+and 3,126 flops, on the path from the admission mask input through the
 winner's partition select and the class pick to the grant output. The
-linked ingress meets it with 85 ps after repair (220 ps short before
-repair), with 155,820 cells, 11,616 flops and no failing end. Its worst path
+linked ingress meets it with 96 ps after repair (218 ps short before
+repair), with 154,951 cells, 11,620 flops and no failing end. Its worst path
 starts at the memory debt input with the 30% input budget and runs through
 admission's masks, the head's admission, the arbiter's check and the grant
-into a retry queue's partition register, depth 40. The grant leaves the
+into a retry queue's partition register, depth 41. The grant leaves the
 arbiter about 1,500 ps into the cycle, and its buffer tree to the 128 queues
 takes most of the 600 ps that follow.
 
