@@ -1148,11 +1148,13 @@ retry queues offer retries whose partition passes the quota, pool and debt
 rules, but not the free-ID check. The arbiter searches every class in the
 cycle in which the queues make their offers and registers each class's
 winner with its requester, retry index and partition, a pre-selection per
-class. In the next cycle it picks the class by weighted round robin from
-registers, takes that class's winner and checks the winner's partition
-against the masks of the cycle. When a head allocation has just made that
-partition inadmissible, nothing is granted in that cycle and the queue
-offers by the new masks in the next. The old arbiter registered the offers
+class. In the next cycle it picks the class by weighted round robin with
+aging from registers, takes that class's winner and checks the winner's
+partition against the masks of the cycle. The aged pick compares the four
+9-bit age counters pairwise beside their compares with the limit, all from
+registers, so nothing is added after the grant. When a head allocation has
+just made that partition inadmissible, nothing is granted in that cycle and
+the queue offers by the new masks in the next. The old arbiter registered the offers
 in that same cycle and searched them in the next, so an offer reaches a
 grant in the same cycle as before, and a retry is still granted two cycles
 after the retire that frees an ID, as in the latency table.
@@ -1207,14 +1209,14 @@ repair and the fanout limit described above. Admission meets the period as
 a unit with 364 ps of slack after repair (334 ps raw), with 24,609 cells and
 2,637 flops. Its worst path runs from the head's partition input through
 the after-allocation masks to their output, so it carries both port
-budgets. The arbiter meets it with 348 ps (384 ps raw), with 23,035 cells
-and 3,122 flops, on the path from the admission mask input through the
+budgets. The arbiter meets it with 380 ps (386 ps raw), with 22,166 cells
+and 3,126 flops, on the path from the admission mask input through the
 winner's partition select and the class pick to the grant output. The
-linked ingress meets it with 85 ps after repair (220 ps short before
-repair), with 155,820 cells, 11,616 flops and no failing end. Its worst path
+linked ingress meets it with 96 ps after repair (218 ps short before
+repair), with 154,951 cells, 11,620 flops and no failing end. Its worst path
 starts at the memory debt input with the 30% input budget and runs through
 admission's masks, the head's admission, the arbiter's check and the grant
-into a retry queue's partition register, depth 40. The grant leaves the
+into a retry queue's partition register, depth 41. The grant leaves the
 arbiter about 1,500 ps into the cycle, and its buffer tree to the 128 queues
 takes most of the 600 ps that follow.
 
@@ -1935,7 +1937,9 @@ parameter whose default is the product value.
      - While a requester offers, no other requester of its class is
        granted twice before it (see Isolation and starvation). The winner
        registered for each class is the first requester in its order with
-       an offer.
+       an offer. An aged pick is the aged class with the highest count, the
+       higher class among equal counts, and while a class is aged no other
+       class is granted twice before it.
      - 4 requesters, 2 partitions, 2 classes
      - k-induction, depth 6
    * - Admission
