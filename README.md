@@ -202,29 +202,29 @@ The fakeram7_64x28 macro is 14.63 by 6 um and blocks M1 to M4. All 65 of its sig
 
 The macros are now placed by `syn/filter_macros.tcl` in two columns of eight at the left and right core edges. Bank 0 stands on the left, mirrored, and bank 1 on the right, so that every pin side faces the core. Rows stop 4 um short of each pin side (`MACRO_ROWS_HALO_X`), which leaves room to turn the M4 pin stubs onto M3 and M5, and the macros of a column are about 4 um apart. The I/O pins are kept on the top and bottom edges, because the sides are behind the columns. The core is sized at 35% utilization and placed at a density of 0.50 rather than 40% and 0.60. For every reduced layout, setup and hold are repaired to a margin of 20 ps at clock tree and global routing, because the flow repairs no timing after detailed routing.
 
-Both layouts pass `make pnr`. They shared the 8-core machine with other jobs, so their wall times are long for their size. The filter ran on 3 cores up to global routing at a load average of about 19. It was then started again from the global routing result on 6 cores, which the flow allows because each stage starts from the database of the one before, and its detailed routing ran beside a CI run.
+Both layouts pass `make pnr`. They shared the 8-core machine with other jobs, so their wall times are long for their size. The filter was laid out on the current RTL with `make pnr PNR_DESIGN=ahn_sf PNR_CORES=4`, in one run from synthesis to the final report, at a load average of about 11.
 
 | Figure | `make pnr PNR_DESIGN=ahn_binv` | `make pnr PNR_DESIGN=ahn_sf` |
 | --- | --- | --- |
-| Cells after synthesis | 1,939 | 21,179 |
+| Cells after synthesis | 1,939 | 21,718 |
 | Macros | 0 | 16 (fakeram7_64x28) |
-| Core area | 606 um2 | 12,225 um2 |
+| Core area | 606 um2 | 12,392 um2 |
 | Utilization after synthesis, after routing | 41%, 49% | 35%, 37% |
-| Signal nets, unrouted | 2,616, 0 | 22,223, 0 |
+| Signal nets, unrouted | 2,616, 0 | 22,795, 0 |
 | Router DRC violations | 0 | 0 |
-| WC setup, hold slack | +629.8 ps, +27.5 ps | +39.1 ps, +93.3 ps |
-| BC setup, hold slack | +1,129.0 ps, +23.5 ps | +715.1 ps, +24.9 ps |
+| WC setup, hold slack | +629.8 ps, +27.5 ps | +36.7 ps, +91.3 ps |
+| BC setup, hold slack | +1,129.0 ps, +23.5 ps | +626.8 ps, +25.4 ps |
 | Check | PASS | PASS |
 
 | Stage | `ahn_binv` wall time | peak memory | `ahn_sf` wall time | peak memory |
 | --- | --- | --- | --- | --- |
-| Synthesis | 33 s | 287 MB | 231 s | 337 MB |
-| Floorplan and macro placement | 65 s | 312 MB | 103 s | 408 MB |
-| Placement and repair | 130 s | 422 MB | 589 s | 763 MB |
-| Clock tree and repair | 45 s | 338 MB | 441 s | 607 MB |
-| Global and detailed routing | 1,458 s | 1,632 MB | 4,038 s | 9,725 MB |
-| Fill and final report | 95 s | 401 MB | 149 s | 1,150 MB |
-| Total | 1,825 s | 1,632 MB | 5,551 s | 9,725 MB |
+| Synthesis | 33 s | 287 MB | 70 s | 339 MB |
+| Floorplan and macro placement | 65 s | 312 MB | 36 s | 411 MB |
+| Placement and repair | 130 s | 422 MB | 182 s | 766 MB |
+| Clock tree and repair | 45 s | 338 MB | 303 s | 697 MB |
+| Global and detailed routing | 1,458 s | 1,632 MB | 3,502 s | 17,024 MB |
+| Fill and final report | 95 s | 401 MB | 100 s | 1,184 MB |
+| Total | 1,825 s | 1,632 MB | 4,194 s | 17,024 MB |
 
 In the back-invalidation unit the worst setup path at both corners runs from the state register to the `o_snp_job` output. The worst hold paths run from inputs (`i_snp_done` at WC, `i_victim` at BC) to flops. Of its 742 repair buffers, 437 were added on ports, 229 for hold and the rest for fanout.
 
@@ -243,7 +243,7 @@ The partition monitors, the register file and the hazard CAM were laid out one a
 
 The link layer (`make pnr PNR_DESIGN=ahn_link`) stopped in clock tree synthesis after 589 s. Its flit registers take the port inputs with no logic in front, and after the clock tree is built each such input misses hold by about 200 ps, because the SDC's minimum input delay of 30 ps stands for a launching flop on an ideal clock while the capturing flop's clock now arrives through the tree. The resizer inserted 8,183 hold buffers and stopped at its buffer limit with 200 ps still missing. In the linked design the launching flops sit on the same clock tree, so the fix belongs in how the unit's input delays are stated, and it changes every unit's synthesis key, so it was left for a second attempt.
 
-In the filter, global routing found no overflow on any layer, with M2 at 32% and M3 at 30% of their capacity, and pin access took 933 s of the 1,129 s of that stage. Detailed routing took 2,896 s. Its first pass left 8,994 violations, against 10,160 in the earlier run with the placer's macro positions, and the later passes brought them to 0. Most were on M2 (6,868 after the first pass, 4,263 of them end-of-line keep-out), where the standard-cell pins are reached, and 417 on M4, the layer of the macro pins, so the floorplan cut the first count by only 11% and the rest was the router's usual cleanup. After routing the worst WC setup path runs from a parked lookup's request register to the `o_update_ready` output, within the 30% port budget of the unit, and the worst BC hold path from a write queue drain register to a macro's write data input.
+In the filter, global routing found no overflow on any layer, with M2 at 29% and M3 at 32% of their capacity, in 467 s. Detailed routing took 3,030 s and peaked at 17.4 GB, against 9.7 GB in the previous layout of the filter. Its first pass left 9,752 violations, and the later passes brought them to 0. The first pass of the earlier run with the placer's macro positions left 10,160, so the floorplan mainly spares the macro pin sides, and the rest is the router's usual cleanup on M2, where the standard-cell pins are reached. After routing the worst WC setup path runs from a parked lookup's wait flags to the `o_lookup_ready` output, within the 30% port budget of the unit, and the worst BC hold path from a write queue drain register to a macro's write data input.
 
 The gate-level testbench (`dv/gates/ahn_gates_tb.sv`) runs in Icarus Verilog 13 on the synthesized netlist of the whole design at the reduced sizes, with the platform's cell models and our own models of the RAM macros, and nothing initialized. The top-level testbench cannot run there, because it needs classes, DPI and the C model. The bench holds reset for 8 cycles and checks the outputs as the Reset and initialization section gives them: PREADY, PSLVERR and the interrupt low from the third cycle of reset, every other valid, credit return and ready from the fourth, and every one of them known in every cycle after reset. It reads CLASS_WEIGHT in cycle 0 and expects PREADY in cycle 1 with the reset value 0x1111. It then sends a ReadShared that misses the filter and expects a ReadNoSnp to the subordinate with the fields of the Interface chapter, and a second ReadShared to the same line from another requester, which must be sent to the first requester as SnpSharedFwd. It goes on with a WriteNoSnpFull and a WriteUniqueFull to a line no one holds (DBIDResp, the write and both data beats to the subordinate, Comp), a request retried while its partition is held at a maximum quota of 1 (RetryAck, no PCrdGrant while the ID is held, the PCrdGrant after the CompAck, the credited request sent again with AllowRetry clear), a read of a line held UD whose owner returns its data to the home (CompData to the reader and the line written to the subordinate), and a read forwarded by DCT followed by a read that must be sent to the new SD owner. Every step must send exactly the flits it expects on each channel, and each of the 15 control outputs is checked on its own in every cycle after reset, so a failure names the output and the cycle. The same bench passes on the RTL at the reduced sizes in Verilator.
 
@@ -295,7 +295,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | A retire that is not caused by a CompAck, and a memory request from a later step of a flow, each leave one cycle later than before the timing change | the scheduled retire pick and the memory pick now leave the tracker from registers. A queued memory request leaves at least two cycles after it reaches the memory port, because the regulator grades only queued requests, from registers. No budget covers these steps, and no test checks the two cycles of a queued request |
 | The tracker matches a CompAck on the RXRSP flit at the port, one cycle before the link's head register shows it | the retire then starts from flops within the two-cycle CompAck budget. This relies on RXRSP being popped in every cycle, which an assertion checks in every simulation |
 | The gate-level run covers a few flows only | it sends reset, one register read, reads with a miss, a forwarding snoop, a dirty owner and DCT, two full writes and one retried request, all in class 0 of the MESH build. It sends no partial write, error, atomic or stash, so a register that is X after reset and first read on those paths is not seen. The registers that a snapshot after reset showed X where Yosys merged a reset with an enable (the snoop issue stage's `issue_fwd_r`, `issue_left_r` and `issue_stash_r`, the filter's `s2_op_r`, `s4_old_r` and `o_rsp`, the memory port's `o_txreq` fields, the hazard CAM's `o_found`, the snoop engine's `summary_r` and `beat_full_r`) were not traced, and no control output was X in any cycle after reset of this run |
-| The whole design is not laid out, and `make pnr` passes for five modules only | at the reduced sizes the design is 248,281 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. The back-invalidation unit, the snoop filter, the partition monitors, the register file and the hazard CAM pass. The link layer failed its first attempt in clock tree synthesis, on hold at its port inputs (see Layout). The ingress, tracker, snoop engine, data buffer, atomic path and memory port, the paths between units and the AXI build have no layout. The filter and the hazard CAM were laid out before their last RTL changes (the filter's update record and the hazard's two unused bits) |
+| The whole design is not laid out, and `make pnr` passes for five modules only | at the reduced sizes the design is 248,281 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. The back-invalidation unit, the snoop filter, the partition monitors, the register file and the hazard CAM pass. The link layer failed its first attempt in clock tree synthesis, on hold at its port inputs (see Layout). The ingress, tracker, snoop engine, data buffer, atomic path and memory port, the paths between units and the AXI build have no layout. The hazard CAM was laid out before its last RTL change (two bits that its logic does not use) |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
 | No 2-core CI run of the current mutant table has been measured to its end | the 8-core run took 1,172 s and 7,197 s of CPU. A run of the same commit on two cores (`taskset -c 0,1`) passed lint (111 s), elab (45 s), test (1,523 s), coverage and formal (216 s), and was stopped 13 minutes into its mutant stage, with 6 of 93 copies done (the top-level copies are built first), so it gives no total. The last complete 2-core run, with 29 fewer mutant rows and without testbench lint, took 4,560 s against the limit of 7,200 s |
 | Mutant rows M11, M12, M13, M16, M18, M24, M25, M27, M28, M44, M59 and M60 are retired | The lines of M12, M13, M25, M59 and M60 are gone with their logic (`dv/mutants/retired.tsv`). M16, M18, M27 and M28 lost their lines when S3 of the filter moved to its own module, and rows M71 to M74 put the same faults on the lines that now do their job. The line of M44 is gone since the S3 bypass takes a one-hot select. M11 lost its line when the tracker's memory request moved into a register, and M24 when the ingress began to check a request as it enters the link's head register; rows M100 and M75 carry their faults on the lines that now do those jobs. No row is waived |
