@@ -74,15 +74,6 @@ module ahn_atomic_path
     end
   end
 
-  // DataID of each ID's operand window
-  req_id_mask_t window_beat;
-
-  always_comb begin
-    for (int id = 0; id < NUM_REQ_ID; id++) begin
-      window_beat[id] = fields_r[id].offset[LINE_OFFSET_W-1];
-    end
-  end
-
   assign o_send_beat = fields_r[i_send_id].offset[LINE_OFFSET_W-1];
   assign o_send_be = atomic_target_be(fields_r[i_send_id]);
 
@@ -161,10 +152,10 @@ module ahn_atomic_path
       .i_rst_n         (i_rst_n),
       .i_alloc_valid   (i_alloc_valid),
       .i_alloc_id      (i_alloc.id),
+      .i_alloc_beat    (i_alloc.addr[LINE_OFFSET_W-1]),
       .i_rxdat_valid   (i_rxdat_valid),
       .i_rxdat         (i_rxdat),
       .i_expect_operand(i_expect_operand),
-      .i_window_beat   (window_beat),
       .i_read_valid    (issue_pop),
       .i_read_id       (issue_head.id),
       .o_read_data     (operand),

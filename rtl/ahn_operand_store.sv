@@ -13,9 +13,10 @@ module ahn_operand_store
     input logic i_clk,
     input logic i_rst_n,
 
-    // ID allocation clears the error flag
+    // ID allocation clears the error flag and records the window's DataID
     input logic i_alloc_valid,
     input id_t  i_alloc_id,
+    input logic i_alloc_beat,
 
     // RXDAT head, taken every cycle
     input logic         i_rxdat_valid,
@@ -23,7 +24,6 @@ module ahn_operand_store
     input dat_flit_t    i_rxdat,
     /* verilator lint_on UNUSEDSIGNAL */
     input req_id_mask_t i_expect_operand,
-    input req_id_mask_t i_window_beat,
 
     // Read port
     input  logic  i_read_valid,
@@ -48,6 +48,19 @@ module ahn_operand_store
   assign head_accept = i_rxdat_valid && (i_rxdat.opcode == DAT_NON_COPY_BACK_WR_DATA) &&
       (i_rxdat.txn_id < TXN_W'(NUM_REQ_ID)) && i_expect_operand[head_id];
   assign head_err = (i_rxdat.resp_err == RESPERR_DERR) || (i_rxdat.resp_err == RESPERR_NDERR);
+
+  // ------------------------------------------------------------------
+  // Window beat of each ID
+  // ------------------------------------------------------------------
+
+  // Not reset, because every ID is allocated before a beat can be taken on it
+  req_id_mask_t window_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid && (i_alloc_id < id_t'(NUM_REQ_ID))) begin
+      window_beat_r[i_alloc_id] <= i_alloc_beat;
+    end
+  end
 
   // ------------------------------------------------------------------
   // Write stage
@@ -82,7 +95,7 @@ module ahn_operand_store
 
   // The window beat is written even with every BE clear, because its clear
   // bytes count as zero and must not leave the ID's previous operand behind.
-  assign ram_we = write_valid_r && (write_beat_r == i_window_beat[write_id_r]);
+  assign ram_we = write_valid_r && (write_beat_r == window_beat_r[write_id_r]);
 
   always_comb begin
     for (int byte_index = 0; byte_index < BE_W; byte_index++) begin

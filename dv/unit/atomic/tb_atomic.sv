@@ -56,10 +56,10 @@ module tb_atomic;
   // Store
   logic           alloc_valid;
   id_t            alloc_id;
+  logic           alloc_beat;
   logic           rxdat_valid;
   dat_flit_t      rxdat;
   req_id_mask_t   expect_operand;
-  req_id_mask_t   window_beat;
   logic           read_valid;
   id_t            read_id;
   data_t          read_data;
@@ -85,10 +85,10 @@ module tb_atomic;
       .i_rst_n         (rst_n),
       .i_alloc_valid   (alloc_valid),
       .i_alloc_id      (alloc_id),
+      .i_alloc_beat    (alloc_beat),
       .i_rxdat_valid   (rxdat_valid),
       .i_rxdat         (rxdat),
       .i_expect_operand(expect_operand),
-      .i_window_beat   (window_beat),
       .i_read_valid    (read_valid),
       .i_read_id       (read_id),
       .o_read_data     (read_data),
@@ -385,6 +385,7 @@ module tb_atomic;
   logic  [7:0] model_row          [NUM_REQ_ID] [BE_W];
   bit          model_known        [NUM_REQ_ID];
   bit          model_err          [NUM_REQ_ID];
+  bit          model_window       [NUM_REQ_ID];
   bit          read_pending;
   id_t         read_pending_id;
   bit          read_pending_known;
@@ -402,7 +403,9 @@ module tb_atomic;
   // Model order within one edge: the allocation clears, the read is sampled,
   // then the beat on RXDAT is applied for later reads. Only the beat of the
   // ID's operand window is kept, and a byte with BE clear is kept as zero.
+  // The window's DataID comes with the allocation, in reset too.
   always @(posedge clk) begin
+    if (alloc_valid) model_window[alloc_id] = alloc_beat;
     if (!rst_n) begin
       read_pending <= 1'b0;
       last_accepted = -1;
@@ -433,7 +436,7 @@ module tb_atomic;
         int id;
         id = int'(rxdat.txn_id);
         last_accepted = id;
-        if (rxdat.data_id[0] == window_beat[id]) begin
+        if (rxdat.data_id[0] == model_window[id]) begin
           model_known[id] = 1'b1;
           for (int index = 0; index < BE_W; index++) begin
             model_row[id][index] = rxdat.be[index] ? rxdat.data[index*8+:8] : 8'h00;
@@ -484,6 +487,15 @@ module tb_atomic;
     checked = passed;
     store_check_on = 1'b1;
     reset_left = 0;
+
+    // Every ID is allocated before a beat can be taken on it, as in the home
+    for (int id = 0; id < NUM_REQ_ID; id++) begin
+      @(negedge clk);
+      alloc_valid = 1'b1;
+      alloc_id = id_t'(id);
+      alloc_beat = 1'($urandom_range(0, 1));
+    end
+
     for (int index = 0; index < STORE_CYCLES; index++) begin
       @(negedge clk);
       was_in_reset = !rst_n;
@@ -497,7 +509,7 @@ module tb_atomic;
       end
       alloc_id = id_t'($urandom_range(0, NUM_REQ_ID - 1));
       alloc_valid = ($urandom_range(0, 99) < 5) && (int'(alloc_id) != last_accepted);
-      if (alloc_valid) window_beat[alloc_id] = 1'($urandom_range(0, 1));
+      alloc_beat = 1'($urandom_range(0, 1));
       read_valid = (was_in_reset && rst_n) || ($urandom_range(0, 99) < 70);
       read_id = (last_accepted >= 0 && $urandom_range(0, 1) == 0) ? id_t'(last_accepted) :
           id_t'($urandom_range(0, NUM_REQ_ID - 1));
@@ -541,7 +553,7 @@ module tb_atomic;
         @(negedge clk);
         alloc_valid = 1'b1;
         alloc_id = id_t'(id);
-        window_beat[id] = 1'(offset_of[id] / 32);
+        alloc_beat = 1'(offset_of[id] / 32);
         rxdat_valid = 1'b0;
         for (int beat = 0; beat < BEATS; beat++) begin
           @(negedge clk);
@@ -615,7 +627,7 @@ module tb_atomic;
     @(negedge clk);
     alloc_valid = 1'b1;
     alloc_id = id_t'(id);
-    window_beat[id] = 1'(window);
+    alloc_beat = 1'(window);
     expect_operand[id] = 1'b1;
     rxdat_valid = 1'b0;
     for (int beat = 0; beat < BEATS; beat++) begin
@@ -719,7 +731,7 @@ module tb_atomic;
     rxdat_valid = 1'b0;
     rxdat = '0;
     expect_operand = '0;
-    window_beat = '0;
+    alloc_beat = 1'b0;
     read_valid = 1'b0;
     read_id = '0;
     store_check_on = 1'b0;
