@@ -960,7 +960,8 @@ Response, snoop and data opcodes
      - not used
 
 An opcode marked "not used" is never sent by the home and must not be sent
-to it. If one arrives it is dropped and logged as unexpected.
+to it. If one arrives on a TxnID other than 0xFFF, it is dropped and logged
+as unexpected.
 
 Resp and RespErr
 ----------------
@@ -1924,12 +1925,13 @@ there.
    over. Each class also has an age counter of the grants given to other
    classes while it had an offer. A class whose counter has reached
    ``class_age_limit`` is picked first. If several have, the one with the
-   highest count is picked, and the higher class among equal counts. The
-   counter of the class granted clears, and an aged pick becomes the
+   highest count is picked, and the higher class among equal counts. At
+   every grant the counter of the class granted clears, and so does the
+   counter of every class without an offer. An aged pick becomes the
    current class, its run counted from that grant. A limit of 0 disables
-   aging. A counter never stops below 258, the most that a class with an
-   offer can count before it is granted, so aged classes are served in the
-   order in which they aged.
+   aging, and the counters still count. A counter stops at 511, above the
+   258 that a class with an offer can reach before it is granted, so aged
+   classes are served in the order in which they aged.
 2. Each class keeps an order of the 32 requesters. In the picked class, the
    winner is the first requester in the order with an offer. Ages of
    retries are never compared.
@@ -2062,18 +2064,27 @@ requester, even to one already granted once, and they add 2 to the bounds.
 The bound for a partition p not held back needs R to have an offer in every
 cycle, which holds while one of its retries of class c passes rules 2 to 5.
 A test that lets such a partition fall to its maximum, into debt or behind a
-full pool must hold it back.
+full pool must hold it back, and it stays held back for the rest of the
+run, because it can stay capped after its usage falls.
 
 The segments count the grants of one class, so a second check covers the
-pick of the class. While class c has a waiting retry of a partition that
-the test does not hold back, the PCrdGrants of other classes sent between
-that retry's RetryAck, or the last PCrdGrant of class c after it, and the
-next PCrdGrant of class c are at most ``class_age_limit`` + 3 + 2 when the
-limit is not 0, and the sum of the other classes' weights (a weight of 0
-counts as 1) + 2 when it is 0. A class with an offer ages with every grant
-to another class, so it is aged after ``class_age_limit`` of them, and then
-each other class is picked ahead of it at most once, because a class
-granted counts again from zero. The 2 is the lag of the registered offers.
+pick of the class. It applies to a waiting retry of class c in a partition
+that the test does not hold back, from a requester that is not held by an
+oldest retry of class c in a partition that the test holds back. The
+PCrdGrants of other classes sent between that retry's RetryAck, or the last
+PCrdGrant of class c after it, and the next PCrdGrant of class c are at
+most ``class_age_limit`` + 3 + 2 when the limit is not 0, and the sum of the
+other classes' weights (a weight of 0 counts as 1) + 2 when it is 0. A
+class with an offer ages with every grant to another class, so it is aged
+after ``class_age_limit`` of them, and then each other class is picked
+ahead of it at most once, because a class granted counts again from zero.
+The 2 is the lag of the registered offers. A requester held by such an
+oldest retry offers nothing in class c, so its class may have no offer for
+as long as that partition stays held back. When CLASS_WEIGHT or
+CLASS_AGE_LIMIT is written while a wait is open, the wait is checked
+against the sum of the bounds of the settings in force during it. For
+example, with every weight 15, a limit written from 1 to 0 during a wait
+of class 1 allows 6 + 47 grants, and 49 can occur.
 
 Withheld TXRSP credits change none of this. RetryAcks and PCrdGrants leave
 TXRSP through one queue of the ingress in the order they were decided, so a
@@ -2638,9 +2649,9 @@ Errors
    * - Response, CompAck or data for an ID or opcode that does not expect
        it (a CompAck on a back-invalidation ID included), a data beat with
        DataID 2 or 3, write data from a node other than the requester,
-       CompData from a node other than the subordinate (``i_sn_nid``), a
-       repeated write data or memory data beat, and an AXI R or B on an AXI
-       ID with nothing outstanding
+       CompData, Comp or DBIDResp from a node other than the subordinate
+       (``i_sn_nid``), a repeated write data or memory data beat, and an
+       AXI R or B on an AXI ID with nothing outstanding
      - dropped, and never merged into the buffer
      - ERR_UNEXPECTED_RSP (a response or B) or ERR_UNEXPECTED_DAT (data or
        R)

@@ -53,7 +53,8 @@ the poisoned-way table entry (0 to 3).
      - CLASS_AGE_LIMIT
      - RW
      - 16
-     - [7:0] skips after which a class with waiting retries is forced
+     - [7:0] grants to other classes after which a class with an offer is
+       picked first (0 disables aging)
    * - 0x088
      - MEM_SLOTS
      - RW
