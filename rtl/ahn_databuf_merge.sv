@@ -130,20 +130,33 @@ module ahn_databuf_merge
   logic  head_clear;
   node_t head_requester;
   logic  alloc_copyback;
-  logic  head_copyback;
 
   assign head_fresh = i_alloc_valid && (i_alloc.id == head_id);
   assign head_clear = head_fresh || (i_binv_clear_valid && (i_binv_clear_id == head_id));
   assign head_requester = head_fresh ? i_alloc.src_id : requester[head_id];
   assign alloc_copyback = (req_kind(i_alloc.opcode) == KIND_COPYBACK);
-  assign head_copyback = head_fresh ? alloc_copyback : copyback[head_id];
+
+  // The kind of write data is checked on every line before the pick by
+  // TxnID, which already fans out to the other per-line lookups, to keep it
+  // off the TxnID path into o_mem_ready.
+  logic [NUM_ID-1:0] line_copyback;
+  logic [NUM_ID-1:0] req_kind_ok;
+
+  always_comb begin
+    line_copyback = copyback;
+    if (i_alloc_valid) begin
+      line_copyback[i_alloc.id] = alloc_copyback;
+    end
+  end
+
+  assign req_kind_ok = i_expect_req_data &
+                       ~(line_copyback ^ {NUM_ID{i_rxdat.opcode == DAT_COPY_BACK_WR_DATA}});
 
   always_comb begin
     head_beat_ok = (i_rxdat.data_id[1] == 1'b0);
     unique case (head_rank)
       RANK_REQ:
       head_beat_ok &= (i_rxdat.src_id == head_requester) &&
-          ((i_rxdat.opcode == DAT_COPY_BACK_WR_DATA) == head_copyback) &&
           (head_clear || !req_seen[head_id][head_beat]);
       RANK_MEM:
       head_beat_ok &= (i_rxdat.src_id == i_sn_nid) && (head_clear || !mem_seen[head_id][head_beat]);
@@ -153,7 +166,7 @@ module ahn_databuf_merge
 
   always_comb begin
     unique case (head_rank)
-      RANK_REQ: head_expected = head_in_range && i_expect_req_data[head_id];
+      RANK_REQ: head_expected = head_in_range && req_kind_ok[head_id];
       RANK_SNP: head_expected = head_in_range && i_expect_snp_data[head_id];
       RANK_MEM: head_expected = head_in_range && i_expect_mem_data[head_id];
       default:  head_expected = 1'b0;
