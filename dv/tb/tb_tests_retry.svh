@@ -58,7 +58,7 @@
   typedef struct packed {
     logic [1:0] cur;
     logic [7:0] run;
-    logic [NUM_CLASS-1:0][7:0] age;
+    logic [NUM_CLASS-1:0][8:0] age;
   } wrr_state_t;
 
   typedef struct {
@@ -159,17 +159,18 @@
   endfunction
 
   // An age counts the grants to other classes while its class has an offer, so it starts again
-  // once the class has none
+  // once the class has none. It stops at 511, above the 258 that the rules let it reach.
   function automatic wrr_state_t wrr_charge(wrr_state_t s, logic [3:0] offers, int granted);
     for (int c = 0; c < NUM_CLASS; c++)
       if (c == granted || !offers[c]) s.age[c] = 0;
-      else if (s.age[c] != 8'hff) s.age[c] = s.age[c] + 1;
+      else if (s.age[c] != 9'h1ff) s.age[c] = s.age[c] + 1;
     return s;
   endfunction
 
-  // Successors of one arbiter state for a grant to class granted. Where the rules leave it
-  // open, every reading is kept: an aged grant may leave the current class alone, break its
-  // run, or take it over, and a class that takes over from itself may start a new run.
+  // Successors of one arbiter state for a grant to class granted. Among the aged classes the
+  // highest count wins, the higher class on a tie, and the winner becomes the current class with
+  // a run of one. Where the rules leave it open, every reading is kept: a class that takes over
+  // from itself may start a new run.
   function void wrr_step(wrr_state_t s, logic [15:0] weight, logic [7:0] limit, logic [3:0] offers,
                          int granted);
     int aged = -1;
@@ -177,15 +178,13 @@
     int pick;
     wrr_state_t n;
     for (int c = 0; c < NUM_CLASS; c++)
-      if (offers[c] && limit != 0 && s.age[c] >= limit) aged = c;
+      if (offers[c] && limit != 0 && s.age[c] >= 9'(limit) && (aged < 0 || s.age[c] >= s.age[aged]))
+        aged = c;
     if (aged >= 0) begin
       if (aged != granted) return;
       n = wrr_charge(s, offers, granted);
-      wrr_next[longint'(n)] = 1;
-      n.run = 0;
-      wrr_next[longint'(n)] = 1;
       n.cur = 2'(granted);
-      n.run = (s.cur == 2'(granted) && s.run != 8'hff) ? s.run + 8'd1 : 8'd1;
+      n.run = 1;
       wrr_next[longint'(n)] = 1;
       return;
     end
