@@ -2386,15 +2386,13 @@ int cm_sub_dmt_error(int id, int data_id) {
 /* ------------------------------------------------------------------ */
 /* Home inputs */
 
-/* A response on an ID with nothing in flight is dropped and logged by the unit of its opcode.
+/* A response on an ID with nothing in flight is dropped and logged by the unit of its opcode,
+   whatever node sent it. Only Comp and DBIDResp in MESH reach the memory port here.
    Responses on a live ID that it does not owe are not predicted and stay unlogged here. */
 static int unexpected_rsp(int src, int txn, int opcode) {
   int unit = UNIT_MEMPORT;
-  if (src != g_sn) {
-    if (opcode == RSP_COMP_ACK) unit = UNIT_TRACKER;
-    else if (opcode == RSP_SNP_RESP || opcode == RSP_SNP_RESP_FWDED) unit = UNIT_SNOOP;
-    else return 0;
-  }
+  if (opcode == RSP_COMP_ACK) unit = UNIT_TRACKER;
+  else if (opcode == RSP_SNP_RESP || opcode == RSP_SNP_RESP_FWDED) unit = UNIT_SNOOP;
   log_error(ERR_UNEXPECTED_RSP, unit, src, 0, txn);
   return 0;
 }
@@ -2430,6 +2428,12 @@ int cm_rxrsp(int src, int txn, int opcode, int resp_err, int resp, int fwd_state
     }
     if (opcode == RSP_COMP && t->owe_sub_comp && find_exp(t, X_NCB, -1, -1) < 0)
       return mem_write_done(t, resp_err != RESPERR_OK);
+    return 0;
+  }
+
+  /* The memory port takes Comp and DBIDResp from any node */
+  if (opcode == RSP_COMP || opcode == RSP_DBID_RESP) {
+    if (txn >= NUM_ID || !g_txn[txn].active) return unexpected_rsp(src, txn, opcode);
     return 0;
   }
   if (r < 0) return 0;

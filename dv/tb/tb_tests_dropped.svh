@@ -1,24 +1,25 @@
 // Messages the home must drop and log, atomic operands with clear BE, and Evict by an O owner
 
   // ------------------------------------------------------------------
-  // Response opcodes that no unit takes, one at a time on an idle home, each from a requester
-  // node on the TxnID of a request home ID. Each is dropped and logged by the tracker, and the
-  // log is cleared before the next. Traffic afterwards runs on the IDs they named.
+  // Response opcodes that no unit takes, then Comp and DBIDResp, one at a time on an idle home,
+  // each from a requester node on the TxnID of a request home ID. Each is dropped and logged
+  // once, by the memory port for Comp and DBIDResp in MESH, which takes them from any node, and
+  // by the tracker otherwise. The log is cleared before the next. Traffic afterwards runs on the
+  // IDs they named.
 
   task t_unexpected_rsp_opcode();
     rsp_op_e opcodes[$] = '{RSP_READ_RECEIPT, RSP_RETRY_ACK, RSP_COMP_DBID_RESP, RSP_PCRD_GRANT, rsp_op_e'(5'h00),
                             rsp_op_e'(5'h0a), rsp_op_e'(5'h10), rsp_op_e'(5'h1f)};
     int txns[5] = '{12'h012, 0, 40, 87, 5};
 
-    // Nothing comes from a subordinate in AXI, so its two opcodes have no taker there
-    if (env.axi_build) begin
-      opcodes.push_back(RSP_COMP);
-      opcodes.push_back(RSP_DBID_RESP);
-    end
+    // Nothing comes from a subordinate in AXI, so these two have no taker there
+    opcodes.push_back(RSP_COMP);
+    opcodes.push_back(RSP_DBID_RESP);
 
     foreach (opcodes[i]) begin
       int r = (3 + 7 * i) % NUM_RN;
       int txn = txns[i % 5];
+      int unit = (!env.axi_build && opcodes[i] inside {RSP_COMP, RSP_DBID_RESP}) ? ERR_SRC_MEMPORT : ERR_SRC_TRACKER;
       rsp_flit_t f = '0;
       logic [31:0] status;
       string what = $sformatf("RXRSP opcode 0x%02h from node 0x%02h on TxnID 0x%03h", opcodes[i], rn_nid(r), txn);
@@ -38,7 +39,7 @@
       apb_read(REG_ERR_STATUS, status);
       `TB_CHECK({what, ": ERR_STATUS"}, 1 << ERR_UNEXPECTED_RSP, status)
       `TB_CHECK({what, ": o_irq"}, 1, vif.irq)
-      expect_log(what, ERR_UNEXPECTED_RSP, ERR_SRC_TRACKER, rn_nid(r), '0, txn);
+      expect_log(what, ERR_UNEXPECTED_RSP, unit, rn_nid(r), '0, txn);
     end
 
     traffic_random(512, 24);
