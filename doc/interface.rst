@@ -1928,7 +1928,7 @@ there.
    highest count is picked, and the higher class among equal counts. At
    every grant the counter of the class granted clears, and so does the
    counter of every class without an offer. An aged pick becomes the
-   current class, its run counted from that grant. A limit of 0 disables
+   current class with a run of 1, counting that grant. A limit of 0 disables
    aging, and the counters still count. A counter stops at 511, above the
    258 that a class with an offer can reach before it is granted, so aged
    classes are served in the order in which they aged.

@@ -274,7 +274,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | --- | --- |
 | The hazard CAM has 88 entries, where the requirements ask for a 96-entry line CAM | it holds the 88 request IDs. Back-invalidations on IDs 88 to 95 never enter it. A lookup that meets a live back-invalidation parks in the filter and replays, and the slot waits for the line's head, so the line's order is kept without those eight entries |
 | The two-entry update queue in front of the filter was not reviewed before it was built | it was added after the review of the other timing changes, when the first linked run of them failed by 17 ps on the tracker's update pick into the filter's S1. It delays every filter update by one cycle and passes the top-level tests that were run on it, but no reviewer worked cases through it |
-| `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,175 grants, 705 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 481), so 4,080 grants have more than one reading and the test's guard against an unchecked replay fails. The run's other checks pass. The MESH run passes |
+| `retry_class_regs_mid_flood` fails in AXI | the test replays every grant through the class weights and aging, and the grants of its capped flood partition against that partition's turn among the waiting classes. In AXI the replay of 6,176 grants, 709 of them of the capped partition, found no grant the rules forbid, but the shared pool may be full at most grants (surely open at only 482), so 4,078 grants have more than one reading and the test's guard against an unchecked replay fails. The run's other checks pass. The MESH run passes |
 | Class weights have no effect inside a capped partition | its freed IDs go round the waiting classes in turn, which is what bounds the IDs taken by other classes. The weights act between partitions that are not capped |
 | The bound of 3 IDs to other classes is not given for a partition held back only by a full shared pool, nor after a turn has moved on for lack of an offer | the shared pool has no turn of its own |
 | The sharing check of a capped partition infers a lapse of the waiting class's offer from the ports | a requester whose oldest retry of the class lies in another partition is counted as possibly not offering, although it may still have its one younger grant left. In `retry_flood` every excess over 3 IDs (26 in MESH, 24 in AXI) came after such a stretch of 53 to 759 cycles in which every such requester had already used that grant |
