@@ -533,6 +533,26 @@ void cm_starvation_clear(void) {
 }
 long long cm_retry_overflows(void) { return g_retry_overflow; }
 
+/* Shared entries that may be in use, sum over partitions of the usage above each minimum
+   (mins holds one byte per partition). Requests not yet answered, transactions still owing a
+   message and credits not yet spent each count for an ID, so the home uses no more. */
+int cm_shared_upper(const svBitVecVal *mins) {
+  int used[NUM_PART] = {0};
+  int shared = 0;
+  for (int i = 0; i < 4096; i++)
+    if (g_pend[i].used && !g_pend[i].error) used[g_pend[i].part & 15]++;
+  for (int id = 0; id < NUM_REQ_ID; id++)
+    if (g_txn[id].active) used[g_txn[id].req.part & 15]++;
+  for (int r = 0; r < NUM_RN; r++)
+    for (int c = 0; c < NUM_CLASS; c++)
+      for (int p = 0; p < NUM_PART; p++) used[p] += g_credit[r][c][p];
+  for (int p = 0; p < NUM_PART; p++) {
+    int min = (int)((mins[p / 4] >> (8 * (p % 4))) & 0xff);
+    if (used[p] > min) shared += used[p] - min;
+  }
+  return shared;
+}
+
 /* ------------------------------------------------------------------ */
 /* Pending requests */
 

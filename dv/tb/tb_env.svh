@@ -93,6 +93,7 @@ class tb_env;
       last_progress = tb_ctx::cycle;
       in_reset_last = 0;
     end
+    tb_retry_check::sample_pool();
 
     // Home outputs
     if (o.txreq_valid) begin

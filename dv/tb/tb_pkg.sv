@@ -36,6 +36,7 @@ package tb_pkg;
   import "DPI-C" function longint cm_checks();
   import "DPI-C" function void cm_mem_pattern(longint line, output bit [255:0] d0, output bit [255:0] d1);
   import "DPI-C" function longint cm_starvation_worst(int cls);
+  import "DPI-C" function int cm_shared_upper(input bit [127:0] mins);
   import "DPI-C" function longint cm_starvation_count(int cls);
   import "DPI-C" function void cm_starvation_clear();
   import "DPI-C" function longint cm_retry_overflows();

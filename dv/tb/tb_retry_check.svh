@@ -27,10 +27,41 @@ class tb_retry_check;
     longint segment_class;
     int segment_rule;
     int segments;
+    longint cross_mark;
+    int cross_bound;
   } waiting_t;
 
   static waiting_t waiting[NUM_RN][NUM_CLASS][$];
   static longint class_grants[NUM_CLASS];
+  static longint all_grants;
+
+  // Pick of the class. While a class has a waiting retry of a partition that runs freely, the
+  // grants of other classes from its RetryAck, or from the last grant of the class after it, to
+  // the next grant of the class are bounded by the age limit, or by the other classes' weights
+  // when aging is off. The class registers are followed from the APB writes of the test, and a
+  // wait that saw a register change is held to the larger bound.
+  localparam int CLASS_WEIGHT_RESET = 'h1111;
+  localparam int CLASS_AGE_LIMIT_RESET = 16;
+  localparam int CLASS_LAG = 2;
+  static int class_weight = CLASS_WEIGHT_RESET;
+  static int class_age_limit = CLASS_AGE_LIMIT_RESET;
+  static longint cross_grant_mark[NUM_CLASS];
+  static int cross_grant_bound[NUM_CLASS];
+  static bit cross_over[NUM_CLASS];
+
+  // A full shared pool holds back every partition at or above its minimum for classes 0 to 2,
+  // and the tests cannot mark it held. We bound the shared entries in use from above by the
+  // reference model's requests, transactions and credits, and a grant seen within POOL_LEAD
+  // cycles of a possibly full pool does not count against classes 0 to 2. The lead covers the
+  // decision of the grant before its PCrdGrant reaches the requester.
+  localparam int SHARED_IDS = 84;
+  localparam int POOL_LEAD = 32;
+  static int quota_min[NUM_PART];
+  static longint pool_full_cycle;
+  static longint excused_grants[NUM_CLASS];
+  static longint pool_excused;
+  static longint cross_late;
+  static string first_cross_late;
 
   // Grants of a class to a requester spent on younger retries while its oldest one waits
   static int bypass[NUM_RN][NUM_CLASS];
@@ -71,6 +102,9 @@ class tb_retry_check;
     longint count_charged;
     longint worst_taken;
     longint count_taken;
+    longint worst_cross;
+    longint count_cross;
+    int cross_target;
   } stats_t;
 
   // Whole run, and since the test last cleared them
@@ -139,8 +173,17 @@ class tb_retry_check;
           waiting[r][c].delete();
           bypass[r][c] = 0;
         end
+      all_grants = 0;
+      pool_full_cycle = -1;
+      for (int p = 0; p < NUM_PART; p++) quota_min[p] = 0;
+      class_weight = CLASS_WEIGHT_RESET;
+      class_age_limit = CLASS_AGE_LIMIT_RESET;
       for (int c = 0; c < NUM_CLASS; c++) begin
         class_grants[c] = 0;
+        cross_grant_mark[c] = 0;
+        excused_grants[c] = 0;
+        cross_over[c] = 0;
+        cross_grant_bound[c] = class_bound(c);
         for (int p = 0; p < NUM_PART; p++) begin
           waiting_in[c][p] = 0;
           taken[c][p] = 0;
@@ -215,6 +258,8 @@ class tb_retry_check;
     w.segment_class = 0;
     w.segment_rule = RULE_FREE;
     w.segments = 0;
+    w.cross_mark = other_grants(cls);
+    w.cross_bound = class_bound(cls);
     waiting[rn][cls].push_back(w);
     if (waiting_in[cls][part] == 0) begin
       share_start[cls][part] = tb_ctx::cycle;
@@ -389,6 +434,103 @@ class tb_retry_check;
     raw_taken[cls][part]++;
   endfunction
 
+  static function longint other_grants(int cls);
+    return all_grants - class_grants[cls] - excused_grants[cls];
+  endfunction
+
+  static function void sample_pool();
+    bit [127:0] mins = '0;
+    int pool = SHARED_IDS;
+    for (int p = 0; p < NUM_PART; p++) begin
+      mins[8*p+:8] = 8'(quota_min[p]);
+      pool -= quota_min[p];
+    end
+    if (cm_shared_upper(mins) >= pool) pool_full_cycle = tb_ctx::cycle;
+  endfunction
+
+  static function int class_bound(int cls);
+    int sum = 0;
+    if (class_age_limit != 0) return class_age_limit + 3 + CLASS_LAG;
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (c != cls) begin
+        int weight = (class_weight >> (4 * c)) & 'hf;
+        sum += weight == 0 ? 1 : weight;
+      end
+    return sum + CLASS_LAG;
+  endfunction
+
+  // A register write raises the bound of every wait already open
+  static function void class_regs_written(int weight, int limit);
+    class_weight = weight & 'hffff;
+    class_age_limit = limit & 'hff;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      int bound = class_bound(c);
+      if (bound > cross_grant_bound[c]) cross_grant_bound[c] = bound;
+      for (int r = 0; r < NUM_RN; r++)
+        foreach (waiting[r][c][i])
+          if (bound > waiting[r][c][i].cross_bound) waiting[r][c][i].cross_bound = bound;
+    end
+  endfunction
+
+  // Longest wait of the class for its next grant over its retries of freely running partitions,
+  // with the bound of that wait and whether any wait is past its own bound. Returns 0 when no
+  // such retry waits. A requester that offers only its oldest retry, held in its partition,
+  // may leave the class without an offer, so its younger retries are left out too.
+  static function bit cross_window(int cls, output longint worst, output int bound, output bit over);
+    bit any = 0;
+    worst = 0;
+    bound = 0;
+    over = 0;
+    for (int r = 0; r < NUM_RN; r++)
+      foreach (waiting[r][cls][i])
+        if (rule_of(r, cls, i) == RULE_FREE) begin
+          bit from_grant = cross_grant_mark[cls] >= waiting[r][cls][i].cross_mark;
+          longint start = from_grant ? cross_grant_mark[cls] : waiting[r][cls][i].cross_mark;
+          int limit = from_grant ? cross_grant_bound[cls] : waiting[r][cls][i].cross_bound;
+          if (!any || other_grants(cls) - start > worst) begin
+            worst = other_grants(cls) - start;
+            bound = limit;
+          end
+          if (other_grants(cls) - start > limit) over = 1;
+          any = 1;
+        end
+    return any;
+  endfunction
+
+  static function void cross_note(int cls, longint worst, int bound);
+    if (worst > run_stats[cls].worst_cross || run_stats[cls].cross_target == 0) begin
+      run_stats[cls].worst_cross = worst;
+      run_stats[cls].cross_target = bound;
+    end
+    if (worst > stats[cls].worst_cross || stats[cls].cross_target == 0) begin
+      stats[cls].worst_cross = worst;
+      stats[cls].cross_target = bound;
+    end
+  endfunction
+
+  // Each grant of another class lengthens the wait of every class with a retry waiting, which is
+  // checked at once. A grant of the class, or the end of the run, ends its wait.
+  static function void cross_check(int cls, bit closing);
+    longint worst;
+    int bound;
+    bit over;
+    if (closing) cross_over[cls] = 0;
+    if (!cross_window(cls, worst, bound, over)) return;
+    cross_note(cls, worst, bound);
+    if (over && !cross_over[cls] && !closing) begin
+      cross_over[cls] = 1;
+      if (cross_late == 0)
+        first_cross_late = $sformatf("class %0d saw %0d PCrdGrants of other classes without one of its own (bound %0d with CLASS_WEIGHT 0x%04h CLASS_AGE_LIMIT %0d), at the grant in cycle %0d",
+                                     cls, worst, bound, class_weight, class_age_limit, tb_ctx::cycle);
+      cross_late++;
+    end
+    if (closing) begin
+      run_stats[cls].count_cross++;
+      stats[cls].count_cross++;
+      tb_ctx::checks++;
+    end
+  endfunction
+
   // A grant ends the segment of the retry it is spent on and of every younger retry of its
   // requester and class, and counts towards the segments of every other retry of the class
   static function void grant(int rn, int cls, int part);
@@ -404,6 +546,15 @@ class tb_retry_check;
                              rn, cls, part));
       return;
     end
+
+    // Pick of the class
+    cross_check(cls, 1);
+    all_grants++;
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (c != cls && c != NUM_CLASS - 1 && pool_full_cycle >= 0 && tb_ctx::cycle - pool_full_cycle <= POOL_LEAD) begin
+        excused_grants[c]++;
+        pool_excused++;
+      end else if (c != cls) cross_check(c, 0);
 
     // Segments
     for (int r = 0; r < NUM_RN; r++)
@@ -433,6 +584,8 @@ class tb_retry_check;
     if (waited > run_stats[cls].worst_charged) run_stats[cls].worst_charged = waited;
     if (waited > stats[cls].worst_charged) stats[cls].worst_charged = waited;
     class_grants[cls]++;
+    cross_grant_mark[cls] = other_grants(cls);
+    cross_grant_bound[cls] = class_bound(cls);
     if (log_on) log.push_back('{tb_ctx::cycle, 1'b1, rn, cls, part});
     tb_ctx::checks++;
   endfunction
@@ -464,6 +617,7 @@ class tb_retry_check;
 
   // Retries still waiting count with their wait so far, and so do waits for a share
   static function void close_open_waits();
+    for (int c = 0; c < NUM_CLASS; c++) cross_check(c, 1);
     for (int r = 0; r < NUM_RN; r++)
       for (int c = 0; c < NUM_CLASS; c++)
         foreach (waiting[r][c][i]) begin
@@ -481,13 +635,21 @@ class tb_retry_check;
     for (int c = 0; c < NUM_CLASS; c++)
       if (run_stats[c].count + run_stats[c].count_held + run_stats[c].count_hold != 0) begin
         if (printed)
-          $display("%s %s class %0d: starvation wait %0d grants at worst over %0d segments of the run (target 64)",
+          $display("%s %s class %0d: starvation wait %0d grants at worst over %0d segments of the run (target 64), %0d grants of other classes at worst before one of the class over %0d waits (target %0d)",
                    tb_ctx::test, tb_ctx::variant, c, worst_checked(run_stats[c]),
-                   run_stats[c].count + run_stats[c].count_held + run_stats[c].count_hold);
+                   run_stats[c].count + run_stats[c].count_held + run_stats[c].count_hold,
+                   run_stats[c].worst_cross, run_stats[c].count_cross,
+                   run_stats[c].count_cross != 0 ? run_stats[c].cross_target : class_bound(c));
         else print(tb_ctx::test, c, run_stats[c]);
       end
     if (late != 0)
       tb_ctx::fail($sformatf("starvation: %0d wait segments exceeded 64 grants, the first: %s", late, first_late));
+    if (pool_excused != 0)
+      $display("retry class pick: %0d grants not counted against waiting classes 0 to 2 because the shared pool may have been full",
+               pool_excused);
+    if (cross_late != 0)
+      tb_ctx::fail($sformatf("starvation across classes: %0d waits for a grant of the class exceeded their bound, the first: %s",
+                             cross_late, first_cross_late));
     if (lapse_count != 0)
       $display("retry sharing: %0d stretches of %0d cycles or more in which a waiting class had no oldest retry in a capped partition, %0d waits above %0d IDs came after such a stretch, %0d accepted requests not counted because their acceptance may precede the count",
                lapse_count, TURN_LAPSE - LAPSE_SLACK, excused, SHARE_BOUND, unsure_takes);
@@ -504,10 +666,10 @@ class tb_retry_check;
   endfunction
 
   static function void print(string label, int cls, stats_t s);
-    $display("FIGURE %s %s class %0d: starvation wait %0d grants at worst over %0d segments (target 64): %0d over %0d in free partitions, %0d over %0d in held partitions, %0d over %0d behind an oldest retry in a held partition, %0d grants of the class at worst in the last two (no target), wait for the charged grant %0d at worst over %0d retries (no target)",
+    $display("FIGURE %s %s class %0d: starvation wait %0d grants at worst over %0d segments (target 64): %0d over %0d in free partitions, %0d over %0d in held partitions, %0d over %0d behind an oldest retry in a held partition, %0d grants of the class at worst in the last two (no target), wait for the charged grant %0d at worst over %0d retries (no target), %0d grants of other classes at worst before one of the class over %0d waits (target %0d)",
              label, tb_ctx::variant, cls, worst_checked(s), s.count + s.count_held + s.count_hold, s.worst, s.count,
              s.worst_held, s.count_held, s.worst_hold, s.count_hold, s.worst_held_class, s.worst_charged,
-             s.count_charged);
+             s.count_charged, s.worst_cross, s.count_cross, s.count_cross != 0 ? s.cross_target : class_bound(cls));
     if (s.count_taken != 0)
       $display("FIGURE %s %s class %0d: IDs of a partition at its maximum taken by other classes between two grants of it to the class, %0d at worst over %0d waits (target %0d)",
                label, tb_ctx::variant, cls, s.worst_taken, s.count_taken, SHARE_BOUND);

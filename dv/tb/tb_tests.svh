@@ -31,6 +31,14 @@ class tb_tests;
     res = env.apb_results.pop_front();
     rdata = res.rdata;
     slverr = res.slverr;
+
+    // The retry checker bounds the class pick by the class registers and the minimum quotas
+    if (write && !slverr && addr == REG_CLASS_WEIGHT)
+      tb_retry_check::class_regs_written(int'(wdata), tb_retry_check::class_age_limit);
+    if (write && !slverr && addr == REG_CLASS_AGE_LIMIT)
+      tb_retry_check::class_regs_written(tb_retry_check::class_weight, int'(wdata));
+    if (write && !slverr && int'(addr - REG_QUOTA_MIN) < 4 * NUM_PART)
+      tb_retry_check::quota_min[(addr - REG_QUOTA_MIN) / 4] = int'(wdata[6:0]);
   endtask
 
   task apb_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit refused = 0);
