@@ -1409,6 +1409,7 @@ class tb_tests;
   `include "tb_tests_model.svh"
   `include "tb_tests_snoop_stray.svh"
   `include "tb_tests_poison_random.svh"
+  `include "tb_tests_class_aging.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1509,6 +1510,8 @@ class tb_tests;
       "poison_clear_random": t_poison_clear_random();
       "compack_retire": t_compack_retire();
       "read_miss_back_to_back": t_read_miss_back_to_back();
+      "class_age_limit_1": t_class_age_limit(1);
+      "class_age_limit_2": t_class_age_limit(2);
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
