@@ -84,6 +84,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tb_env.svh" -match "*not driven, nor u
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tb_axi_mem.svh" -match "*Signal is not used*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tb_if.sv" -match "*Signal is not used*"
 lint_off -rule UNDRIVEN -file "*dv/tb/tb_axi_mem.svh" -match "*'hold_w'*"
+lint_off -rule UNDRIVEN -file "*dv/tb/tb_env.svh" -match "*'reset_on_input'*"
 lint_off -rule UNDRIVEN -file "*dv/tb/tb_mesh.svh" -match "*'withhold'*"
 lint_off -rule UNDRIVEN -file "*dv/tb/tb_mesh.svh" -match "*'withhold_percent'*"
 lint_off -rule UNDRIVEN -file "*dv/tb/tb_rn.svh" -match "*'operand_extra_src'*"

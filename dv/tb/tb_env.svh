@@ -18,6 +18,15 @@ class tb_env;
   apb_res_t apb_results[$];
   bit apb_start_in_reset;
 
+  // The mesh, the requesters, the memory and the APB requester enter reset at the first edge at
+  // which i_rst_n is sampled low, as a system resets them with the block, and still leave it
+  // with the block's logic. Otherwise they follow the logic's own reset, two cycles late.
+  bit reset_on_input;
+
+  function bit models_in_reset(bit logic_in_reset, bit input_low);
+    return logic_in_reset || (reset_on_input && input_low);
+  endfunction
+
   // Reset behaviour seen at the ports
   longint first_rxreq_valid = -1;
 

@@ -10,4 +10,14 @@ interface tb_if;
   int sf_flip_set = 0;
   longint sf_flip_line = -1;
   int sf_flip_way = -1;
+
+  // Handshake state of the other side, for tests that time a reset against it
+  logic axi_rvalid;
+  logic axi_rready;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic apb_setup;
+  logic apb_access;
+  logic rx_valid;
+  logic tx_lcrdv;
 endinterface

@@ -79,4 +79,5 @@ typedef struct packed {
   logic [31:0] rdata;
   logic slverr;
   int wait_cycles;
+  logic dropped;
 } apb_res_t;

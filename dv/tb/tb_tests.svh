@@ -140,9 +140,10 @@ class tb_tests;
     else env.mesh.withhold[CH_DAT] = hold;
   endfunction
 
-  // Reset the whole system; optionally start an APB read so its setup phase is cycle 0
-  task system_reset(int hold, bit apb_first = 0);
-    @(negedge vif.clk);
+  // Reset the whole system; optionally start an APB read so its setup phase is cycle 0. With
+  // at_once set, i_rst_n falls at this negedge rather than the next one.
+  task system_reset(int hold, bit apb_first = 0, bit at_once = 0);
+    if (!at_once) @(negedge vif.clk);
     vif.rst_n = 1'b0;
     cycles(hold);
     vif.rst_n = 1'b1;
@@ -1410,6 +1411,7 @@ class tb_tests;
   `include "tb_tests_snoop_stray.svh"
   `include "tb_tests_poison_random.svh"
   `include "tb_tests_class_aging.svh"
+  `include "tb_tests_reset.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1512,6 +1514,7 @@ class tb_tests;
       "read_miss_back_to_back": t_read_miss_back_to_back();
       "class_age_limit_1": t_class_age_limit(1);
       "class_age_limit_2": t_class_age_limit(2);
+      "other_side_reset": t_other_side_reset();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();

@@ -13,7 +13,7 @@ module tb_top
 
   // The slice registers its reset twice, so its logic enters and leaves reset
   // that much later than the input. The models and checks follow the delayed
-  // copy.
+  // copy, except that a test can have the models enter reset with the input.
   logic [RESET_LATENCY-1:0] rst_delay = '0;
   logic block_rst_n;
 
@@ -122,18 +122,22 @@ module tb_top
   always @(posedge clk) begin
     dut_in_t next_in;
     axi_in_t next_axi;
+    bit models_in_reset;
+    bit apb_in_reset;
     tb_ctx::cycle++;
+    models_in_reset = env != null ? env.models_in_reset(!rst_prev, !rst_n) : !rst_prev;
+    apb_in_reset = env != null ? env.models_in_reset(1'b0, !rst_n) : 1'b0;
     if (block_rst_n && dut.u_tracker.o_retire_valid)
       tb_ctx::retire_cycle[int'(dut.u_tracker.o_retire.id)] = tb_ctx::cycle - 1;
     if (block_rst_n && dut.u_tracker.u_retire.ack_retire && dut.u_tracker.u_retire.held_valid_r)
       tb_ctx::ack_beside_held++;
     if (env != null) begin
-      env.step(dout, !rst_prev, !block_rst_n, next_in);
+      env.step(dout, models_in_reset, !rst_prev && !block_rst_n, next_in);
       din <= next_in;
       env.axi.check_idle_outputs(aout, MEM_PORT_SEL == 0,
                                  !rst_prev && !block_rst_n && tb_ctx::cycle > 1 + RESET_LATENCY);
       if (MEM_PORT_SEL != 0) begin
-        if (!rst_prev) begin
+        if (models_in_reset) begin
           env.axi.reset();
           ain <= '0;
         end else begin
@@ -145,8 +149,20 @@ module tb_top
     rst_delay <= {rst_delay[RESET_LATENCY-2:0], rst_n};
     rst_prev <= block_rst_n;
 
-    if (env != null) case (apb_state)
-      0: if (env.apb_ops.size() != 0 && (block_rst_n || env.apb_start_in_reset)) begin
+    // A transfer that the reset cuts off before PREADY is dropped
+    if (env != null && apb_in_reset && apb_state != 0 && !(apb_state == 2 && dout.apb_pready)) begin
+      apb_res_t r;
+      r.rdata = '0;
+      r.slverr = 1'b0;
+      r.wait_cycles = apb_wait;
+      r.dropped = 1'b1;
+      env.apb_results.push_back(r);
+      void'(env.apb_ops.pop_front());
+      apb_psel <= 1'b0;
+      apb_penable <= 1'b0;
+      apb_state <= 0;
+    end else if (env != null) case (apb_state)
+      0: if (env.apb_ops.size() != 0 && !apb_in_reset && (block_rst_n || env.apb_start_in_reset)) begin
         apb_psel <= 1'b1;
         apb_penable <= 1'b0;
         apb_pwrite <= env.apb_ops[0].write;
@@ -165,6 +181,7 @@ module tb_top
           r.rdata = apb_prdata;
           r.slverr = apb_pslverr;
           r.wait_cycles = apb_wait;
+          r.dropped = 1'b0;
           env.apb_results.push_back(r);
           void'(env.apb_ops.pop_front());
           apb_psel <= 1'b0;
@@ -199,6 +216,14 @@ module tb_top
   assign tif.irq = irq;
   assign rst_n = tif.rst_n;
   assign block_rst_n = rst_delay[RESET_LATENCY-1];
+  assign tif.axi_rvalid = ain.rvalid;
+  assign tif.axi_rready = aout.rready;
+  assign tif.axi_bvalid = ain.bvalid;
+  assign tif.axi_bready = aout.bready;
+  assign tif.apb_setup = apb_psel && !apb_penable;
+  assign tif.apb_access = apb_psel && apb_penable;
+  assign tif.rx_valid = din.rxreq_valid || din.rxrsp_valid || din.rxdat_valid;
+  assign tif.tx_lcrdv = din.txreq_lcrdv || din.txrsp_lcrdv || din.txsnp_lcrdv || din.txdat_lcrdv;
 
   // ------------------------------------------------------------------
   // Filter RAM checkpoint
