@@ -31,6 +31,14 @@ class tb_tests;
     res = env.apb_results.pop_front();
     rdata = res.rdata;
     slverr = res.slverr;
+
+    // The retry checker bounds the class pick by the class registers and the minimum quotas
+    if (write && !slverr && addr == REG_CLASS_WEIGHT)
+      tb_retry_check::class_regs_written(int'(wdata), tb_retry_check::class_age_limit);
+    if (write && !slverr && addr == REG_CLASS_AGE_LIMIT)
+      tb_retry_check::class_regs_written(tb_retry_check::class_weight, int'(wdata));
+    if (write && !slverr && int'(addr - REG_QUOTA_MIN) < 4 * NUM_PART)
+      tb_retry_check::quota_min[(addr - REG_QUOTA_MIN) / 4] = int'(wdata[6:0]);
   endtask
 
   task apb_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit refused = 0);
@@ -132,9 +140,10 @@ class tb_tests;
     else env.mesh.withhold[CH_DAT] = hold;
   endfunction
 
-  // Reset the whole system; optionally start an APB read so its setup phase is cycle 0
-  task system_reset(int hold, bit apb_first = 0);
-    @(negedge vif.clk);
+  // Reset the whole system; optionally start an APB read so its setup phase is cycle 0. With
+  // at_once set, i_rst_n falls at this negedge rather than the next one.
+  task system_reset(int hold, bit apb_first = 0, bit at_once = 0);
+    if (!at_once) @(negedge vif.clk);
     vif.rst_n = 1'b0;
     cycles(hold);
     vif.rst_n = 1'b1;
@@ -1414,6 +1423,8 @@ class tb_tests;
   `include "tb_tests_snoop_stray.svh"
   `include "tb_tests_poison_random.svh"
   `include "tb_tests_dropped.svh"
+  `include "tb_tests_class_aging.svh"
+  `include "tb_tests_reset.svh"
 
   // ------------------------------------------------------------------
   // Dispatcher
@@ -1518,6 +1529,9 @@ class tb_tests;
       "write_data_cancel": t_write_data_cancel();
       "atomic_clear_be_operand": t_atomic_clear_be_operand();
       "evict_o_owner": t_evict_o_owner();
+      "class_age_limit_1": t_class_age_limit(1);
+      "class_age_limit_2": t_class_age_limit(2);
+      "other_side_reset": t_other_side_reset();
       default: tb_ctx::fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
