@@ -459,16 +459,17 @@ class tb_retry_check;
     return sum + CLASS_LAG;
   endfunction
 
-  // A register write raises the bound of every wait already open
+  // A write that changes the class registers adds the bound of the new settings to every
+  // wait already open, as the Starvation section gives it
   static function void class_regs_written(int weight, int limit);
+    if ((weight & 'hffff) == class_weight && (limit & 'hff) == class_age_limit) return;
     class_weight = weight & 'hffff;
     class_age_limit = limit & 'hff;
     for (int c = 0; c < NUM_CLASS; c++) begin
       int bound = class_bound(c);
-      if (bound > cross_grant_bound[c]) cross_grant_bound[c] = bound;
+      cross_grant_bound[c] += bound;
       for (int r = 0; r < NUM_RN; r++)
-        foreach (waiting[r][c][i])
-          if (bound > waiting[r][c][i].cross_bound) waiting[r][c][i].cross_bound = bound;
+        foreach (waiting[r][c][i]) waiting[r][c][i].cross_bound += bound;
     end
   endfunction
 
