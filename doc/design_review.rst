@@ -23,7 +23,10 @@ TS1 to TS3 from a review of the snoop engine's timing change and of the drop
 of stray snoop data, rows TI1 to TI3 from a review of the ingress and
 admission timing change, rows TR1 and TR2 from a review of the tracker's
 retire-path timing change, and rows TM1 to TM3 from a review of the memory
-path's timing change, each by a reviewer who had not seen its RTL. The
+path's timing change, each by a reviewer who had not seen its RTL. Rows A1
+to A7 come from a review of the change of the pick among aged classes, and
+of the units that log response and data opcodes that no unit takes, by a
+reviewer who had not seen the RTL. The
 architecture and the Interface chapter carry every fix.
 
 A covering test named without a note runs in ``make test`` and passes. A
@@ -881,3 +884,70 @@ fails is marked "fails", and the README lists it as a known issue.
      - The valid bit is control state with a synchronous reset to zero, so
        the port sees no request after a reset until the tracker loads one.
      - ``reset_mid_traffic`` in both builds
+   * - A1
+     - A requester has used its skip and offers only its oldest retry of
+       class 0, which waits in a partition at its maximum, while its
+       younger retry of class 0 waits in an open partition. Class 0 then has
+       no offer and does not age, and classes 1 and 2 take 60 grants. The
+       younger retry's wait across classes exceeds the bound of limit + 5.
+     - minor, specification
+     - The bound across classes of the Starvation section leaves out the
+       retries of a requester held by an oldest retry in a held-back
+       partition, as the segment count already does.
+     - the retry checker of every top-level run with retries, which leaves
+       those retries out, and the class bound of the ``ingress`` unit test
+   * - A2
+     - A capped partition falls below its maximum but stays capped while
+       the turn is with other classes, so class 0 cannot offer it for 48
+       cycles. A test that counts it as not held back once below its
+       maximum sees a wait over both bounds.
+     - minor, specification
+     - A partition that a test lets reach its maximum, fall into debt or
+       go behind a full pool stays held back for the rest of the run.
+     - the retry checker's held partitions, which tests name for the whole
+       run
+   * - A3
+     - Limit 1 and every weight 15. Class 1 is retried, and the limit is
+       written to 0 during its wait. It then waits 49 grants of other
+       classes, above both the bound of limit 1 (6) and that of limit 0
+       (47).
+     - minor, specification
+     - A wait across a write of CLASS_WEIGHT or CLASS_AGE_LIMIT is checked
+       against the sum of the bounds of the settings in force during it.
+     - ``retry_class_regs_mid_flood``, whose checker adds the bound of each
+       new setting to every open wait
+   * - A4
+     - With aging off, counters that keep counting could pass the stop of
+       a counter, and after a write of a nonzero limit two stopped counters
+       tie, so the class served first would depend on the counter width.
+     - minor, specification
+     - The counter of a class without an offer clears at every grant, as
+       the RTL does, so with aging off no counter passes the sum of the
+       weights, and with it on none passes limit + 3. The counters stop at
+       511.
+     - the ``ingress`` unit test, whose model clears the same counters and
+       compares every grant's class with the RTL
+   * - A5
+     - The CLASS_AGE_LIMIT field said that a class with waiting retries is
+       forced after so many skips, while a class with waiting retries but
+       no offer does not age.
+     - minor, specification
+     - The field now names the grants to other classes after which a class
+       with an offer is picked first.
+     - no test needed
+   * - A6
+     - A WriteDataCancel or RetryAck arrives on TxnID 0xFFF. One sentence
+       made every not-used opcode logged, and another left everything on
+       0xFFF unlogged.
+     - minor, specification
+     - A not-used opcode is logged only on a TxnID other than 0xFFF.
+     - no top-level test sends a not-used opcode on 0xFFF (known issue)
+   * - A7
+     - In MESH a requester node sends DBIDResp on the home ID of a write
+       that waits for the subordinate's DBIDResp. The table named strays
+       of CompData by source only, so such a flit could be taken.
+     - minor, specification
+     - A Comp or DBIDResp from a node other than the subordinate is a
+       stray, logged by the memory port whatever its source.
+     - ``unexpected_rsp_opcode`` sends both from a requester on an idle
+       home. The case on a live home ID has no test (known issue)
