@@ -307,7 +307,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | Three snoop engine errors within two cycles log only two | the second error of a cycle waits one cycle, and a third in that next cycle is not logged (Where requests meet table) |
 | The reference model stops the run on a stray snoop response | the Snoop answers section makes a second SnpResp from a target, or one from a node that was not snooped, a dropped and logged stray, but the model fails the run on it and no test sends one. `snoop_stray_beat` sends stray data beats of two kinds (from a requester that was not snooped, and a repeated DataID 0 from the owner) in three flows; a beat before its snoop was sent and DataID 2 or 3 are covered by the snoop engine's unit test and proofs only |
 | A memory burst cut short by RLAST leaves the second half of its line stale | the read is answered with DERR, as the AXI4 memory port section gives it, so a requester that ignores DERR would see old data |
-| Simulation is two-state, so no run sees an X | every run starts from random state instead, with `+verilator+rand+reset+2` and a `+verilator+seed` that `dv/regress.sh` draws from the run's name and writes at the top of its log. Each run sees one draw, so a register without a reset is caught only when that draw reaches a port or an assertion during the run. A read past an array is not seen either, because Verilator wraps the index of an array of power-of-two size (M69 reads requester 0 a second time) and gives the read of M21 one value per run drawn from `+verilator+seed` (the ingress test failed on M21 with `+verilator+seed+2`, `3` and `4`, and passed with the seed of 1). Such reads are caught only in the credit arbiter and admission, by the X checks of `make formal`, which kill M21 and M69 (`make mutants ROWS="M21 M69"`) |
+| Simulation is two-state, so no run sees an X | every run starts from random state instead, with `+verilator+rand+reset+2` and a `+verilator+seed` that `dv/regress.sh` draws from the run's name and writes at the top of its log. Each run sees one draw, so a register without a reset is caught only when that draw reaches a port or an assertion during the run. A read past an array is not seen either, because Verilator wraps the index of an array of power-of-two size (M112 reads requester 0 a second time) and gives the read of M21 one value per run drawn from `+verilator+seed` (the ingress test failed on M21 with `+verilator+seed+2`, `3` and `4`, and passed with the seed of 1). Such reads are caught only in the credit arbiter and admission, by the X checks of `make formal`, which kill M21 and M112 (`make mutants ROWS="M21 M112"`) |
 | The filter proof is bounded at 8 cycles from reset, and the admission proof carries traffic on 2 of 16 partitions | k-induction on the filter timed out after 15 minutes; 8 cycles reach the S4 and write-queue bypasses but not a drained write (9) nor a read of the macro after a write (11) |
 | The cover point `clean_shared_o` is never hit | CleanShared leaves its line in O only when the recorded SD owner sends it, and a requester sends CleanShared only without a dirty copy (Request rules of the Interface chapter), so no legal traffic reaches it. It stays a bin, listed in `dv/coverage/known_misses.txt` |
 | A broadcast request's filter update can be retried without a proven bound | an update that must allocate while every back-invalidation slot is busy and the park table is full is answered retry and sent again (design review row P2). With a free park entry it waits oldest first like a parked lookup. Only the filter unit test reaches this path |
@@ -319,3 +319,8 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | Twelve rows of the Where requests meet table have no cover point of their own | nine turn on state that only the RTL holds (a head that has looked up, memory debt, marks, parked lookups, a freed ID in the same cycle as an arrival), two errors of the memory port fall under the overflow bin, a late message for a retired ID under the unexpected-message error bins, and one TxnID on two requests is forbidden to requesters; `dv/coverage/cover_points.txt` lists them |
 | Three meeting cover points are approximations at the ports | an atomic and the UD holder's request are counted on consecutive RXREQ cycles, a quota write within four cycles of an arrival, and two errors in one cycle as any overflow of the error log |
 | A run that stops leaves no coverage counts | Verilator writes the counts only at a normal finish, so the known failures add nothing to the figures; the report names the runs without counts |
+| The tracker can lose a data error in a cycle with two other errors | its error queue holds one waiting event. When an event waits and a response error and a data error arrive in the same cycle, the data error is not logged. Both have codes that were just logged, so only a log clear in that window shows the loss. No test reaches it, and the Where requests meet table has no row for it |
+| The credit arbiter's class pick is proved at two classes only | `make formal` proves the aged pick and that no class is granted twice ahead of an aged class at the proof's size of two classes, where the old rule could not starve a class. A bounded run at four classes, to depth 24, was run once outside the suite and caught the old rule at step 5 to 6. The invariant that carries the induction does not hold at four classes once counters reach their stop. The `ingress` unit test checks the class order at four classes against its model |
+| The retry checker excuses grants near a full shared pool | the ports do not show when the shared pool is full, which holds back every partition at or above its minimum for classes 0 to 2. The checker bounds the shared entries in use from above by the reference model's requests, transactions and credits, and a grant within 32 cycles of a possibly full pool does not count against the bound across classes of classes 0 to 2. The 32 cycles are the testbench's own margin for the grant's decision, which the specification does not give |
+| `other_side_reset` does not reach a B beat held through reset | the test resets the mesh, requesters, subordinate, AXI memory and APB requester at the first edge that samples `i_rst_n` low, with an R beat, an APB transfer and link credits in flight at that edge. The home never held BREADY low with BVALID high in 40,000 cycles of AXI traffic, so the B cut falls back to a reset during a response that the home takes, and `a_b_held` is not exercised across reset. The test accepts an APB access in its access phase at the first edge of reset whether or not it is answered, which the Reset and initialization section does not decide |
+| Some stray responses are not predicted by the reference model | the model predicts no log for a Comp or DBIDResp on a live home ID with no memory write outstanding, or for a SnpResp or CompAck from a node that is neither a requester nor the subordinate. No test sends them. No test sends a not-used opcode on TxnID 0xFFF, or a Comp or DBIDResp from a requester on a live home ID (design review rows A6 and A7) |
