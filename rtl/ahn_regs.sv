@@ -533,11 +533,9 @@ module ahn_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  logic [APB_ADDR_W+36:0] apb_request;
   logic apb_access_phase;
   logic [MIN_SUM_W-1:0] min_sum;
 
-  assign apb_request = {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb};
   assign apb_access_phase = i_apb_psel && i_apb_penable;
 
   always_comb begin
@@ -551,16 +549,9 @@ module ahn_regs
   endclocking
   default disable iff (!i_rst_n);
 
-  // APB protocol
-  a_apb_enable_with_select :
-  assert property (i_apb_penable |-> i_apb_psel);
-
-  a_apb_setup_then_access :
-  assert property (apb_setup |=> apb_access_phase);
-
-  a_apb_stable_in_access :
-  assert property (apb_setup |=> $stable(apb_request));
-
+  // APB completer. The requester's side is checked in ahn_port_checks, which
+  // stops those checks when the requester is reset with i_rst_n, two cycles
+  // before our own reset arrives.
   a_apb_zero_wait :
   assert property (apb_access_phase |-> o_apb_pready);
 

@@ -51,9 +51,10 @@ class tb_retry_check;
 
   // A full shared pool holds back every partition at or above its minimum for classes 0 to 2,
   // and the tests cannot mark it held. We bound the shared entries in use from above by the
-  // reference model's requests, transactions and credits, and a grant seen within POOL_LEAD
-  // cycles of a possibly full pool does not count against classes 0 to 2. The lead covers the
-  // decision of the grant before its PCrdGrant reaches the requester.
+  // reference model's requests, transactions and credits. While the pool may be full, the waits
+  // of classes 0 to 2 start again, and a grant seen within POOL_LEAD cycles after it does not
+  // count against them. The lead covers the decision of the grant before its PCrdGrant reaches
+  // the requester.
   localparam int SHARED_IDS = 84;
   localparam int POOL_LEAD = 32;
   static int quota_min[NUM_PART];
@@ -445,7 +446,20 @@ class tb_retry_check;
       mins[8*p+:8] = 8'(quota_min[p]);
       pool -= quota_min[p];
     end
-    if (cm_shared_upper(mins) >= pool) pool_full_cycle = tb_ctx::cycle;
+    if (cm_shared_upper(mins) < pool) return;
+    pool_full_cycle = tb_ctx::cycle;
+
+    // A full pool holds back every partition of classes 0 to 2, which then have no offer and
+    // may miss their turn in the round robin, so their waits across classes start again
+    for (int c = 0; c < NUM_CLASS - 1; c++) begin
+      cross_grant_mark[c] = other_grants(c);
+      cross_grant_bound[c] = class_bound(c);
+      for (int r = 0; r < NUM_RN; r++)
+        foreach (waiting[r][c][i]) begin
+          waiting[r][c][i].cross_mark = other_grants(c);
+          waiting[r][c][i].cross_bound = class_bound(c);
+        end
+    end
   endfunction
 
   static function int class_bound(int cls);
