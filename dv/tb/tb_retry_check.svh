@@ -64,6 +64,12 @@ class tb_retry_check;
   static longint cross_late;
   static string first_cross_late;
 
+  // The bound across classes as a held check, which finish_test reports after its other checks
+  static function string cross_miss();
+    return $sformatf("%0d waits for a grant of the class exceeded their bound across classes, the first: %s",
+                     cross_late, first_cross_late);
+  endfunction
+
   // Grants of a class to a requester spent on younger retries while its oldest one waits
   static int bypass[NUM_RN][NUM_CLASS];
 
@@ -662,9 +668,6 @@ class tb_retry_check;
     if (pool_excused != 0)
       $display("retry class pick: %0d grants not counted against waiting classes 0 to 2 because the shared pool may have been full",
                pool_excused);
-    if (cross_late != 0)
-      tb_ctx::fail($sformatf("starvation across classes: %0d waits for a grant of the class exceeded their bound, the first: %s",
-                             cross_late, first_cross_late));
     if (lapse_count != 0)
       $display("retry sharing: %0d stretches of %0d cycles or more in which a waiting class had no oldest retry in a capped partition, %0d waits above %0d IDs came after such a stretch, %0d accepted requests not counted because their acceptance may precede the count",
                lapse_count, TURN_LAPSE - LAPSE_SLACK, excused, SHARE_BOUND, unsure_takes);

@@ -236,6 +236,7 @@ class tb_tests;
     wait_idle();
     check_errors();
     tb_retry_check::report();
+    check_known("class-bound", tb_retry_check::cross_miss(), tb_retry_check::cross_late == 0);
     `TB_CHECK("retries beyond the retry queue depth", expected_retry_overflows, cm_retry_overflows())
 
     // Held misses

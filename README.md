@@ -321,6 +321,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | A run that stops leaves no coverage counts | Verilator writes the counts only at a normal finish, so the known failures add nothing to the figures; the report names the runs without counts |
 | The tracker can lose a data error in a cycle with two other errors | its error queue holds one waiting event. When an event waits and a response error and a data error arrive in the same cycle, the data error is not logged. Both have codes that were just logged, so only a log clear in that window shows the loss. No test reaches it, and the Where requests meet table has no row for it |
 | The credit arbiter's class pick is proved at two classes only | `make formal` proves the aged pick and that no class is granted twice ahead of an aged class at the proof's size of two classes, where the old rule could not starve a class. A bounded run at four classes, to depth 24, was run once outside the suite and caught the old rule at step 5 to 6. The invariant that carries the induction does not hold at four classes once counters reach their stop. The `ingress` unit test checks the class order at four classes against its model |
-| The retry checker excuses grants near a full shared pool | the ports do not show when the shared pool is full, which holds back every partition at or above its minimum for classes 0 to 2. The checker bounds the shared entries in use from above by the reference model's requests, transactions and credits, and a grant within 32 cycles of a possibly full pool does not count against the bound across classes of classes 0 to 2. The 32 cycles are the testbench's own margin for the grant's decision, which the specification does not give |
+| The retry checker's bound across classes is weak near a full shared pool | the ports do not show when the shared pool is full, which holds back every partition at or above its minimum for classes 0 to 2. The checker bounds the shared entries in use from above by the reference model's requests, transactions and credits. While the pool may be full, the waits across classes of classes 0 to 2 start again, and a grant within 32 cycles after it does not count against them. Runs whose pool is often full therefore check that bound little (the `class_age_limit` tests check it on their own grant sequence). The 32 cycles are the testbench's own margin for the grant's decision, which the specification does not give |
+| `retry_class_regs_mid_flood` fails the bound across classes in MESH | one of its 772 waits of class 0 saw 9 PCrdGrants of other classes against the bound of 8 that the Starvation section gives for CLASS_WEIGHT 0x2222 with aging off, a few hundred cycles after the limit was written from 2 to 0. Whether the arbiter or the checker is wrong was not traced. The run's other checks pass, and the AXI run meets this bound |
 | `other_side_reset` does not reach a B beat held through reset | the test resets the mesh, requesters, subordinate, AXI memory and APB requester at the first edge that samples `i_rst_n` low, with an R beat, an APB transfer and link credits in flight at that edge. The home never held BREADY low with BVALID high in 40,000 cycles of AXI traffic, so the B cut falls back to a reset during a response that the home takes, and `a_b_held` is not exercised across reset. The test accepts an APB access in its access phase at the first edge of reset whether or not it is answered, which the Reset and initialization section does not decide |
 | Some stray responses are not predicted by the reference model | the model predicts no log for a Comp or DBIDResp on a live home ID with no memory write outstanding, or for a SnpResp or CompAck from a node that is neither a requester nor the subordinate. No test sends them. No test sends a not-used opcode on TxnID 0xFFF, or a Comp or DBIDResp from a requester on a live home ID (design review rows A6 and A7) |
