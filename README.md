@@ -135,6 +135,9 @@ Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIAN
 | The same, retries of classes 0 and 1 into one capped partition beside 30 requesters retrying into an open one | at most 64, and at most 3 IDs of the capped partition to the other class between two grants to a waiting class | 24, and 1 | 24, and 1 | `retry_held_two_classes` |
 | The same, a requester whose oldest retry waits in a rare capped partition while its younger retries are admissible, beside requesters that wait only in the rare one | at most 64, one younger grant ahead of the oldest | 5 grants of the rare partition to others, 1 younger grant, 28 for every retry | 5, 1, 28 | `retry_rare_partition_older` |
 | The same, retries and a reset of the home in mid-traffic | at most 64 | 31, 31, 31, 12 | 29, 31, 29, 13 | `reset_mid_traffic` |
+| Starvation across classes, grants of other classes while a class with a waiting retry has none, CLASS_AGE_LIMIT 1, CLASS_WEIGHT 0xF12D, classes 0 to 2 waiting on freed IDs (bound of the Starvation section) | at most 1 + 3 + 2 = 6 | 2, 2, 2 (classes 0 to 2) | 2, 2, 2 | `class_age_limit_1` |
+| The same, CLASS_AGE_LIMIT 2, CLASS_WEIGHT 0x4222, four classes waiting | at most 7 | 3, 4, 3, 3 | 3, 4, 3, 3 | `class_age_limit_2` |
+| The same, checked for every waiting retry of a partition not held back in every run with retries, for example the flood of four classes with capped partitions | at most CLASS_AGE_LIMIT + 5, here 13 | 7, 6, 5 (class 3 had none there) | 8, 7, 6, 6 | `retry_flood` |
 | Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% | 96.2% | `partition_flood` |
 | The same run, spread of throughput among the 15 equally configured flood partitions | ratio at most 1.15 | 0.0120 / 0.0120 = 1.000 | 0.0135 / 0.0135 = 1.004 | `partition_flood` |
 | The same flood with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3 | at least 90% of solo, and each flood partition within its maximum rate times the window plus its depth | 89.5%, every flood partition within its bucket | 89.5%, every flood partition within its bucket | `partition_flood_max_rate` (fails, see known issues) |
