@@ -42,7 +42,7 @@ Angler-HN is one home node slice of a coherent mesh: the point of coherence and 
 Built and tested at the top level, in both builds (MESH: memory is a subordinate on the fabric with DMT; AXI: an AXI4 manager, every memory read returns through the home):
 
 - Seven credited flit channels with link credits. RXREQ credits are released only after the 2,048-cycle filter initialization.
-- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class (a requester rule in the specification, checked by the testbench), and a credit arbiter: class by weighted round robin with aging, then within the class the least recently granted requester first, by a precedence matrix per class. Each requester offers its oldest retry whose partition passes the quota, pool and debt rules, and may be granted a younger retry of another partition ahead of it only once. PCrdReturn is supported.
+- Ingress with a 16-entry request queue, accept or retry in one cycle, retry queues of depth 8 per requester and class (a requester rule in the specification, checked by the testbench), and a credit arbiter: class by weighted round robin with aging, aged classes served in the order in which they aged, then within the class the least recently granted requester first, by a precedence matrix per class. Each requester offers its oldest retry whose partition passes the quota, pool and debt rules, and may be granted a younger retry of another partition ahead of it only once. PCrdReturn is supported.
 - Partition admission with minimum and maximum quotas, the shared pool and four IDs held for the top class. A partition at its maximum with retries waiting is open to one waiting class at a time, in turn, so that no class takes all of its freed IDs.
 - Hazard CAM with per-line wait chains in arrival order and insert bypass.
 - Snoop filter, 4,096 sets by 16 ways in two banks of single-port RAM, SECDED with correction, scrub and a poisoned-way table, fewest-sharers victim choice, parking and replay.
@@ -56,7 +56,7 @@ Built and tested at the top level, in both builds (MESH: memory is a subordinate
 - Partition monitors (trackers held and their peak, memory lines read and written by the partition charged), read over APB from a snapshot.
 - A partition whose buckets are both in debt is refused IDs above its minimum quota (new requests are retried and its credits withheld) until a refill ends the debt, so a throttled tenant cannot fill a set with lines that back-invalidation must wait on. A request that a request of another partition waits behind on its line may be sent on that waiter's tokens, and the send is then charged to the waiter, so inside the home no request waits for another partition's tokens and no partition pays for a send it did not gain from.
 - APB4 register file with quotas, class weights, bucket rates and depths, memory slots, monitors, event counters (retries, grants, filter ECC, exclusive passes and failures, atomics, stashes pulled and declined), error log and interrupt, and the C header `sw/ahn_regs.h`.
-- Error responses with the reserved sink DBID for malformed requests. Memory CompData is taken only from the subordinate node. A snoop error that loses dirty data is followed by SnpCleanInvalid to every requester that kept a clean copy of that data, so no clean copy differs from memory. Broadcast lookups of every request class are specified and tested.
+- Error responses with the reserved sink DBID for malformed requests. A response or data opcode that no unit takes, WriteDataCancel included, is dropped and logged once. Memory CompData is taken only from the subordinate node. A snoop error that loses dirty data is followed by SnpCleanInvalid to every requester that kept a clean copy of that data, so no clean copy differs from memory. Broadcast lookups of every request class are specified and tested.
 - Block-level port checks (`ahn_port_checks`): no flit without a link credit, APB and AXI handshake rules, quiet outputs during reset, and known outputs after reset for four-state simulators.
 
 ## Building and testing
