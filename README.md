@@ -250,7 +250,7 @@ In the filter, global routing found no overflow on any layer, with M2 at 29% and
 
 The gate-level testbench (`dv/gates/ahn_gates_tb.sv`) runs in Icarus Verilog 13 on the synthesized netlist of the whole design at the reduced sizes, with the platform's cell models and our own models of the RAM macros, and nothing initialized. The top-level testbench cannot run there, because it needs classes, DPI and the C model. The bench holds reset for 8 cycles and checks the outputs as the Reset and initialization section gives them: PREADY, PSLVERR and the interrupt low from the third cycle of reset, every other valid, credit return and ready from the fourth, and every one of them known in every cycle after reset. It reads CLASS_WEIGHT in cycle 0 and expects PREADY in cycle 1 with the reset value 0x1111. It then sends a ReadShared that misses the filter and expects a ReadNoSnp to the subordinate with the fields of the Interface chapter, and a second ReadShared to the same line from another requester, which must be sent to the first requester as SnpSharedFwd. It goes on with a WriteNoSnpFull and a WriteUniqueFull to a line no one holds (DBIDResp, the write and both data beats to the subordinate, Comp), a request retried while its partition is held at a maximum quota of 1 (RetryAck, no PCrdGrant while the ID is held, the PCrdGrant after the CompAck, the credited request sent again with AllowRetry clear), a read of a line held UD whose owner returns its data to the home (CompData to the reader and the line written to the subordinate), and a read forwarded by DCT followed by a read that must be sent to the new SD owner. Every step must send exactly the flits it expects on each channel, and each of the 15 control outputs is checked on its own in every cycle after reset, so a failure names the output and the cycle. The same bench passes on the RTL at the reduced sizes in Verilator.
 
-`make gates` passes. In the first two cycles of reset the link credit returns and the TX valids are X, and in the first one PREADY and `o_irq` as well, because the two reset registers in front of the logic start at X, which the Reset and initialization section allows. From the third cycle of reset on every control output is low, and after reset every one is known in every cycle. The register read returns the reset value of CLASS_WEIGHT, the ReadNoSnp is seen on TXREQ in cycle 74 and the SnpSharedFwd on TXSNP in cycle 98, the retried request's RetryAck in cycle 268 and its PCrdGrant in 303, the dirty owner's snoop in 413, and the run ends 668 cycles after reset, with the same cycle for every step in Verilator on the RTL and in Icarus on the netlist. The last full run, on the RTL after the timing changes and the defect fixes, gave the same cycles. Its synthesis took 6.5 minutes (398 s of CPU time) for 248,281 cells, against 241,535 cells before those changes. With the netlist up to date, `make gates` takes about a minute. Until the bench followed the Reset section it required every control output low from the first edge of reset, which the netlist cannot give and the specification does not ask.
+`make gates` passes. In the first two cycles of reset the link credit returns and the TX valids are X, and in the first one PREADY and `o_irq` as well, because the two reset registers in front of the logic start at X, which the Reset and initialization section allows. From the third cycle of reset on every control output is low, and after reset every one is known in every cycle. The register read returns the reset value of CLASS_WEIGHT, the ReadNoSnp is seen on TXREQ in cycle 74 and the SnpSharedFwd on TXSNP in cycle 98, the retried request's RetryAck in cycle 268 and its PCrdGrant in 303, the dirty owner's snoop in 413, and the run ends 668 cycles after reset, with the same cycle for every step in Verilator on the RTL and in Icarus on the netlist. The last full run, on the current RTL, gave the same cycles. Its synthesis took 7.5 minutes (430 s of CPU time) for 248,378 cells. With the netlist up to date, `make gates` takes about a minute. Until the bench followed the Reset section it required every control output low from the first edge of reset, which the netlist cannot give and the specification does not ask.
 
 The first runs stopped being informative two cycles after the first request was taken, when `o_txrsp_valid`, the other TX valids, `o_rxreq_lcrdv` and `o_irq` turned X. Yosys can take an unpacked register array for a memory, and the reset of such an array then becomes a write port, which ABC folds into the next-state logic as `(~Q | a) & (Q | b)`. That is zero in reset but stays X when Q starts at X, and the flop map of `syn/dff_map.v` cannot keep a reset that Yosys never saw. The ingress count of waiting retries per class and partition (`waiting_r` in `ahn_ingress.sv`) was such an array, so the first request's accept decision was X. The count is now a packed array with its next value formed in `always_comb` and a plain synchronous reset. The registered offers of the credit arbiter (`kept_r` and `patched_r`) were inferred in the same way and are packed now as well, although no X from them reached a port. A register array with a reset should therefore be packed. The only register array that Yosys still takes as a memory is the operation field store of the atomics (`fields_r` in `ahn_atomic_path.sv`), which has no reset.
 
