@@ -157,28 +157,29 @@ Every top-level run with retries counts each retry's wait in segments, as the St
 
 Synthesis at 450 MHz (2,222 ps) in the ASAP7 flow, slow corner, before placement, from `make synth` with the flow's speed script. Every unit is synthesized as its own top, with 30% of the period outside each of its ports. The top is synthesized with the units as black boxes, and the netlists are then linked and timed together under the top SDC, where only the top ports carry budgets. Slack is taken after the resizer's design repair, with the unrepaired figure in parentheses where it differs. The time is the unit's wall time with timing, against the 30-minute limit.
 
-The figures below come from one `make synth VARIANT=MESH` and one `make synth VARIANT=AXI` on the current RTL. A unit whose canonical netlist, flow settings, SDC and timing script matched an earlier complete run kept that run's results, as the script does, so its time is that of the run that synthesized it. The linked rows time the reset from its input through the reset stages (see the Timing section of `doc/architecture.rst`), which meet the period with 1,120 ps in both builds.
+The figures below come from one `make synth VARIANT=MESH` and one `make synth VARIANT=AXI` on the current RTL, in which every unit was synthesized again because the flow settings had changed (the tracker is now built per build). The register file has changed since only in assertions, which synthesis does not read. The linked rows time the reset from its input through the reset stages (see the Timing section of `doc/architecture.rst`), which meet the period with 1,535 ps in both builds.
 
 | Unit | Cells | Flops | Macros | Worst slack | Worst path | Time |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ahn_link` | 48,059 | 9,605 | 0 | +584 ps (+590 ps) | RXREQ valid input to the next-flit load output, depth 8 | 139 s |
-| `ahn_ingress`, linked with its two units | 155,820 | 11,616 | 0 | +85 ps (-220 ps) | debt input through admission's masks, the head's admission, the arbiter's check and the grant to a retry queue's partition register, depth 40 | 68 s, linked 133 s |
-| `ahn_admission` | 24,609 | 2,637 | 0 | +364 ps (+334 ps) | head partition input to the after-allocation mask output, depth 14 | 238 s |
-| `ahn_credit_arb` | 23,035 | 3,122 | 0 | +348 ps (+384 ps) | admission mask input to the grant valid output, depth 15 | 239 s |
-| `ahn_hazard` | 55,461 | 9,595 | 0 | +569 ps (+708 ps) | retire input to the lookup output register, depth 24 | 681 s |
-| `ahn_sf` | 59,543 | 5,184 | 64 | +98 ps (-250 ps) | a parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable, depth 53 | 411 s |
-| `ahn_binv` | 5,466 | 732 | 0 | +763 ps (+795 ps) | presence register to the snoop job output, depth 15 | 50 s |
-| `ahn_tracker` | 167,487 | 21,747 | 0 | +5 ps (+181 ps) | filter response input through the first step to an entry's to-do register, depth 38 | 745 s |
-| `ahn_snoop` | 174,355 | 20,856 | 0 | +484 ps (+490 ps) | strap input `i_rn_base` to the snoop's target ID, depth 8 | 610 s |
-| `ahn_databuf` | 148,471 | 21,842 | 8 | +195 ps (+248 ps) | RXDAT input to the requester-written mask, depth 37 | 351 s |
-| `ahn_databuf`, AXI build | 149,833 | 22,714 | 8 | +195 ps (+248 ps) | the same path | 384 s |
-| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +10 ps (+93 ps) | send ID input to the CompData byte enables, depth 21 | 109 s |
-| `ahn_memport_mesh` | 147,831 | 18,896 | 0 | +183 ps (+206 ps) | tracker request input through the send on arrival to the issue valid output, depth 20 | 458 s |
-| `ahn_memport_axi` (AXI build) | 149,362 | 18,953 | 0 | +173 ps (+230 ps) | back-invalidation request input through the send on arrival to the issue valid output, depth 17 | 314 s |
-| `ahn_regs` | 15,210 | 1,684 | 0 | +583 ps (+622 ps) | reset input to PSLVERR, depth 8 | 68 s |
-| `ahn_part_mon` | 11,806 | 2,502 | 0 | +862 ps (+931 ps) | retire input to the peak register, depth 15 | 70 s |
-| `ahn_top`, MESH, linked | 1,025,815 | 129,455 | 80 | +98 ps (-246 ps), no failing end | the filter's path above, inside the filter, depth 53. No path between two units is among the 2,000 worst ends | 636 s |
-| `ahn_top`, AXI, linked | 1,028,251 | 130,384 | 80 | +98 ps (-246 ps), no failing end | the same path | 644 s |
+| `ahn_link` | 48,059 | 9,605 | 0 | +584 ps (+590 ps) | RXREQ valid input to the next-flit load output, depth 8 | 67 s |
+| `ahn_ingress`, linked with its two units | 154,951 | 11,620 | 0 | +96 ps (-218 ps) | debt input through admission's masks, the head's admission, the arbiter's check and the grant to a retry queue's partition register, depth 41 | 45 s, linked 159 s |
+| `ahn_admission` | 24,609 | 2,637 | 0 | +364 ps (+334 ps) | head partition input to the after-allocation mask output, depth 14 | 107 s |
+| `ahn_credit_arb` | 22,166 | 3,126 | 0 | +380 ps (+386 ps) | admission mask input to the grant valid output, depth 13 | 94 s |
+| `ahn_hazard` | 55,461 | 9,595 | 0 | +569 ps (+708 ps) | retire input to the lookup output register, depth 24 | 318 s |
+| `ahn_sf` | 59,400 | 5,184 | 64 | +98 ps (-250 ps) | a parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable, depth 53 | 215 s |
+| `ahn_binv` | 5,466 | 732 | 0 | +763 ps (+795 ps) | presence register to the snoop job output, depth 15 | 27 s |
+| `ahn_tracker` | 167,293 | 21,747 | 0 | +5 ps (+181 ps) | filter response input through the first step to an entry's to-do register, depth 38 | 562 s |
+| `ahn_tracker`, AXI build | 167,372 | 21,747 | 0 | +5 ps (+181 ps) | the same path | 641 s |
+| `ahn_snoop` | 174,355 | 20,856 | 0 | +484 ps (+490 ps) | strap input `i_rn_base` to the snoop's target ID, depth 8 | 349 s |
+| `ahn_databuf` | 158,156 | 21,938 | 8 | +110 ps (+88 ps) | RXDAT input through the beat checks to the memory beat ready output, depth 21 | 420 s |
+| `ahn_databuf`, AXI build | 165,472 | 22,810 | 8 | +122 ps (+192 ps) | RXDAT input to the merge's old-word read, depth 40 | 457 s |
+| `ahn_atomic_path` | 34,951 | 5,046 | 8 | +28 ps (+124 ps) | send ID input to the CompData byte enables, depth 21 | 79 s |
+| `ahn_memport_mesh` | 147,831 | 18,896 | 0 | +183 ps (+206 ps) | tracker request input through the send on arrival to the issue valid output, depth 20 | 293 s |
+| `ahn_memport_axi` (AXI build) | 149,362 | 18,953 | 0 | +173 ps (+230 ps) | back-invalidation request input through the send on arrival to the issue valid output, depth 17 | 322 s |
+| `ahn_regs` | 15,210 | 1,684 | 0 | +583 ps (+622 ps) | reset input to PSLVERR, depth 8 | 53 s |
+| `ahn_part_mon` | 11,806 | 2,502 | 0 | +862 ps (+931 ps) | retire input to the peak register, depth 15 | 38 s |
+| `ahn_top`, MESH, linked | 1,034,623 | 129,644 | 80 | +98 ps (-246 ps), no failing end | the filter's path above, inside the filter, depth 53. No path between two units is among the 2,000 worst ends | 712 s |
+| `ahn_top`, AXI, linked | 1,043,092 | 130,573 | 80 | +83 ps (-246 ps), no failing end | strap input `i_sn_nid` through the data buffer's source check of memory data to the AXI memory port's error register, depth 41 | 753 s |
 
 A unit on its own has 30% of the period outside each port, so its worst path usually starts or ends at a port and carries that budget, and the unit meets the period by less than the same logic does when linked. The tracker's worst path, for example, starts at the filter response, which leaves the filter's S4 register in the linked design, where the tracker's worst path meets with 464 ps.
 
@@ -265,187 +266,6 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | `ahn_mem_age.sv` | 11 / 13 (84.6%) | 2 / 2 |
 | `ahn_ram_1p.sv` | 18 / 18 | 10 / 12 (83.3%) |
 | `ahn_ram_1r1w.sv` | 13 / 13 | 7 / 8 (87.5%) |
-
-### CI
-
-CI runs `.ci/run`. It installs ccache and python3 with apt if they are missing, checks that the tools and the proof solvers (Yices and Bitwuzla) are there, and runs the stages below in this order. It prints the core count and each stage's wall and CPU time, and the first stage that fails stops the run.
-
-| Stage | Command | Fails on |
-| --- | --- | --- |
-| lint, beside elab | `make lint` | a Verilator or slang warning without a waiver |
-| elab | `make elab` | a latch, combinational loop, undriven or multiply driven net |
-| test | `make test COVERAGE=1` | a failed run, except one that fails exactly as `dv/tests/cases/known_failures.txt` lists it, and a listed run that passes |
-| coverage | `make coverage-report` | a coverage target of `make coverage`, over the counts that the test stage left |
-| formal | `make formal` | a proof that does not pass |
-| mutants | `make mutants COVERAGE=1` | a row that is not killed, proved, waived or a known survivor |
-
-The tests run on the coverage build, so coverage costs no second compile, and the coverage stage only merges the counts and writes the report. The unit copies of the mutant stage are built with the same flags, so that each one takes the objects that its edit leaves unchanged from the cache that the test stage filled. The top-level copies cannot. A fault in a package function makes Verilator rename the case temporaries that it declares in the model's root header, which every file of the model includes, so such a copy compiled everything again (673 s of CPU for M56). They are therefore built without coverage and compiled at -O0, which took 249 s of CPU for the MESH testbench instead of 600 s. Each copy's models are deleted once its run has a result, so that the stage needs about 0.5 GB of disk per job rather than 14 GB in all. Jobs of the test and mutant stages are limited to one per core and one per 2 GB of free memory.
-
-The figures below come from `.ci/run` on a fresh clone with an empty HOME, on an 8-core Xeon at 2.0 GHz that nothing else was using. It passed: lint and elab clean, 200 unit and top-level runs passed with the 3 known failures, coverage met its targets with the one known miss (lines 99.9%, branches 99.4%, 213 of 214 cover points), the 11 proofs passed, and the mutant table gave 81 killed and 11 proved, with one known survivor and no waiver.
-
-| Stage | 8 cores, wall | 8 cores, CPU |
-| --- | --- | --- |
-| lint (beside elab) | 29 s | 131 s |
-| elab | 41 s | 50 s |
-| test | 428 s | 3,074 s |
-| coverage | 3 s | 3 s |
-| formal | 232 s | 349 s |
-| mutants | 460 s | 3,590 s |
-| total | 1,172 s | 7,197 s |
-
-Lint now covers every testbench as well as the shipped builds, and the mutant table holds 29 more rows than in the last complete 2-core measurement, which took 4,560 s (76 minutes). A 2-core run of the current commit passed every stage up to formal (test 1,523 s, formal 216 s) and was stopped in its mutant stage, so no 2-core total has been measured (see known issues).
-
-## Measured results
-
-Figures printed by the tests, seed 1 unless noted (`make test TEST=<test> VARIANT=<build>`; the measurement lines start with `FIGURE`). The throughput target is the MESH build's; the AXI figure is printed beside it.
-
-| Target | Requirement, or our own budget | MESH | AXI | Test |
-| --- | --- | --- | --- | --- |
-| Throughput, four classes, 150-cycle memory, 32 requesters missing the filter | at least 0.45 lines per cycle (MESH) | 0.470 | 0.448 | `throughput_four_class` |
-| Throughput, one class | at least 0.45 lines per cycle (MESH) | 0.451 | 0.438 | `throughput_one_class` |
-| Fairness, 32 requesters saturating one class and one partition over 100,000 cycles | ratio at most 1.15 | 1404 / 1403 = 1.001 | 1367 / 1366 = 1.001 | `fairness_saturate` |
-| Starvation, worst wait of a retried request in counted grants of its class (Starvation section of the Interface chapter) | at most 64 | 31 | 31 | `fairness_saturate` |
-| The same, one requester with 8 retries of class 0 waiting beside 31 with one each | at most 64 | 31 | 31 | `retry_rr_eight_vs_one` |
-| The same, a declined stash while retries of all four classes wait | at most 64 | 29, 29, 29, 28 (classes 0 to 3) | 29, 29, 29, 24 | `stash_decline_all_classes_retrying` |
-| The same, partitions 0 and 1 capped at their maximum quota beside retries of partitions 2 and 3, four classes, 10% of credits returned | at most 64 | 21, 24, 17 in partitions 2 and 3 (class 3 had none there); 33, 39, 31, 34 in the capped ones | 26, 23, 22, 12; 29, 31, 31, 34 | `retry_flood` |
-| The same, retries of classes 0 and 1 into one capped partition beside 30 requesters retrying into an open one | at most 64, and at most 3 IDs of the capped partition to the other class between two grants to a waiting class | 24, and 1 | 24, and 1 | `retry_held_two_classes` |
-| The same, a requester whose oldest retry waits in a rare capped partition while its younger retries are admissible, beside requesters that wait only in the rare one | at most 64, one younger grant ahead of the oldest | 5 grants of the rare partition to others, 1 younger grant, 28 for every retry | 5, 1, 28 | `retry_rare_partition_older` |
-| The same, retries and a reset of the home in mid-traffic | at most 64 | 31, 31, 31, 12 | 29, 31, 29, 13 | `reset_mid_traffic` |
-| Starvation across classes, grants of other classes while a class with a waiting retry has none, CLASS_AGE_LIMIT 1, CLASS_WEIGHT 0xF12D, classes 0 to 2 waiting on freed IDs (bound of the Starvation section) | at most 1 + 3 + 2 = 6 | 2, 2, 2 (classes 0 to 2) | 2, 2, 2 | `class_age_limit_1` |
-| The same, CLASS_AGE_LIMIT 2, CLASS_WEIGHT 0x4222, four classes waiting | at most 7 | 3, 4, 3, 3 | 3, 4, 3, 3 | `class_age_limit_2` |
-| The same, checked for every waiting retry of a partition not held back in every run with retries, for example the flood of four classes with capped partitions | at most CLASS_AGE_LIMIT + 5, here 13 | 7, 6, 5 (class 3 had none there) | 8, 7, 6, 6 | `retry_flood` |
-| Isolation, protected partition (16 reserved trackers, 30% minimum rate) under a flood of the other 15 | at least 90% of solo | 96.4% | 96.2% | `partition_flood` |
-| The same run, spread of throughput among the 15 equally configured flood partitions | ratio at most 1.15 | 0.0120 / 0.0120 = 1.000 | 0.0135 / 0.0135 = 1.004 | `partition_flood` |
-| The same flood with the 15 flood partitions' maximum rates adding up to 0.092 lines per cycle, below memory's 0.3 | at least 90% of solo, and each flood partition within its maximum rate times the window plus its depth | 89.5%, every flood partition within its bucket | 89.5%, every flood partition within its bucket | `partition_flood_max_rate` (fails, see known issues) |
-| Isolation, the same protected partition reading one full filter set beside a tenant held to 1/1024 lines per cycle that sends ReadUniques to that set | at least 90% of solo | 97.7% | 98.0% | `binv_throttle` |
-| The same run, the tenant's memory lines against its maximum bucket, counted at the memory model | within its maximum rate times the window plus its depth and what it owes | 38 lines in 23,000 cycles against 23.5 tokens (the excess is owed debt, see known issues) | 38 against 23.5 | `binv_throttle` |
-| Protected reads on lines that a tenant in memory debt also targets, worst latency against the bound the test derives from the Bandwidth regulation section | within the bound | 682 cycles, 0.09 of the bound | 800 cycles, 0.10 of the bound | `debt_hold_same_line` (seeds 1 to 10 pass in both builds) |
-| RXREQ flit to TXREQ flit, filter-missing read | our budget of at most 9 cycles (no requirement) | 9 cycles | not measured, memory reads leave on AR | `smoke` |
-| The same, eight filter-missing reads arriving on consecutive cycles, their sets alternating between the two filter banks | our budget of at most 9 cycles | 9 cycles at worst | not measured | `read_miss_back_to_back` |
-| The same, eight such reads with their sets in one filter bank | no budget | 13 cycles at worst | not measured | `read_miss_back_to_back` |
-| CompAck to ID reusable, at the tracker's retire output | our budget of at most 2 cycles (no requirement) | 2 cycles | 2 cycles | `smoke` |
-| The same, 32 held CompAcks released in a burst while writes retire through the scheduler | our budget of at most 2 cycles | 2 cycles at worst | 2 cycles at worst | `compack_retire` |
-| The same, seen at the ports as CompAck on RXRSP to the PCrdGrant that the freed ID carries to a retry waiting in a partition at its maximum | our budget of at most 5 cycles (2, then 1 for leaving the maximum and 2 for the grant, see Budgets in `doc/architecture.rst`) | 5 cycles | 5 cycles | `smoke` |
-
-Every top-level run with retries counts each retry's wait in segments, as the Starvation section gives it, checks every segment against 64 and prints the worst per class, held partitions included. Beside it each run prints, with no target, the wait until the grant charged to that very retry, which also counts the requester's own older retries (up to 274 grants in `retry_flood`, 254 in `retry_rr_eight_vs_one` and 45 in `fairness_saturate`). The protocol model (`make model`) grants least recently granted first only in part, see known issues; its run found no error in 2,436,897 states in 68 s on 8 threads, and the filter pipeline model none in 1,870,552 states in 41 s.
-
-### Synthesis
-
-Synthesis at 450 MHz (2,222 ps) in the ASAP7 flow, slow corner, before placement, from `make synth` with the flow's speed script. Every unit is synthesized as its own top, with 30% of the period outside each of its ports. The top is synthesized with the units as black boxes, and the netlists are then linked and timed together under the top SDC, where only the top ports carry budgets. Slack is taken after the resizer's design repair, with the unrepaired figure in parentheses where it differs. The time is the unit's wall time with timing, against the 30-minute limit.
-
-The figures below come from one `make synth VARIANT=MESH` and one `make synth VARIANT=AXI` on the current RTL. A unit whose canonical netlist, flow settings, SDC and timing script matched an earlier complete run kept that run's results, as the script does, so its time is that of the run that synthesized it. The linked rows time the reset from its input through the reset stages (see the Timing section of `doc/architecture.rst`), which meet the period with 1,120 ps in both builds.
-
-| Unit | Cells | Flops | Macros | Worst slack | Worst path | Time |
-| --- | --- | --- | --- | --- | --- | --- |
-| `ahn_link` | 48,059 | 9,605 | 0 | +584 ps (+590 ps) | RXREQ valid input to the next-flit load output, depth 8 | 139 s |
-| `ahn_ingress`, linked with its two units | 155,820 | 11,616 | 0 | +85 ps (-220 ps) | debt input through admission's masks, the head's admission, the arbiter's check and the grant to a retry queue's partition register, depth 40 | 68 s, linked 133 s |
-| `ahn_admission` | 24,609 | 2,637 | 0 | +364 ps (+334 ps) | head partition input to the after-allocation mask output, depth 14 | 238 s |
-| `ahn_credit_arb` | 23,035 | 3,122 | 0 | +348 ps (+384 ps) | admission mask input to the grant valid output, depth 15 | 239 s |
-| `ahn_hazard` | 55,461 | 9,595 | 0 | +569 ps (+708 ps) | retire input to the lookup output register, depth 24 | 681 s |
-| `ahn_sf` | 59,543 | 5,184 | 64 | +98 ps (-250 ps) | a parked lookup's wait flags through the replay pick, the S1 choice and the write queue's drain to a macro enable, depth 53 | 411 s |
-| `ahn_binv` | 5,466 | 732 | 0 | +763 ps (+795 ps) | presence register to the snoop job output, depth 15 | 50 s |
-| `ahn_tracker` | 167,487 | 21,747 | 0 | +5 ps (+181 ps) | filter response input through the first step to an entry's to-do register, depth 38 | 745 s |
-| `ahn_snoop` | 174,355 | 20,856 | 0 | +484 ps (+490 ps) | strap input `i_rn_base` to the snoop's target ID, depth 8 | 610 s |
-| `ahn_databuf` | 148,471 | 21,842 | 8 | +195 ps (+248 ps) | RXDAT input to the requester-written mask, depth 37 | 351 s |
-| `ahn_databuf`, AXI build | 149,833 | 22,714 | 8 | +195 ps (+248 ps) | the same path | 384 s |
-| `ahn_atomic_path` | 34,622 | 4,957 | 8 | +10 ps (+93 ps) | send ID input to the CompData byte enables, depth 21 | 109 s |
-| `ahn_memport_mesh` | 147,831 | 18,896 | 0 | +183 ps (+206 ps) | tracker request input through the send on arrival to the issue valid output, depth 20 | 458 s |
-| `ahn_memport_axi` (AXI build) | 149,362 | 18,953 | 0 | +173 ps (+230 ps) | back-invalidation request input through the send on arrival to the issue valid output, depth 17 | 314 s |
-| `ahn_regs` | 15,210 | 1,684 | 0 | +583 ps (+622 ps) | reset input to PSLVERR, depth 8 | 68 s |
-| `ahn_part_mon` | 11,806 | 2,502 | 0 | +862 ps (+931 ps) | retire input to the peak register, depth 15 | 70 s |
-| `ahn_top`, MESH, linked | 1,025,815 | 129,455 | 80 | +98 ps (-246 ps), no failing end | the filter's path above, inside the filter, depth 53. No path between two units is among the 2,000 worst ends | 636 s |
-| `ahn_top`, AXI, linked | 1,028,251 | 130,384 | 80 | +98 ps (-246 ps), no failing end | the same path | 644 s |
-
-A unit on its own has 30% of the period outside each port, so its worst path usually starts or ends at a port and carries that budget, and the unit meets the period by less than the same logic does when linked. The tracker's worst path, for example, starts at the filter response, which leaves the filter's S4 register in the linked design, where the tracker's worst path meets with 464 ps.
-
-Before this round the linked design failed by 470 ps (MESH) and 444 ps (AXI), on the path from the tracker's memory pick through the memory port's send on arrival to the regulator's own-partition flags. The changes that closed it are described in the Timing section of `doc/architecture.rst`: the tracker's memory request and retire leave from registers, the regulator sorts only queued requests from registers, the snoop engine opens a job from a register, the ingress and admission decide from registers formed a cycle ahead, and tracker updates enter the filter from a two-entry queue.
-
-### Layout
-
-The whole design is about a million cells, more than one layout on our 24 GB machines can take (about 30,000 cells route in an hour, and 60,000 need 18 GB). The layout therefore takes the same RTL at reduced sizes, which `syn/config.mk` sets as defines of `rtl/ahn_pkg.sv` when the flow runs with `AHN_SIZE=reduced`. Every width that depends on a size follows it, and the filter moves to the 64x28 platform macro behind the same RAM wrapper. The product sizes stay the defaults.
-
-| Size | Product | Reduced |
-| --- | --- | --- |
-| Requesters | 32 | 4 |
-| Home IDs (requests, back-invalidations) | 96 (88, 8) | 15 (11, 4) |
-| Request queue | 16 | 4 |
-| Snoop filter | 4,096 sets by 16 ways, 64 macros of 2048x39 | 128 sets by 4 ways, 16 macros of 64x28 |
-
-Even so the whole design synthesizes to 248,281 cells at the reduced sizes (the synthesis of `make gates`), because the 256-bit data path of the links, the data buffer, the atomics and the memory port does not shrink with these sizes. `make pnr` therefore lays out one module at a time, named by `PNR_DESIGN` (the snoop filter by default), with the port budgets of `syn/ahn.sdc` on its own ports. The partitions, classes, retry depth and link credits keep their product values, and the AXI build does not elaborate at the reduced sizes because its AXI IDs are taken from the home ID. Only the MESH build is used.
-
-The synchronous resets are mapped as a gate in front of each flop (`syn/dff_map.v`) for the reduced builds, and both layouts below use that map.
-
-Five modules pass `make pnr`, and the link layer has had one attempt that failed (below). The back-invalidation unit (`ahn_binv`) is small and has no macros, so it proves the flow end to end in half an hour. The snoop filter (`ahn_sf`) holds all 16 macros of the reduced build and is the one that needs a floorplan of its own.
-
-The fakeram7_64x28 macro is 14.63 by 6 um and blocks M1 to M4. All 65 of its signal pins sit on M4 along one short side, one on every track. An earlier run of the filter left macro placement to the flow's macro placer with 2 um halos, and it packed the macros so that several pin sides faced another macro across a 4 um channel with no rows in it. Detailed routing ended its first pass with 10,160 violations after 54 minutes on an overloaded machine, and that run was stopped.
-
-The macros are now placed by `syn/filter_macros.tcl` in two columns of eight at the left and right core edges. Bank 0 stands on the left, mirrored, and bank 1 on the right, so that every pin side faces the core. Rows stop 4 um short of each pin side (`MACRO_ROWS_HALO_X`), which leaves room to turn the M4 pin stubs onto M3 and M5, and the macros of a column are about 4 um apart. The I/O pins are kept on the top and bottom edges, because the sides are behind the columns. The core is sized at 35% utilization and placed at a density of 0.50 rather than 40% and 0.60. For every reduced layout, setup and hold are repaired to a margin of 20 ps at clock tree and global routing, because the flow repairs no timing after detailed routing.
-
-Both layouts pass `make pnr`. They shared the 8-core machine with other jobs, so their wall times are long for their size. The filter was laid out on the current RTL with `make pnr PNR_DESIGN=ahn_sf PNR_CORES=4`, in one run from synthesis to the final report, at a load average of about 11.
-
-| Figure | `make pnr PNR_DESIGN=ahn_binv` | `make pnr PNR_DESIGN=ahn_sf` |
-| --- | --- | --- |
-| Cells after synthesis | 1,939 | 21,718 |
-| Macros | 0 | 16 (fakeram7_64x28) |
-| Core area | 606 um2 | 12,392 um2 |
-| Utilization after synthesis, after routing | 41%, 49% | 35%, 37% |
-| Signal nets, unrouted | 2,616, 0 | 22,795, 0 |
-| Router DRC violations | 0 | 0 |
-| WC setup, hold slack | +629.8 ps, +27.5 ps | +36.7 ps, +91.3 ps |
-| BC setup, hold slack | +1,129.0 ps, +23.5 ps | +626.8 ps, +25.4 ps |
-| Check | PASS | PASS |
-
-| Stage | `ahn_binv` wall time | peak memory | `ahn_sf` wall time | peak memory |
-| --- | --- | --- | --- | --- |
-| Synthesis | 33 s | 287 MB | 70 s | 339 MB |
-| Floorplan and macro placement | 65 s | 312 MB | 36 s | 411 MB |
-| Placement and repair | 130 s | 422 MB | 182 s | 766 MB |
-| Clock tree and repair | 45 s | 338 MB | 303 s | 697 MB |
-| Global and detailed routing | 1,458 s | 1,632 MB | 3,502 s | 17,024 MB |
-| Fill and final report | 95 s | 401 MB | 100 s | 1,184 MB |
-| Total | 1,825 s | 1,632 MB | 4,194 s | 17,024 MB |
-
-In the back-invalidation unit the worst setup path at both corners runs from the state register to the `o_snp_job` output. The worst hold paths run from inputs (`i_snp_done` at WC, `i_victim` at BC) to flops. Of its 742 repair buffers, 437 were added on ports, 229 for hold and the rest for fanout.
-
-The partition monitors, the register file and the hazard CAM were laid out one after another with `make pnr PNR_DESIGN=<name> PNR_CORES=2`, on the RTL of the timing changes' starting point, while eight test and synthesis jobs shared the machine. Their RTL has not changed since, except that the hazard CAM now takes one more bit of the filter's response (the retry flag of an update) and passes one more bit to its lookups, both unused by its logic. The figures are those printed by `syn/pnr_check.py`.
-
-| Figure | `ahn_part_mon` | `ahn_regs` | `ahn_hazard` |
-| --- | --- | --- | --- |
-| Cells after synthesis | 10,498 | 14,648 | 6,942 |
-| Signal nets, unrouted | 11,921, 0 | 19,663, 0 | 7,775, 0 |
-| Router DRC violations | 0 | 0 | 0 |
-| WC setup, hold slack | +648.5 ps, +102.6 ps | +336.7 ps, +84.8 ps | +656.8 ps, +66.9 ps |
-| BC setup, hold slack | +1,174.4 ps, +47.2 ps | +679.2 ps, +38.5 ps | +1,166.2 ps, +34.6 ps |
-| Wall time, of which routing | 2,110 s, 1,787 s | 3,565 s, 3,181 s | 2,018 s, 1,756 s |
-| Peak memory | 4.2 GB | 5.2 GB | 3.3 GB |
-| Check | PASS | PASS | PASS |
-
-The link layer (`make pnr PNR_DESIGN=ahn_link`) stopped in clock tree synthesis after 589 s. Its flit registers take the port inputs with no logic in front, and after the clock tree is built each such input misses hold by about 200 ps, because the SDC's minimum input delay of 30 ps stands for a launching flop on an ideal clock while the capturing flop's clock now arrives through the tree. The resizer inserted 8,183 hold buffers and stopped at its buffer limit with 200 ps still missing. In the linked design the launching flops sit on the same clock tree, so the fix belongs in how the unit's input delays are stated, and it changes every unit's synthesis key, so it was left for a second attempt.
-
-In the filter, global routing found no overflow on any layer, with M2 at 29% and M3 at 32% of their capacity, in 467 s. Detailed routing took 3,030 s and peaked at 17.4 GB, against 9.7 GB in the previous layout of the filter. Its first pass left 9,752 violations, and the later passes brought them to 0. The first pass of the earlier run with the placer's macro positions left 10,160, so the floorplan mainly spares the macro pin sides, and the rest is the router's usual cleanup on M2, where the standard-cell pins are reached. After routing the worst WC setup path runs from a parked lookup's wait flags to the `o_lookup_ready` output, within the 30% port budget of the unit, and the worst BC hold path from a write queue drain register to a macro's write data input.
-
-The gate-level testbench (`dv/gates/ahn_gates_tb.sv`) runs in Icarus Verilog 13 on the synthesized netlist of the whole design at the reduced sizes, with the platform's cell models and our own models of the RAM macros, and nothing initialized. The top-level testbench cannot run there, because it needs classes, DPI and the C model. The bench holds reset for 8 cycles and checks the outputs as the Reset and initialization section gives them: PREADY, PSLVERR and the interrupt low from the third cycle of reset, every other valid, credit return and ready from the fourth, and every one of them known in every cycle after reset. It reads CLASS_WEIGHT in cycle 0 and expects PREADY in cycle 1 with the reset value 0x1111. It then sends a ReadShared that misses the filter and expects a ReadNoSnp to the subordinate with the fields of the Interface chapter, and a second ReadShared to the same line from another requester, which must be sent to the first requester as SnpSharedFwd. It goes on with a WriteNoSnpFull and a WriteUniqueFull to a line no one holds (DBIDResp, the write and both data beats to the subordinate, Comp), a request retried while its partition is held at a maximum quota of 1 (RetryAck, no PCrdGrant while the ID is held, the PCrdGrant after the CompAck, the credited request sent again with AllowRetry clear), a read of a line held UD whose owner returns its data to the home (CompData to the reader and the line written to the subordinate), and a read forwarded by DCT followed by a read that must be sent to the new SD owner. Every step must send exactly the flits it expects on each channel, and each of the 15 control outputs is checked on its own in every cycle after reset, so a failure names the output and the cycle. The same bench passes on the RTL at the reduced sizes in Verilator.
-
-`make gates` passes. In the first two cycles of reset the link credit returns and the TX valids are X, and in the first one PREADY and `o_irq` as well, because the two reset registers in front of the logic start at X, which the Reset and initialization section allows. From the third cycle of reset on every control output is low, and after reset every one is known in every cycle. The register read returns the reset value of CLASS_WEIGHT, the ReadNoSnp is seen on TXREQ in cycle 74 and the SnpSharedFwd on TXSNP in cycle 98, the retried request's RetryAck in cycle 268 and its PCrdGrant in 303, the dirty owner's snoop in 413, and the run ends 668 cycles after reset, with the same cycle for every step in Verilator on the RTL and in Icarus on the netlist. The last full run, on the current RTL, gave the same cycles. Its synthesis took 7.5 minutes (430 s of CPU time) for 248,378 cells. With the netlist up to date, `make gates` takes about a minute. Until the bench followed the Reset section it required every control output low from the first edge of reset, which the netlist cannot give and the specification does not ask.
-
-The first runs stopped being informative two cycles after the first request was taken, when `o_txrsp_valid`, the other TX valids, `o_rxreq_lcrdv` and `o_irq` turned X. Yosys can take an unpacked register array for a memory, and the reset of such an array then becomes a write port, which ABC folds into the next-state logic as `(~Q | a) & (Q | b)`. That is zero in reset but stays X when Q starts at X, and the flop map of `syn/dff_map.v` cannot keep a reset that Yosys never saw. The ingress count of waiting retries per class and partition (`waiting_r` in `ahn_ingress.sv`) was such an array, so the first request's accept decision was X. The count is now a packed array with its next value formed in `always_comb` and a plain synchronous reset. The registered offers of the credit arbiter (`kept_r` and `patched_r`) were inferred in the same way and are packed now as well, although no X from them reached a port. A register array with a reset should therefore be packed. The only register array that Yosys still takes as a memory is the operation field store of the atomics (`fields_r` in `ahn_atomic_path.sv`), which has no reset.
-
-### Coverage
-
-CI's coverage stage reports over the runs of its test stage (`make coverage-report`, or `make coverage` on its own). In the 6-core CI run above, 175 runs left counts (the 6 known failures stop early and write none). Over the lines and branches that Verilator instruments in `rtl/`, after the exclusions of `dv/coverage/exclusions.txt`, lines reached 3,740 of 3,748 (99.8%) and branches 1,082 of 1,100 (98.4%), against 90% each. 213 of the 214 cover points of `dv/tb/tb_cover.sv` were hit. The miss, `clean_shared_o`, is listed in `dv/coverage/known_misses.txt` with its reason (see known issues). The files below 100% of either are listed here; the full table and the missed lines are in `build/coverage/`.
-
-| File | Lines hit | Branches hit |
-| --- | --- | --- |
-| `ahn_admission.sv` | 281 / 281 | 91 / 94 (96.8%) |
-| `ahn_binv.sv` | 111 / 111 | 41 / 42 (97.6%) |
-| `ahn_bwreg.sv` | 168 / 170 (98.8%) | 43 / 46 (93.5%) |
-| `ahn_credit_arb.sv` | 144 / 144 | 42 / 44 (95.5%) |
-| `ahn_databuf_merge.sv` | 82 / 83 (98.8%) | 30 / 30 |
-| `ahn_mem_err.sv` | 41 / 41 | 15 / 16 (93.8%) |
-| `ahn_ram_1p.sv` | 16 / 18 (88.9%) | 8 / 12 (66.7%) |
-| `ahn_ram_1r1w.sv` | 13 / 13 | 7 / 8 (87.5%) |
-| `ahn_retry_queue.sv` | 53 / 53 | 21 / 22 (95.5%) |
-| `ahn_trk_rx.sv` | 35 / 38 (92.1%) | 0 / 2 (0.0%) |
 
 ## Known issues
 
