@@ -105,19 +105,19 @@ CI runs `.ci/run`. It installs ccache and python3 with apt if they are missing, 
 
 The tests run on the coverage build, so coverage costs no second compile, and the coverage stage only merges the counts and writes the report. The unit copies of the mutant stage are built with the same flags, so that each one takes the objects that its edit leaves unchanged from the cache that the test stage filled. The top-level copies cannot. A fault in a package function makes Verilator rename the case temporaries that it declares in the model's root header, which every file of the model includes, so such a copy compiled everything again (673 s of CPU for M56). They are therefore built without coverage and compiled at -O0, which took 249 s of CPU for the MESH testbench instead of 600 s. Each copy's models are deleted once its run has a result, so that the stage needs about 0.5 GB of disk per job rather than 14 GB in all. Jobs of the test and mutant stages are limited to one per core and one per 2 GB of free memory.
 
-The figures below come from `.ci/run` on a fresh clone with an empty HOME, on an 8-core Xeon at 2.0 GHz that nothing else was using. It passed: lint and elab clean, 200 unit and top-level runs passed with the 3 known failures, coverage met its targets with the one known miss (lines 99.9%, branches 99.4%, 213 of 214 cover points), the 11 proofs passed, and the mutant table gave 81 killed and 11 proved, with one known survivor and no waiver.
+The figures below come from `.ci/run` on a fresh clone of the current commit with an empty HOME, on an 8-core Xeon at 2.0 GHz that a synthesis run shared during the test stage. It passed: lint and elab clean, 213 unit and top-level runs passed with the 4 known failures, coverage met its targets with the one known miss (lines 99.9%, branches 99.4%, 213 of 214 cover points), the 11 proofs passed, and the mutant table gave 81 killed and 11 proved, with one known survivor and no waiver.
 
 | Stage | 8 cores, wall | 8 cores, CPU |
 | --- | --- | --- |
-| lint (beside elab) | 29 s | 131 s |
-| elab | 41 s | 50 s |
-| test | 428 s | 3,074 s |
-| coverage | 3 s | 3 s |
-| formal | 232 s | 349 s |
-| mutants | 460 s | 3,590 s |
-| total | 1,172 s | 7,197 s |
+| lint (beside elab) | 27 s | 110 s |
+| elab | 40 s | 47 s |
+| test | 465 s | 3,209 s |
+| coverage | 4 s | 4 s |
+| formal | 155 s | 284 s |
+| mutants | 471 s | 3,699 s |
+| total | 1,136 s | 7,353 s |
 
-Lint now covers every testbench as well as the shipped builds, and the mutant table holds 29 more rows than in the last complete 2-core measurement, which took 4,560 s (76 minutes). A 2-core run of the current commit passed every stage up to formal (test 1,523 s, formal 216 s) and was stopped in its mutant stage, so no 2-core total has been measured (see known issues).
+No 2-core run of the current table has been measured to its end. The last complete 2-core measurement, with 29 fewer mutant rows and without testbench lint, took 4,560 s (76 minutes). A 2-core run of an earlier commit with the current table passed every stage up to formal (test 1,523 s, formal 216 s) and was stopped in its mutant stage (see known issues).
 
 ## Measured results
 
@@ -296,7 +296,7 @@ CI's coverage stage reports over the runs of its test stage (`make coverage-repo
 | The gate-level run covers a few flows only | it sends reset, one register read, reads with a miss, a forwarding snoop, a dirty owner and DCT, two full writes and one retried request, all in class 0 of the MESH build. It sends no partial write, error, atomic or stash, so a register that is X after reset and first read on those paths is not seen. The registers that a snapshot after reset showed X where Yosys merged a reset with an enable (the snoop issue stage's `issue_fwd_r`, `issue_left_r` and `issue_stash_r`, the filter's `s2_op_r`, `s4_old_r` and `o_rsp`, the memory port's `o_txreq` fields, the hazard CAM's `o_found`, the snoop engine's `summary_r` and `beat_full_r`) were not traced, and no control output was X in any cycle after reset of this run |
 | The whole design is not laid out, and `make pnr` passes for five modules only | at the reduced sizes the design is 248,281 cells after synthesis, too many for one layout on a 24 GB machine, so modules are laid out one at a time. The back-invalidation unit, the snoop filter, the partition monitors, the register file and the hazard CAM pass. The link layer failed its first attempt in clock tree synthesis, on hold at its port inputs (see Layout). The ingress, tracker, snoop engine, data buffer, atomic path and memory port, the paths between units and the AXI build have no layout. The hazard CAM was laid out before its last RTL change (two bits that its logic does not use) |
 | `wu_ptl_merge` covers one arrival order only (write data before snooped data) | a WriteUnique now snoops only after both of its data beats have arrived, so the other order cannot occur |
-| No 2-core CI run of the current mutant table has been measured to its end | the 8-core run took 1,172 s and 7,197 s of CPU. A run of the same commit on two cores (`taskset -c 0,1`) passed lint (111 s), elab (45 s), test (1,523 s), coverage and formal (216 s), and was stopped 13 minutes into its mutant stage, with 6 of 93 copies done (the top-level copies are built first), so it gives no total. The last complete 2-core run, with 29 fewer mutant rows and without testbench lint, took 4,560 s against the limit of 7,200 s |
+| No 2-core CI run of the current mutant table has been measured to its end | the 8-core run of the current commit took 1,136 s and 7,353 s of CPU, so two cores need at least 3,700 s. A run of an earlier commit with the same table on two cores (`taskset -c 0,1`) passed lint (111 s), elab (45 s), test (1,523 s), coverage and formal (216 s), and was stopped 13 minutes into its mutant stage, with 6 of 93 copies done (the top-level copies are built first), so it gives no total. The last complete 2-core run, with 29 fewer mutant rows and without testbench lint, took 4,560 s against the limit of 7,200 s |
 | Mutant rows M11, M12, M13, M16, M18, M24, M25, M27, M28, M44, M59 and M60 are retired | The lines of M12, M13, M25, M59 and M60 are gone with their logic (`dv/mutants/retired.tsv`). M16, M18, M27 and M28 lost their lines when S3 of the filter moved to its own module, and rows M71 to M74 put the same faults on the lines that now do their job. The line of M44 is gone since the S3 bypass takes a one-hot select. M11 lost its line when the tracker's memory request moved into a register, and M24 when the ingress began to check a request as it enters the link's head register; rows M100 and M75 carry their faults on the lines that now do those jobs. No row is waived |
 | Mutants M02, M23, M37, M41, M61, M62, M71, M90 and M110 have no test that catches them | M23, M41, M61 and M90 each make a loop run one step past its array, which SystemVerilog ignores, so no test can catch them. The tests of the first three failed only through Verilator's handling of the out-of-range access, and that of M90 passed. eqy proves them equivalent, as it does M42, M45 and M70 (`dv/mutants/proved.tsv`, `bash dv/mutants/prove.sh <id>`, outside CI). M02, M62 and M71 leave a difference at their own module's ports that no reader takes, and M37 changes a reset value that is rewritten before it is read. Each is proved by a miter from reset, with k-induction and asserted invariants, at the ports of its module or where the difference is read. M62 and M71 are proved at reduced sizes (two requesters, and for M71 a filter of 4 sets by 2 ways). The M62 miter is a cut of the retry queues and the credit arbiter, and the M02 miter compares the payload only while it is valid, so both rest on readers that were read, not proved, to use the payload or part_id only with valid. The miters of M02, M37 and M71 set the undefined result of a case without a match to zero in both copies rather than giving each copy a free value. `make mutants` counts a proved row as proved and does not build or run its test |
 | Mutant M110 is a known survivor | it makes the tracker's held idle retire drop its entry when a CompAck retire takes the same cycle, and the entry, still idle, is picked again and retires some cycles later. Only the latency of a retire that the specification does not bound changes, so a test could catch it only by checking the RTL's own timing, and it is not equivalent because the retire output differs in those cycles (`dv/mutants/known_survivors.tsv`) |
