@@ -232,7 +232,7 @@ Both layouts pass `make pnr`. They shared the 8-core machine with other jobs, so
 
 In the back-invalidation unit the worst setup path at both corners runs from the state register to the `o_snp_job` output. The worst hold paths run from inputs (`i_snp_done` at WC, `i_victim` at BC) to flops. Of its 742 repair buffers, 437 were added on ports, 229 for hold and the rest for fanout.
 
-The partition monitors, the register file and the hazard CAM were laid out one after another with `make pnr PNR_DESIGN=<name> PNR_CORES=2`, on the RTL of the timing changes' starting point, while eight test and synthesis jobs shared the machine. Their RTL has not changed since, except that the hazard CAM now takes one more bit of the filter's response (the retry flag of an update) and passes one more bit to its lookups, both unused by its logic. The figures are those printed by `syn/pnr_check.py`.
+The partition monitors, the register file and the hazard CAM were laid out one after another with `make pnr PNR_DESIGN=<name> PNR_CORES=2`, on the RTL of the timing changes' starting point, while eight test and synthesis jobs shared the machine. Their RTL has not changed since, except that the hazard CAM now takes one more bit of the filter's response (the retry flag of an update) and passes one more bit to its lookups, both unused by its logic, and that three assertions of the APB requester moved from the register file to the block's port checks, which synthesis does not read. The figures are those printed by `syn/pnr_check.py`.
 
 | Figure | `ahn_part_mon` | `ahn_regs` | `ahn_hazard` |
 | --- | --- | --- | --- |
