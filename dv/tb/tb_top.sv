@@ -118,6 +118,17 @@ module tb_top
   int apb_state = 0;
   int apb_wait = 0;
 
+  // Result of the access at the head of the queue, answered or dropped by a reset
+  function automatic void apb_done(logic [31:0] rdata, logic slverr, logic dropped);
+    apb_res_t r;
+    r.rdata = rdata;
+    r.slverr = slverr;
+    r.wait_cycles = apb_wait;
+    r.dropped = dropped;
+    env.apb_results.push_back(r);
+    void'(env.apb_ops.pop_front());
+  endfunction
+
   // Models run on the rising edge and see the outputs from before it
   always @(posedge clk) begin
     dut_in_t next_in;
@@ -151,13 +162,7 @@ module tb_top
 
     // A transfer that the reset cuts off before PREADY is dropped
     if (env != null && apb_in_reset && apb_state != 0 && !(apb_state == 2 && dout.apb_pready)) begin
-      apb_res_t r;
-      r.rdata = '0;
-      r.slverr = 1'b0;
-      r.wait_cycles = apb_wait;
-      r.dropped = 1'b1;
-      env.apb_results.push_back(r);
-      void'(env.apb_ops.pop_front());
+      apb_done('0, 1'b0, 1'b1);
       apb_psel <= 1'b0;
       apb_penable <= 1'b0;
       apb_state <= 0;
@@ -177,13 +182,7 @@ module tb_top
       end
       default: begin
         if (dout.apb_pready) begin
-          apb_res_t r;
-          r.rdata = apb_prdata;
-          r.slverr = apb_pslverr;
-          r.wait_cycles = apb_wait;
-          r.dropped = 1'b0;
-          env.apb_results.push_back(r);
-          void'(env.apb_ops.pop_front());
+          apb_done(apb_prdata, apb_pslverr, 1'b0);
           apb_psel <= 1'b0;
           apb_penable <= 1'b0;
           apb_state <= 0;

@@ -527,6 +527,30 @@ module tb_atomic;
   // Store feeding the unit
   // ------------------------------------------------------------------
 
+  // Allocation of an ID, then its two operand beats, with the given BE on the
+  // window beat and a data error on beat 1 when asked
+  task automatic send_operand(input int id, input int window, input line_bits_t transfer,
+                              input be_t beat_be, input bit bad);
+    @(negedge clk);
+    alloc_valid = 1'b1;
+    alloc_id = id_t'(id);
+    alloc_beat = 1'(window);
+    expect_operand[id] = 1'b1;
+    rxdat_valid = 1'b0;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      @(negedge clk);
+      alloc_valid = 1'b0;
+      rxdat_valid = 1'b1;
+      rxdat = '0;
+      rxdat.opcode = DAT_NON_COPY_BACK_WR_DATA;
+      rxdat.txn_id = txn_t'(id);
+      rxdat.data_id = dataid_t'(beat);
+      rxdat.data = transfer[beat*DATA_W+:DATA_W];
+      rxdat.be = (beat == window) ? beat_be : '0;
+      rxdat.resp_err = (bad && beat == 1) ? RESPERR_DERR : RESPERR_OK;
+    end
+  endtask
+
   // A batch of operands arrives as two beats each, then the operations run
   // back to back: store read with the ID, operation and line one cycle later.
   task automatic store_to_unit();
@@ -550,23 +574,8 @@ module tb_atomic;
         offset_of[id] = $urandom_range(0, 63) & ~(bytes - 1);
         bad_of[id] = ($urandom_range(0, 99) < 5);
         transfer_of[id] = random_line();
-        @(negedge clk);
-        alloc_valid = 1'b1;
-        alloc_id = id_t'(id);
-        alloc_beat = 1'(offset_of[id] / 32);
-        rxdat_valid = 1'b0;
-        for (int beat = 0; beat < BEATS; beat++) begin
-          @(negedge clk);
-          alloc_valid = 1'b0;
-          rxdat_valid = 1'b1;
-          rxdat = '0;
-          rxdat.opcode = DAT_NON_COPY_BACK_WR_DATA;
-          rxdat.txn_id = txn_t'(id);
-          rxdat.data_id = dataid_t'(beat);
-          rxdat.data = transfer_of[id][beat*DATA_W+:DATA_W];
-          rxdat.be = (beat == offset_of[id] / 32) ? window_be(size_of[id], offset_of[id] % 32) : '0;
-          rxdat.resp_err = (bad_of[id] && beat == 1) ? RESPERR_DERR : RESPERR_OK;
-        end
+        send_operand(id, offset_of[id] / 32, transfer_of[id],
+                     window_be(size_of[id], offset_of[id] % 32), bad_of[id]);
       end
       @(negedge clk);
       rxdat_valid = 1'b0;
@@ -624,24 +633,7 @@ module tb_atomic;
       end
     end
 
-    @(negedge clk);
-    alloc_valid = 1'b1;
-    alloc_id = id_t'(id);
-    alloc_beat = 1'(window);
-    expect_operand[id] = 1'b1;
-    rxdat_valid = 1'b0;
-    for (int beat = 0; beat < BEATS; beat++) begin
-      @(negedge clk);
-      alloc_valid = 1'b0;
-      rxdat_valid = 1'b1;
-      rxdat = '0;
-      rxdat.opcode = DAT_NON_COPY_BACK_WR_DATA;
-      rxdat.txn_id = txn_t'(id);
-      rxdat.data_id = dataid_t'(beat);
-      rxdat.data = transfer[beat*DATA_W+:DATA_W];
-      rxdat.be = (beat == window) ? beat_be : '0;
-    end
-
+    send_operand(id, window, transfer, beat_be, 1'b0);
     @(negedge clk);
     rxdat_valid = 1'b0;
     expect_operand[id] = 1'b0;
