@@ -2132,11 +2132,13 @@ The arithmetic saturates, and since every admission needs a free ID, quotas
 rewritten under traffic never promise an ID that does not exist. Usage
 above a lowered quota drains as transactions retire. Admission compares the
 usage with both quotas a cycle ahead. After a write of a quota, minimum or
-maximum, a request sampled on RXREQ into an empty queue up to two cycles
-after the edge that ends the access phase is admitted under the old value,
-and one sampled later under the new.
-Admission through the shared pool also pauses for the two cycles after a
-minimum changes while the shared count is recomputed.
+maximum, a request sampled on RXREQ into an empty queue at or before the
+edge that ends the access phase is admitted under the old value, and one
+sampled at any later edge under the new. A minimum and a maximum apply from
+the same edge. A write that changes a minimum also keeps a request sampled
+into an empty queue at the first or second edge after the one that ends its
+access phase from being admitted through the shared pool, while the shared
+count is recomputed.
 
 Rule 4 treats a partition in debt like a partition at its maximum quota
 once it holds its minimum. A new request of that partition with AllowRetry
