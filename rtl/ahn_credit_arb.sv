@@ -421,10 +421,21 @@ module ahn_credit_arb
     precedes = (i < j) ? matrix[pair(i, j)] : !matrix[pair(j, i)];
   endfunction
 
-`ifndef SYNTHESIS
+  // Order tracking, in simulation and in the proof
   // Other requesters granted in a class since a requester began to offer,
-  // cleared when it is granted or stops offering
+  // cleared when it is granted or stops offering. Classes aged now, and the
+  // classes granted while a class was aged, cleared when it is granted, by a
+  // grant while it has no offer or with aging off.
+`ifndef SYNTHESIS
+  `define AHN_CREDIT_ARB_ORDER_TRACK
+`elsif FORMAL
+  `define AHN_CREDIT_ARB_ORDER_TRACK
+`endif
+
+`ifdef AHN_CREDIT_ARB_ORDER_TRACK
   queue_mask_t [CLASSES-1:0][REQUESTERS-1:0] passed_r;
+  class_mask_t aged_check;
+  class_mask_t [CLASSES-1:0] class_passed_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CLASSES; c++) begin
@@ -437,11 +448,6 @@ module ahn_credit_arb
       end
     end
   end
-
-  // Classes aged now, and the classes granted while a class was aged, cleared
-  // when it is granted, by a grant while it has no offer or with aging off
-  class_mask_t aged_check;
-  class_mask_t [CLASSES-1:0] class_passed_r;
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
@@ -459,7 +465,10 @@ module ahn_credit_arb
       end
     end
   end
+  `undef AHN_CREDIT_ARB_ORDER_TRACK
+`endif
 
+`ifndef SYNTHESIS
   a_grant_admissible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant |-> pick_valid && cand[pick][winner_rn].valid &&
@@ -516,21 +525,8 @@ module ahn_credit_arb
 `endif
 
 `ifdef FORMAL
-  // The same check for the proof, with the order kept a strict total order
-  logic [CLASSES-1:0][REQUESTERS-1:0][REQUESTERS-1:0] formal_passed_r;
+  // The order of each class kept a strict total order
   logic [CLASSES-1:0][REQUESTERS-1:0][REQUESTERS-1:0] formal_ahead;
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < CLASSES; c++) begin
-      for (int r = 0; r < REQUESTERS; r++) begin
-        if (!i_rst_n || !present[c][r] || (grant && (pick == class_t'(c)) && winner[r])) begin
-          formal_passed_r[c][r] <= '0;
-        end else if (grant && (pick == class_t'(c))) begin
-          formal_passed_r[c][r] <= formal_passed_r[c][r] | winner;
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
@@ -538,27 +534,6 @@ module ahn_credit_arb
         for (int s = 0; s < REQUESTERS; s++) begin
           formal_ahead[c][r][s] = (r != s) && precedes(precede_r[c], r, s);
         end
-      end
-    end
-  end
-
-  // Aged classes and the classes granted ahead of them, as above
-  class_mask_t formal_aged;
-  class_mask_t [CLASSES-1:0] formal_class_passed_r;
-
-  always_comb begin
-    for (int c = 0; c < CLASSES; c++) begin
-      formal_aged[c] = has[c] && (age_limit_r != '0) &&
-                       (class_state_r.age[c] >= AGE_W'(age_limit_r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < CLASSES; c++) begin
-      if (!i_rst_n || (grant && ((pick == class_t'(c)) || !has[c] || (age_limit_r == '0)))) begin
-        formal_class_passed_r[c] <= '0;
-      end else if (grant && formal_aged[c]) begin
-        formal_class_passed_r[c][pick] <= 1'b1;
       end
     end
   end
@@ -579,17 +554,17 @@ module ahn_credit_arb
       if (d != c) begin : g_pair
         f_aged_first :
         assert property (@(posedge i_clk) !i_rst_n ||
-          !(pick_valid && (pick == class_t'(d)) && formal_aged[c] && (!formal_aged[d] ||
+          !(pick_valid && (pick == class_t'(d)) && aged_check[c] && (!aged_check[d] ||
             (class_state_r.age[c] > class_state_r.age[d]) ||
             ((class_state_r.age[c] == class_state_r.age[d]) && (c > d)))));
         f_passed_once_while_aged :
         assert property (@(posedge i_clk) !i_rst_n ||
-          !(grant && (pick == class_t'(d)) && formal_aged[c] && formal_class_passed_r[c][d]));
+          !(grant && (pick == class_t'(d)) && aged_check[c] && class_passed_r[c][d]));
         // A class granted ahead of an aged class counts again from zero, so
         // it stays below it. This carries the induction at two classes, where
         // no third class can tie them at the counter's stop.
         f_passed_class_behind :
-        assert property (@(posedge i_clk) !i_rst_n || !formal_class_passed_r[c][d] ||
+        assert property (@(posedge i_clk) !i_rst_n || !class_passed_r[c][d] ||
           (class_state_r.age[d] < class_state_r.age[c]));
       end
     end
@@ -597,12 +572,12 @@ module ahn_credit_arb
       f_granted_once_while_offered :
       assert property (@(posedge i_clk) !i_rst_n ||
         !(grant && (pick == class_t'(c)) && present[c][r] && !winner[r] &&
-          ((formal_passed_r[c][r] & winner) != '0)));
+          ((passed_r[c][r] & winner) != '0)));
       for (genvar s = 0; s < REQUESTERS; s++) begin : g_formal_other
         if (s != r) begin : g_pair
           f_passed_is_behind :
           assert property (@(posedge i_clk) !i_rst_n ||
-            !formal_passed_r[c][r][s] || formal_ahead[c][r][s]);
+            !passed_r[c][r][s] || formal_ahead[c][r][s]);
           for (genvar t = 0; t < REQUESTERS; t++) begin : g_third
             if ((t != r) && (t != s)) begin : g_order
               f_order_transitive :

@@ -912,12 +912,17 @@ module tb_databuf;
     passed++;
   endtask
 
-  task automatic directed_merge();
-    byte unsigned want[LINE_BYTES];
-    bit want_valid[LINE_BYTES];
+  // Every line takes the data of its requester, its snoops and memory
+  function automatic void expect_every_source();
     model_expect_req = '1;
     model_expect_snp = '1;
     model_expect_mem = '1;
+  endfunction
+
+  task automatic directed_merge();
+    byte unsigned want[LINE_BYTES];
+    bit want_valid[LINE_BYTES];
+    expect_every_source();
 
     // Requester bytes 0-3 first, then a full snoop line
     phase = "requester_before_snoop";
@@ -1040,9 +1045,7 @@ module tb_databuf;
     bit want_valid[LINE_BYTES];
     dat_flit_t flit;
     phase = "beat_checks";
-    model_expect_req = '1;
-    model_expect_snp = '1;
-    model_expect_mem = '1;
+    expect_every_source();
     alloc_queue.push_back(13);
     wait_cycles(3);
     flit = make_beat(13, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'h31));
@@ -1078,9 +1081,7 @@ module tb_databuf;
     byte unsigned want[LINE_BYTES];
     bit want_valid[LINE_BYTES];
     phase = "snoop_strays";
-    model_expect_req = '1;
-    model_expect_snp = '1;
-    model_expect_mem = '1;
+    expect_every_source();
     alloc_queue.push_back(16);
     wait_cycles(3);
     push_beat(make_beat(16, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_000f, fill(8'h61)));
@@ -1140,9 +1141,7 @@ module tb_databuf;
     bit want_valid[LINE_BYTES];
     dat_flit_t flit;
     phase = "cancel_and_write_kind";
-    model_expect_req = '1;
-    model_expect_snp = '1;
-    model_expect_mem = '1;
+    expect_every_source();
     alloc_template[22].opcode = REQ_WRITE_NO_SNP_FULL;
     alloc_template[23].opcode = REQ_WRITE_BACK_FULL;
     alloc_template[24].opcode = REQ_WRITE_UNIQUE_PTL;
@@ -1230,9 +1229,7 @@ module tb_databuf;
     byte unsigned want[LINE_BYTES];
     bit want_valid[LINE_BYTES];
     phase = "no_memory_bytes";
-    model_expect_req = '1;
-    model_expect_snp = '1;
-    model_expect_mem = '1;
+    expect_every_source();
     push_beat(make_beat(14, DAT_NON_COPY_BACK_WR_DATA, 0, 32'h0000_00ff, fill(8'h11)));
     push_beat(make_beat(14, DAT_SNP_RESP_DATA_PTL, 0, 32'h0000_fff0, fill(8'h22)));
     push_beat(make_beat(14, DAT_SNP_RESP_DATA_PTL, 1, 32'h0000_000f, fill(8'h22)));
@@ -1531,9 +1528,7 @@ module tb_databuf;
   task automatic directed_atomics();
     line_bits_t value;
     line_bits_t operand;
-    model_expect_req = '1;
-    model_expect_snp = '1;
-    model_expect_mem = '1;
+    expect_every_source();
 
     value = {random_data(), random_data()};
     atomic_case("atomic_memory_line", 40, 'h28, 3, 8, 0, 1'b0, RESPERR_OK, value, '0);
@@ -1648,9 +1643,7 @@ module tb_databuf;
     expect_req = '1;
     expect_snp = '1;
     expect_mem = '1;
-    model_expect_req = '1;
-    model_expect_snp = '1;
-    model_expect_mem = '1;
+    expect_every_source();
     dat_ready = 1'b1;
     expect_operand = '0;
     model_expect_operand = '0;
